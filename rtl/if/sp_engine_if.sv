@@ -1,37 +1,49 @@
-// Cache bank to the coherence engine, back-invalidation of a victim's cores
+// Cache bank to the coherence engine
 
-interface sp_back_inval_if;
+interface sp_engine_if;
   import sp_pkg::*;
 
+  localparam int TAG_BITS = 4;
+
+  // Snoop the named cores for one line, as back-invalidation or for a request
   logic                 request_valid;
   logic                 request_ready;
+  logic [TAG_BITS-1:0]  request_tag;
+  core_snp_op_e         request_op;
   line_addr_t           request_addr;
   logic [NUM_CORES-1:0] request_cores;
 
-  // All named cores have given up the line, with its data if one held it dirty
+  // Every named core has answered, with the line if one held it dirty
   logic                 done_valid;
-  line_addr_t           done_addr;
+  logic [TAG_BITS-1:0]  done_tag;
+  logic [NUM_CORES-1:0] done_shared;
   logic                 done_dirty;
   line_data_t           done_data;
 
   modport bank(
       output request_valid,
+      output request_tag,
+      output request_op,
       output request_addr,
       output request_cores,
       input request_ready,
       input done_valid,
-      input done_addr,
+      input done_tag,
+      input done_shared,
       input done_dirty,
       input done_data
   );
 
   modport engine(
       input request_valid,
+      input request_tag,
+      input request_op,
       input request_addr,
       input request_cores,
       output request_ready,
       output done_valid,
-      output done_addr,
+      output done_tag,
+      output done_shared,
       output done_dirty,
       output done_data
   );
