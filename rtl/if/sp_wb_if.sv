@@ -36,10 +36,7 @@ interface sp_wb_if;
       input entry_valid,
       input entry_addr,
       input done_valid,
-      input done_addr
-  );
-
-  modport snooper(
+      input done_addr,
       output take_valid,
       output take_addr,
       input take_hit,
