@@ -191,4 +191,91 @@ module sp_node
     output logic irq
 );
 
+  // Drive idle outputs until the units behind them are wired in
+  assign core_req_credit = '0;
+  assign core_wdata_credit = '0;
+  assign core_rsp_credit = '0;
+  assign core_snp_valid = '0;
+  assign core_snp_op = '{default: CORE_SNP_SHARED};
+  assign core_snp_id = '0;
+  assign core_snp_addr = '0;
+  assign core_fill_valid = '0;
+  assign core_fill_kind = '{default: CORE_FILL_DATA};
+  assign core_fill_txn = '0;
+  assign core_fill_beat = '0;
+  assign core_fill_state = '{default: STATE_I};
+  assign core_fill_error = '0;
+  assign core_fill_poison = '0;
+  assign core_fill_data = '0;
+  assign core_active = '0;
+
+  assign east_out_flit = '0;
+  assign east_out_valid = 1'b0;
+  assign east_out_class = CLASS_REQ;
+  assign east_out_last = 1'b0;
+  assign east_out_credit = '0;
+  assign east_out_wake = 1'b0;
+  assign east_out_ready = 1'b0;
+  assign west_out_flit = '0;
+  assign west_out_valid = 1'b0;
+  assign west_out_class = CLASS_REQ;
+  assign west_out_last = 1'b0;
+  assign west_out_credit = '0;
+  assign west_out_wake = 1'b0;
+  assign west_out_ready = 1'b0;
+
+  assign m_axi_awid = '0;
+  assign m_axi_awaddr = '0;
+  assign m_axi_awlen = '0;
+  assign m_axi_awsize = '0;
+  assign m_axi_awburst = '0;
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_wdata = '0;
+  assign m_axi_wstrb = '0;
+  assign m_axi_wlast = 1'b0;
+  assign m_axi_wuser = '0;
+  assign m_axi_wvalid = 1'b0;
+  assign m_axi_bready = 1'b0;
+  assign m_axi_arid = '0;
+  assign m_axi_araddr = '0;
+  assign m_axi_arlen = '0;
+  assign m_axi_arsize = '0;
+  assign m_axi_arburst = '0;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_rready = 1'b0;
+
+  assign s_axi_awready = 1'b0;
+  assign s_axi_wready = 1'b0;
+  assign s_axi_bid = '0;
+  assign s_axi_bresp = '0;
+  assign s_axi_bvalid = 1'b0;
+  assign s_axi_arready = 1'b0;
+  assign s_axi_rid = '0;
+  assign s_axi_rdata = '0;
+  assign s_axi_rresp = '0;
+  assign s_axi_rlast = 1'b0;
+  assign s_axi_rvalid = 1'b0;
+
+  assign apb_pready = 1'b0;
+  assign apb_prdata = '0;
+  assign apb_pslverr = 1'b0;
+  assign power_accept = 1'b0;
+  assign power_deny = 1'b0;
+  assign irq = 1'b0;
+
+  // Collect inputs that no unit reads yet
+  logic unused_inputs;
+  assign unused_inputs = ^{clk, rst, node_id, test_enable, core_req_valid, core_req_op, core_req_txn,
+      core_req_addr, core_wdata_valid, core_wdata_kind, core_wdata_txn, core_wdata_beat,
+      core_wdata_data, core_rsp_valid, core_rsp_op, core_rsp_txn, core_rsp_state,
+      core_rsp_has_data, core_snp_credit, east_in_flit, east_in_valid, east_in_class,
+      east_in_last, east_in_credit, east_in_wake, east_in_ready, west_in_flit, west_in_valid,
+      west_in_class, west_in_last, west_in_credit, west_in_wake, west_in_ready, m_axi_awready,
+      m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid, m_axi_arready, m_axi_rid, m_axi_rdata,
+      m_axi_rresp, m_axi_rlast, m_axi_ruser, m_axi_rvalid, s_axi_awid, s_axi_awaddr, s_axi_awlen,
+      s_axi_awsize, s_axi_awburst, s_axi_awlock, s_axi_awvalid, s_axi_wdata, s_axi_wstrb,
+      s_axi_wlast, s_axi_wvalid, s_axi_bready, s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize,
+      s_axi_arburst, s_axi_arlock, s_axi_arvalid, s_axi_rready, apb_psel, apb_penable, apb_pwrite,
+      apb_paddr, apb_pwdata, power_req_valid, power_req_on, RING_EN, SIZE};
+
 endmodule

@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# Run one test binary and record its result
+#
+# Usage: run_test.sh <test> <timeout-seconds> <command> [args...]
+# The result line goes to build/test/<test>/result.
+set -uo pipefail
+
+test_name=$1
+time_limit=$2
+shift 2
+
+dir=build/test/$test_name
+mkdir -p "$dir"
+rm -f "$dir/result"
+
+# Keep the simulator's own output on screen and in the log
+timeout --kill-after=10 "$time_limit" "$@" 2>&1 | tee "$dir/run.log"
+status=${PIPESTATUS[0]}
+
+own=$(grep -E "^(PASS|FAIL) $test_name(:|$)" "$dir/run.log" | tail -n 1 || true)
+
+# A timeout or a non-zero exit overrides whatever the test printed
+if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+  result="FAIL $test_name: wall-clock timeout after ${time_limit}s"
+elif [ "$status" -ne 0 ]; then
+  first_error=$(grep -m 1 -E "%Error|%Fatal|Assertion failed" "$dir/run.log" | cut -c 1-160 || true)
+  result="FAIL $test_name: exit status $status${first_error:+, $first_error}"
+elif [ -n "$own" ]; then
+  result=$own
+else
+  result="FAIL $test_name: no result line"
+fi
+
+echo "$result" > "$dir/result"
+if [ "$result" != "$own" ]; then
+  echo "$result"
+fi
+
+case $result in
+  PASS*) exit 0 ;;
+  *) exit 1 ;;
+esac

@@ -1,0 +1,59 @@
+# ORFS configuration of sp_node, one config for every size and build
+
+SP_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SP_SIZE ?= full
+SP_BUILD ?= ring
+
+ifeq ($(SP_SIZE),full)
+  sp_size_param = sp_pkg::SIZE_FULL
+else ifeq ($(SP_SIZE),layout)
+  sp_size_param = sp_pkg::SIZE_LAYOUT
+else
+  $(error SP_SIZE must be full or layout)
+endif
+
+ifeq ($(SP_BUILD),ring)
+  sp_ring_en = 1
+else ifeq ($(SP_BUILD),standalone)
+  sp_ring_en = 0
+else
+  $(error SP_BUILD must be ring or standalone)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = sp_node
+export DESIGN_NICKNAME = sp_node_$(SP_BUILD)_$(SP_SIZE)
+
+# Sources and parameters
+export VERILOG_FILES = $(shell cd $(SP_ROOT) && scripts/flist.sh rtl/sp_node_$(SP_BUILD).f)
+export VERILOG_DEFINES = -D SP_ASAP7_MACROS -D SP_ASAP7_CELLS
+export VERILOG_TOP_PARAMS = RING_EN $(sp_ring_en) SIZE $(sp_size_param)
+export SDC_FILE = $(SP_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# RAM macros that the RAM wrappers can tile with
+sp_macros = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x34 fakeram7_256x32 \
+	fakeram7_2048x39 fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 \
+	fakeram7_64x21 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+sp_platform = $(FLOW_HOME)/platforms/asap7
+
+export ADDITIONAL_LEFS = $(foreach m,$(sp_macros),$(sp_platform)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(sp_macros),$(sp_platform)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Time the slow corner and check hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform adder map does not suit this flow's front end, so adders map generically
+export ADDER_MAP_FILE :=
+
+# Floorplan
+export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
