@@ -26,7 +26,7 @@ which is a pure delay of 1 to 12 cycles applied to the whole bundle.
    * - ``valid``
      - 1
      - A flit is present this cycle
-   * - ``class``
+   * - ``flit_class``
      - 2
      - Message class of the flit (``CLASS_REQ``, ``CLASS_SNP``, ``CLASS_RSP``)
    * - ``last``
@@ -66,17 +66,25 @@ per class are parameters of the ring stop (``REQ_SLOTS``, ``SNP_SLOTS``,
 Link start-up and reset
 -----------------------
 
-A stop drives ``ready`` low while it is in reset and for the first cycle after
-it, and high after that. While a stop sees its neighbour's ``ready`` low, it
-clears every credit it holds for that link, sends no flit on it and treats all
-of its own free slots for that link as not yet returned. Once its own
-``ready`` and the neighbour's ``ready`` are both high, it returns its free
-slots at one per class per cycle until all of them are returned. A sender
-therefore starts at zero credits and never assumes a buffer depth. The four
-nodes of a complex are reset together, and their releases can differ by any
-number of cycles. A message that was cut short by its sender's reset is
-discarded by the receiver. Messages that were in flight when the ring was
-reset are lost.
+A stop drives ``ready`` low while it is in reset and for the first 16 cycles
+after it, and high after that. In reset it also drives ``valid``, ``credit``
+and ``wake`` low. The 16 cycles are longer than the longest link
+delay, so every flit and credit that a neighbour sent before the reset has
+arrived, and been discarded, before the stop uses its links again. While a
+stop sees its neighbour's ``ready`` low, or its own ``ready`` is low, it
+clears every credit it holds for that link, sends no flit on it, discards the
+flits and credits arriving on it and treats all of its own free slots for
+that link as not yet returned. Once its own ``ready`` and the neighbour's
+``ready`` are both high, it returns its free slots at one per class per cycle
+until all of them are returned. A sender therefore starts at zero credits and
+never assumes a buffer depth. The four nodes of a complex are reset together,
+and their releases can differ by any number of cycles. A message that was cut
+short by its sender's reset is discarded by the receiver, and a message that
+a stop had started to send when its neighbour's ``ready`` fell is sent again
+from its header once the link is back. Messages that were in flight when the
+ring was reset are lost. A header that arrives when the receiver has returned
+no free slot of its class is a protocol error, and its message is
+discarded.
 
 Routing and arbitration
 -----------------------
@@ -93,8 +101,12 @@ At each output, a message already on the ring goes ahead of one being
 injected. An injected message needs two free slots of its class downstream,
 and a passing message needs one (bubble flow control). An injection that has
 waited 16 cycles takes the next message boundary at which it has two credits,
-and passing messages are held back until it has gone, so every injection
-leaves within a bound.
+and passing messages of its class are held back until it has gone, so every
+injection leaves within a bound. Passing messages of the other classes keep
+going, because holding them would make one class wait for another's credits.
+When several classes are waiting at one output, each group (waited
+injections, passing messages, other injections) is served round-robin by
+class. A message leaves on consecutive cycles once its header has gone.
 
 Injection and ejection
 ----------------------
@@ -105,7 +117,10 @@ channels, one inject port and one eject port per class (``inject_req``,
 ``eject_rsp``). A transfer carries the header and the line in one cycle under
 ``valid`` and ``ready``. An injected message must name another node as its
 destination. An ejected message can be held by the router for any time. It
-then keeps its slot and the slots behind it.
+then keeps its slot and the slots behind it, and it stays on the eject port
+unchanged until the router takes it. The two input links take turns at each
+eject port. No inject port is ready, and no eject port is valid, while the
+stop is in reset.
 
 Clock gating
 ------------
@@ -113,7 +128,8 @@ Clock gating
 The stop's datapath (message buffers and serializers) sits behind a clock
 gate. The gate closes when every buffer of the stop is empty and nothing is
 being sent, and it opens in the cycle that ``wake`` is seen on either input
-link or a router inject port is valid. Because ``wake`` leads every flit and
+link or a router inject port is valid. It also stays open in reset and until
+the stop's own ``ready`` rises. Because ``wake`` leads every flit and
 credit by one cycle, the gate is open in every cycle in which a flit or credit
 arrives. The credit counters, the ``ready`` logic and the wake inputs run on
 the free-running clock. The stop shows the gate enable on its
@@ -152,3 +168,49 @@ Ring stop ports
    * - ``gate_enable``
      - logic
      - out
+
+Parameters and timing
+---------------------
+
+A slot holds a whole message. The defaults below keep a link near full rate
+at 12 cycles of delay with about three quarters of the flits in the response
+class, most of them in three-flit messages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``REQ_SLOTS``
+     - 8
+     - Request slots per input link
+   * - ``SNP_SLOTS``
+     - 4
+     - Snoop slots per input link
+   * - ``RSP_SLOTS``
+     - 12
+     - Response slots per input link
+
+A message is stored whole before it leaves a stop. The latencies below are
+measured with an idle stop, from port to port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Header in on a link to header out on the other link, one-flit message
+     - 4
+   * - Header in to header out, three-flit message
+     - 6
+   * - Inject transfer to eject ``valid`` one hop away, link delay 0, one-flit
+       message
+     - 5
+   * - The same for a three-flit message
+     - 7
+   * - A returned slot, from the cycle its message leaves the buffer to
+       ``credit`` out
+     - 2
+   * - ``credit`` in to a header that spends it, out
+     - 3
