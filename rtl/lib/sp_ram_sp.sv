@@ -97,7 +97,7 @@ module sp_ram_sp #(
       logic [WIDTH-1:0] bits;
       bits = '0;
       for (int i = 0; i < WIDTH; i += 32) begin
-        bits = (bits << 32) | WIDTH'($urandom);
+        bits = WIDTH'({bits, $urandom});
       end
       return bits;
     endfunction
