@@ -1,0 +1,61 @@
+// Writeback buffer test
+
+module tb_wb_buffer_basic;
+
+  import sp_pkg::*;
+
+  localparam string TEST = "wb_buffer_basic";
+  localparam int CYCLE_LIMIT = 100000;
+  localparam int BENCHES = 2;
+
+  logic               clk;
+  logic [BENCHES-1:0] done;
+  int                 errors[BENCHES];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  wb_buffer_bench #(
+      .SIZE(SIZE_FULL),
+      .NAME("full"),
+      .SEED(11)
+  ) u_full (
+      .clk   (clk),
+      .done  (done[0]),
+      .errors(errors[0])
+  );
+
+  wb_buffer_bench #(
+      .SIZE(SIZE_LAYOUT),
+      .NAME("layout"),
+      .SEED(12)
+  ) u_layout (
+      .clk   (clk),
+      .done  (done[1]),
+      .errors(errors[1])
+  );
+
+  initial begin
+    int total;
+    total = 0;
+    $display("%s: both cache sizes", TEST);
+    fork
+      wait (&done);
+      begin
+        repeat (CYCLE_LIMIT) @(posedge clk);
+        $display("FAIL %s: watchdog after %0d cycles", TEST, CYCLE_LIMIT);
+        $finish;
+      end
+    join_any
+    foreach (errors[i]) total += errors[i];
+    if (total == 0) begin
+      $display("PASS %s", TEST);
+    end else begin
+      $display("FAIL %s: %0d mismatches", TEST, total);
+    end
+    $finish;
+  end
+
+endmodule

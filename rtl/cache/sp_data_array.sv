@@ -1,0 +1,168 @@
+// Cache bank data array
+
+module sp_data_array
+  import sp_pkg::*;
+#(
+    parameter size_e SIZE = SIZE_FULL
+) (
+    input logic clk,
+    input logic rst,
+    sp_data_array_if.array port
+);
+
+  localparam int SETS = cfg_sets(SIZE);
+  localparam int SET_BITS = cfg_set_bits(SIZE);
+  localparam int GROUP_BITS = $clog2(WAY_GROUPS);
+  localparam int GROUP_WAY_BITS = $clog2(WAY_GROUP_WAYS);
+  localparam int ROWS = SETS * WAY_GROUP_WAYS;
+  localparam int ROW_ADDR_BITS = SET_BITS + GROUP_WAY_BITS;
+
+  // Each beat is four (72,64) SECDED words
+  localparam int WORD_DATA_BITS = 64;
+  localparam int WORD_CHECK_BITS = sp_lib_pkg::secded_check_bits(WORD_DATA_BITS);
+  localparam int WORD_BITS = WORD_DATA_BITS + WORD_CHECK_BITS;
+  localparam int WORDS_PER_BEAT = BEAT_BITS / WORD_DATA_BITS;
+  localparam int BEAT_STORE_BITS = WORDS_PER_BEAT * WORD_BITS;
+  localparam int ROW_BITS = BEATS_PER_LINE * BEAT_STORE_BITS;
+
+  // A poisoned beat stores every check bit inverted. The all-ones syndrome has
+  // even weight, so it decodes as uncorrectable, and only 8 of the 2556 bit pairs
+  // of a word give it, so a stored poison is told apart from a new error.
+  localparam logic [WORD_CHECK_BITS-1:0] POISON_CHECK_FLIP = '1;
+
+  typedef logic [WORD_CHECK_BITS-1:0] check_t;
+
+  // Request decode
+  logic [   GROUP_BITS-1:0] request_group;
+  logic [ROW_ADDR_BITS-1:0] request_row;
+  logic [     ROW_BITS-1:0] write_row;
+  logic                     read_request;
+
+  assign request_group = port.request_way[WAY_BITS-1:GROUP_WAY_BITS];
+  assign request_row   = {port.request_set[SET_BITS-1:0], port.request_way[GROUP_WAY_BITS-1:0]};
+  assign read_request  = port.request_valid && !port.request_write && !rst;
+
+  // Encode the write row
+  for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : gen_encode_beat
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_encode_word
+      localparam int DATA_LSB = beat * BEAT_BITS + word * WORD_DATA_BITS;
+      localparam int STORE_LSB = beat * BEAT_STORE_BITS + word * WORD_BITS;
+
+      check_t check;
+
+      sp_secded_enc #(
+          .DATA_BITS(WORD_DATA_BITS)
+      ) u_enc (
+          .data (port.request_data[DATA_LSB+:WORD_DATA_BITS]),
+          .check(check)
+      );
+
+      assign write_row[STORE_LSB+:WORD_DATA_BITS] = port.request_data[DATA_LSB+:WORD_DATA_BITS];
+      assign write_row[STORE_LSB+WORD_DATA_BITS+:WORD_CHECK_BITS] =
+          port.request_poison[beat] ? (check ^ POISON_CHECK_FLIP) : check;
+    end
+  end
+
+  // Way group macros
+  logic [ROW_BITS-1:0] group_rdata[WAY_GROUPS];
+
+  for (genvar group = 0; group < WAY_GROUPS; group++) begin : gen_group
+    logic enable;
+
+    // Enable only the addressed group
+    assign enable = port.request_valid && !rst && (request_group == GROUP_BITS'(group));
+
+    sp_ram_sp #(
+        .DEPTH(ROWS),
+        .WIDTH(ROW_BITS)
+    ) u_ram (
+        .clk     (clk),
+        .en      (enable),
+        .we      (port.request_write),
+        .addr    (request_row),
+        .wdata   (write_row),
+        .rdata   (group_rdata[group]),
+        .sleep   (port.group_sleep[group]),
+        .shutdown(port.shutdown)
+    );
+  end
+
+  // Track the read through the macro cycle
+  logic                  macro_read_valid;
+  logic [GROUP_BITS-1:0] macro_read_group;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      macro_read_valid <= 1'b0;
+      macro_read_group <= '0;
+    end else begin
+      macro_read_valid <= read_request;
+      if (read_request) begin
+        macro_read_group <= request_group;
+      end
+    end
+  end
+
+  // Decode the row read from the macros
+  logic       [      ROW_BITS-1:0]                     read_row;
+  line_data_t                                          decoded_data;
+  poison_t                                             decoded_poison;
+  logic                                                decoded_corrected;
+  logic                                                decoded_uncorrected;
+
+  logic       [BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] word_single;
+  logic       [BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] word_double;
+  logic       [BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] word_marked;
+
+  assign read_row = group_rdata[macro_read_group];
+
+  for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : gen_decode_beat
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_decode_word
+      localparam int DATA_LSB = beat * BEAT_BITS + word * WORD_DATA_BITS;
+      localparam int STORE_LSB = beat * BEAT_STORE_BITS + word * WORD_BITS;
+
+      check_t syndrome;
+
+      sp_secded_dec #(
+          .DATA_BITS(WORD_DATA_BITS)
+      ) u_dec (
+          .data          (read_row[STORE_LSB+:WORD_DATA_BITS]),
+          .check         (read_row[STORE_LSB+WORD_DATA_BITS+:WORD_CHECK_BITS]),
+          .corrected_data(decoded_data[DATA_LSB+:WORD_DATA_BITS]),
+          .single_error  (word_single[beat][word]),
+          .double_error  (word_double[beat][word]),
+          .syndrome      (syndrome)
+      );
+
+      assign word_marked[beat][word] = (syndrome == POISON_CHECK_FLIP);
+    end
+
+    assign decoded_poison[beat] = |word_double[beat];
+  end
+
+  // Report new errors only, so a stored poison is not counted again
+  assign decoded_corrected   = |word_single;
+  assign decoded_uncorrected = |(word_double & ~word_marked);
+
+  // Corrected read data
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      port.read_valid       <= 1'b0;
+      port.read_poison      <= '0;
+      port.read_corrected   <= 1'b0;
+      port.read_uncorrected <= 1'b0;
+    end else begin
+      port.read_valid       <= macro_read_valid;
+      port.read_poison      <= macro_read_valid ? decoded_poison : '0;
+      port.read_corrected   <= macro_read_valid && decoded_corrected;
+      port.read_uncorrected <= macro_read_valid && decoded_uncorrected;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (macro_read_valid) begin
+      port.read_data <= decoded_data;
+    end
+  end
+
+endmodule

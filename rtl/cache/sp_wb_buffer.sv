@@ -1,0 +1,246 @@
+// Node writeback buffer
+
+module sp_wb_buffer
+  import sp_pkg::*;
+#(
+    parameter size_e SIZE = SIZE_FULL
+) (
+    input logic clk,
+    input logic rst,
+    input node_id_t node_id,
+    input logic ring_enable,
+    sp_wb_if.buffer bank_wb[cfg_banks(SIZE)],
+    sp_msg_if.source wb_out
+);
+
+  localparam int BANKS = cfg_banks(SIZE);
+  localparam int BANK_BITS = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int ENTRIES = cfg_wb_entries(SIZE);
+  localparam int PORT_ENTRIES = FULL_WB_ENTRIES;
+
+  typedef logic [BANK_BITS-1:0] bank_t;
+  typedef logic [ENTRIES-1:0] entry_mask_t;
+
+  // Entry state
+  entry_mask_t             entry_valid;
+  line_addr_t              entry_addr     [ENTRIES];
+  bank_t                   entry_bank     [ENTRIES];
+  poison_t                 entry_poison   [ENTRIES];
+  line_data_t              entry_data     [ENTRIES];
+
+  // Bank ports as flat arrays
+  logic        [BANKS-1:0] push_valid;
+  line_addr_t              push_addr      [  BANKS];
+  line_data_t              push_data      [  BANKS];
+  poison_t                 push_poison    [  BANKS];
+  logic        [BANKS-1:0] take_valid;
+  line_addr_t              take_addr      [  BANKS];
+  logic        [BANKS-1:0] take_hit;
+  entry_mask_t             take_match     [  BANKS];
+  logic        [BANKS-1:0] done_valid;
+  line_addr_t              done_addr      [  BANKS];
+
+  // Choose the lowest free entry for a push
+  entry_mask_t             free_entries;
+  entry_mask_t             allocate_entry;
+  logic                    any_free;
+
+  assign free_entries   = ~entry_valid;
+  assign allocate_entry = free_entries & (~free_entries + 1'b1);
+  assign any_free       = |free_entries;
+
+  // Take one push per cycle, round robin over the banks
+  logic       [BANKS-1:0] push_grant;
+  logic                   push_accept;
+  bank_t                  push_bank;
+  line_addr_t             push_selected_addr;
+  line_data_t             push_selected_data;
+  poison_t                push_selected_poison;
+
+  sp_rr_arb #(
+      .N(BANKS)
+  ) u_push_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(push_valid & {BANKS{any_free && !rst}}),
+      .accept (push_accept),
+      .grant  (push_grant)
+  );
+
+  assign push_accept = |push_grant;
+
+  always_comb begin
+    push_bank            = '0;
+    push_selected_addr   = '0;
+    push_selected_data   = '0;
+    push_selected_poison = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (push_grant[b]) begin
+        push_bank            = bank_t'(b);
+        push_selected_addr   = push_addr[b];
+        push_selected_data   = push_data[b];
+        push_selected_poison = push_poison[b];
+      end
+    end
+  end
+
+  // Send the oldest entry
+  entry_mask_t oldest_entry;
+  bank_t       send_bank;
+  line_addr_t  send_addr;
+  line_data_t  send_data;
+  poison_t     send_poison;
+  logic        send_hold;
+  logic        send_fire;
+
+  sp_age_matrix #(
+      .N(ENTRIES)
+  ) u_age (
+      .clk    (clk),
+      .rst    (rst),
+      .insert (push_accept ? allocate_entry : '0),
+      .request(entry_valid),
+      .oldest (oldest_entry)
+  );
+
+  always_comb begin
+    send_bank   = '0;
+    send_addr   = '0;
+    send_data   = '0;
+    send_poison = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (oldest_entry[e]) begin
+        send_bank   = entry_bank[e];
+        send_addr   = entry_addr[e];
+        send_data   = entry_data[e];
+        send_poison = entry_poison[e];
+      end
+    end
+  end
+
+  // Match snoop takes against the entries that their own bank pushed
+  for (genvar b = 0; b < BANKS; b++) begin : gen_take_match
+    for (genvar e = 0; e < ENTRIES; e++) begin : gen_entry
+      assign take_match[b][e] = take_valid[b] && entry_valid[e] &&
+          (entry_bank[e] == bank_t'(b)) && (entry_addr[e] == take_addr[b]);
+    end
+  end
+
+  // Hold the WB for a cycle when its bank takes another entry, so that a bank
+  // never sees two entries freed in one cycle.
+  always_comb begin
+    send_hold = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if ((send_bank == bank_t'(b)) && |(take_match[b] & ~oldest_entry)) begin
+        send_hold = 1'b1;
+      end
+    end
+  end
+
+  assign wb_out.valid = (|entry_valid) && !send_hold && !rst;
+  assign send_fire    = wb_out.valid && wb_out.ready;
+
+  // WB header
+  always_comb begin
+    wb_out.hdr          = '0;
+    wb_out.hdr.msg_type = MSG_WB;
+    wb_out.hdr.src_node = node_id;
+    wb_out.hdr.dst_node = ring_enable ? home_of(send_addr) : node_id;
+    wb_out.hdr.addr     = send_addr;
+    wb_out.hdr.poison   = send_poison;
+    wb_out.hdr.has_data = 1'b1;
+  end
+
+  assign wb_out.data = send_data;
+
+  // A take loses to a send of the same entry in the same cycle
+  entry_mask_t send_entry;
+  entry_mask_t taken_entries;
+
+  assign send_entry = send_fire ? oldest_entry : '0;
+
+  always_comb begin
+    taken_entries = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      take_hit[b] = |(take_match[b] & ~send_entry) && !rst;
+      if (take_hit[b]) begin
+        taken_entries |= take_match[b];
+      end
+    end
+  end
+
+  // Freed entries wake the banks
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      done_valid[b] = take_hit[b] || (send_fire && (send_bank == bank_t'(b)));
+      done_addr[b]  = take_hit[b] ? take_addr[b] : send_addr;
+    end
+  end
+
+  // Entry valid bits
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      entry_valid <= '0;
+    end else begin
+      entry_valid <= (entry_valid & ~send_entry & ~taken_entries) |
+          (push_accept ? allocate_entry : '0);
+    end
+  end
+
+  // Entry contents
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (push_accept && allocate_entry[e]) begin
+        entry_addr[e]   <= push_selected_addr;
+        entry_bank[e]   <= push_bank;
+        entry_poison[e] <= push_selected_poison;
+        entry_data[e]   <= push_selected_data;
+      end
+    end
+  end
+
+  // Take data for each bank
+  line_data_t take_selected_data  [BANKS];
+  poison_t    take_selected_poison[BANKS];
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      take_selected_data[b]   = '0;
+      take_selected_poison[b] = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (take_match[b][e]) begin
+          take_selected_data[b]   = entry_data[e];
+          take_selected_poison[b] = entry_poison[e];
+        end
+      end
+    end
+  end
+
+  // Bank ports
+  for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+    assign push_valid[b]          = bank_wb[b].push_valid;
+    assign push_addr[b]           = bank_wb[b].push_addr;
+    assign push_data[b]           = bank_wb[b].push_data;
+    assign push_poison[b]         = bank_wb[b].push_poison;
+    assign take_valid[b]          = bank_wb[b].take_valid;
+    assign take_addr[b]           = bank_wb[b].take_addr;
+
+    assign bank_wb[b].push_ready  = push_grant[b];
+    assign bank_wb[b].done_valid  = done_valid[b];
+    assign bank_wb[b].done_addr   = done_addr[b];
+    assign bank_wb[b].take_hit    = take_hit[b];
+    assign bank_wb[b].take_data   = take_selected_data[b];
+    assign bank_wb[b].take_poison = take_selected_poison[b];
+
+    for (genvar e = 0; e < PORT_ENTRIES; e++) begin : gen_entry
+      if (e < ENTRIES) begin : gen_used
+        assign bank_wb[b].entry_valid[e] = entry_valid[e];
+        assign bank_wb[b].entry_addr[e]  = entry_addr[e];
+      end else begin : gen_unused
+        assign bank_wb[b].entry_valid[e] = 1'b0;
+        assign bank_wb[b].entry_addr[e]  = '0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,188 @@
+// Cache agent checker
+
+module sp_cache_agent_checker
+  import sp_pkg::*;
+#(
+    parameter size_e SIZE = SIZE_FULL,
+    parameter int VICTIM_DEPTH = 4,
+    localparam int BANKS = cfg_banks(SIZE),
+    localparam int TRACKERS = cfg_trackers(SIZE)
+) (
+    input logic                                         clk,
+    input logic                                         rst,
+    input logic                                         rst_always_on,
+    input logic       [    BANKS-1:0]                   request_grant,
+    input logic                                         req_valid,
+    input logic                                         req_ready,
+    input msg_hdr_t                                     req_hdr,
+    input logic                                         rsp_in_valid,
+    input logic                                         rsp_in_ready,
+    input txn_t                                         rsp_in_txn,
+    input logic                                         rsp_valid_q,
+    input logic                                         rsp_drain,
+    input msg_hdr_t                                     rsp_hdr_q,
+    input logic                                         wb_in_ready,
+    input logic                                         snoop_rsp_in_ready,
+    input logic                                         rsp_out_valid,
+    input logic                                         rsp_out_ready,
+    input msg_hdr_t                                     rsp_out_hdr,
+    input line_data_t                                   rsp_out_data,
+    input logic       [          1:0]                   stream_count,
+    input logic       [NUM_NODES-1:0][VICTIM_DEPTH-1:0] queue_slot_valid,
+    input logic       [          1:0]                   request_fifo_count,
+    input logic                                         wb_accept,
+    input node_id_t                                     wb_home,
+    input wb_count_t  [NUM_NODES-1:0]                   wb_sent,
+    input logic       [ TRACKERS-1:0]                   pending,
+    input node_id_t                                     pending_home      [TRACKERS],
+    input wb_count_t                                    pending_count     [TRACKERS]
+);
+
+  localparam int TRACKER_INDEX_BITS = $clog2(TRACKERS_PER_BANK);
+
+  // Nothing moves while the logic behind a port is in reset
+  quiet_in_reset :
+  assert property (@(posedge clk) rst |-> request_grant == '0 && !req_valid && !rsp_in_ready)
+  else $error("cache agent request or response port active in reset");
+
+  quiet_in_always_on_reset :
+  assert property (@(posedge clk)
+      rst_always_on |-> !wb_in_ready && !snoop_rsp_in_ready && !rsp_out_valid)
+  else $error("cache agent response stream active in reset");
+
+  // Outputs hold until taken
+  req_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && !req_ready |=> req_valid && $stable(
+      req_hdr
+  ))
+  else $error("cache agent request changed while waiting");
+
+  bank_rsp_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_valid_q && !rsp_drain |=> rsp_valid_q && $stable(
+      rsp_hdr_q
+  ))
+  else $error("cache agent bank response changed while waiting");
+
+  rsp_out_stable :
+  assert property (@(posedge clk) disable iff (rst_always_on)
+      rsp_out_valid && !rsp_out_ready |=> rsp_out_valid && $stable(
+      rsp_out_hdr
+  ) && $stable(
+      rsp_out_data
+  ))
+  else $error("cache agent response stream changed while waiting");
+
+  request_valid_when_held :
+  assert property (@(posedge clk) disable iff (rst) req_valid == (request_fifo_count != '0))
+  else $error("cache agent request valid disagrees with its queue count");
+
+  stream_valid_when_held :
+  assert property (@(posedge clk) disable iff (rst_always_on) rsp_out_valid == (stream_count != '0))
+  else $error("cache agent response stream valid disagrees with its count");
+
+  // Victim slots never name the requested line or one line twice
+  victims_distinct :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid |->
+      !(req_hdr.victim0.valid && req_hdr.victim0.addr == req_hdr.addr) &&
+      !(req_hdr.victim1.valid && req_hdr.victim1.addr == req_hdr.addr) &&
+      !(req_hdr.victim0.valid && req_hdr.victim1.valid &&
+        req_hdr.victim0.addr == req_hdr.victim1.addr))
+  else $error("cache agent request %h carries a repeated victim", req_hdr.addr);
+
+  // Responses name an existing bank
+  rsp_bank_exists :
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_in_valid |-> int'(rsp_in_txn[TXN_BITS-1:TRACKER_INDEX_BITS]) < BANKS)
+  else $error("cache agent response for transaction %0d names no bank", rsp_in_txn);
+
+  // Victim queues stay packed toward the oldest slot
+  for (genvar h = 0; h < NUM_NODES; h++) begin : gen_home
+    queue_packed :
+    assert property (@(posedge clk) disable iff (rst)
+        ((queue_slot_valid[h] + 1'b1) & queue_slot_valid[h]) == '0)
+    else $error("victim queue %0d has a hole: %b", h, queue_slot_valid[h]);
+  end
+
+  // A WB never leads an unanswered request to its home by 128 or more
+  localparam wb_count_t WINDOW_LIMIT = wb_count_t'((1 << (WB_COUNT_BITS - 1)) - 1);
+
+  logic window_exceeded;
+
+  always_comb begin
+    window_exceeded = 1'b0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (wb_accept && pending[t] && pending_home[t] == wb_home &&
+          (wb_sent[wb_home] + 1'b1 - pending_count[t]) > WINDOW_LIMIT) begin
+        window_exceeded = 1'b1;
+      end
+    end
+  end
+
+  wb_window :
+  assert property (@(posedge clk) disable iff (rst || rst_always_on) !window_exceeded)
+  else $error("WB to home %0d taken 128 or more ahead of an unanswered request", wb_home);
+
+  // WBs to one home leave numbered one after another
+  wb_count_t [NUM_NODES-1:0] last_number;
+  logic      [NUM_NODES-1:0] number_seen;
+
+  always @(posedge clk) begin
+    if (rst_always_on) begin
+      last_number <= '0;
+      number_seen <= '0;
+    end else if (rsp_out_valid && rsp_out_ready && rsp_out_hdr.msg_type == MSG_WB) begin
+      wb_numbered :
+      assert (!number_seen[rsp_out_hdr.dst_node] ||
+              rsp_out_hdr.wb_count == last_number[rsp_out_hdr.dst_node] + 1'b1)
+      else
+        $error(
+            "WB to home %0d numbered %0d after %0d",
+            rsp_out_hdr.dst_node,
+            rsp_out_hdr.wb_count,
+            last_number[rsp_out_hdr.dst_node]
+        );
+      last_number[rsp_out_hdr.dst_node] <= rsp_out_hdr.wb_count;
+      number_seen[rsp_out_hdr.dst_node] <= 1'b1;
+    end
+  end
+
+endmodule
+
+`ifndef SYNTHESIS
+bind sp_cache_agent sp_cache_agent_checker #(
+    .SIZE        (SIZE),
+    .VICTIM_DEPTH(VICTIM_DEPTH)
+) u_sp_cache_agent_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .rst_always_on     (rst_always_on),
+    .request_grant     (request_grant),
+    .req_valid         (req_out.valid),
+    .req_ready         (req_out.ready),
+    .req_hdr           (req_out.hdr),
+    .rsp_in_valid      (rsp_in.valid),
+    .rsp_in_ready      (rsp_in.ready),
+    .rsp_in_txn        (rsp_in.hdr.txn),
+    .rsp_valid_q       (rsp_valid_q),
+    .rsp_drain         (rsp_drain),
+    .rsp_hdr_q         (rsp_hdr_q),
+    .wb_in_ready       (wb_in.ready),
+    .snoop_rsp_in_ready(snoop_rsp_in.ready),
+    .rsp_out_valid     (rsp_out.valid),
+    .rsp_out_ready     (rsp_out.ready),
+    .rsp_out_hdr       (rsp_out.hdr),
+    .rsp_out_data      (rsp_out.data),
+    .stream_count      (stream_count),
+    .queue_slot_valid  (queue_slot_valid),
+    .request_fifo_count(request_fifo_count),
+    .wb_accept         (wb_accept),
+    .wb_home           (wb_home),
+    .wb_sent           (wb_sent),
+    .pending           (u_window.pending),
+    .pending_home      (u_window.pending_home),
+    .pending_count     (u_window.pending_count)
+);
+`endif

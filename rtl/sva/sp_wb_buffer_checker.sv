@@ -1,0 +1,148 @@
+// Writeback buffer checker
+
+module sp_wb_buffer_checker
+  import sp_pkg::*;
+#(
+    parameter size_e SIZE = SIZE_FULL,
+    localparam int BANKS = cfg_banks(SIZE),
+    localparam int BANK_BITS = (BANKS > 1) ? $clog2(BANKS) : 1,
+    localparam int ENTRIES = cfg_wb_entries(SIZE)
+) (
+    input logic                       clk,
+    input logic                       rst,
+    input logic       [    BANKS-1:0] push_valid,
+    input logic       [    BANKS-1:0] push_grant,
+    input line_addr_t                 push_selected_addr,
+    input logic       [  ENTRIES-1:0] entry_valid,
+    input line_addr_t                 entry_addr        [ENTRIES],
+    input logic       [BANK_BITS-1:0] entry_bank        [ENTRIES],
+    input logic       [  ENTRIES-1:0] oldest_entry,
+    input logic       [  ENTRIES-1:0] send_entry,
+    input logic       [  ENTRIES-1:0] taken_entries,
+    input logic                       send_hold,
+    input logic       [    BANKS-1:0] take_valid,
+    input logic       [    BANKS-1:0] take_hit,
+    input logic       [    BANKS-1:0] done_valid,
+    input logic                       wb_valid,
+    input logic                       wb_ready,
+    input msg_hdr_t                   wb_hdr,
+    input line_data_t                 wb_data
+);
+
+  logic push_duplicate;
+  logic entry_duplicate;
+  logic oldest_taken;
+  int   freed_per_bank  [BANKS];
+
+  always_comb begin
+    push_duplicate  = 1'b0;
+    entry_duplicate = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_valid[e] && entry_addr[e] == push_selected_addr) begin
+        push_duplicate = 1'b1;
+      end
+      for (int f = e + 1; f < ENTRIES; f++) begin
+        if (entry_valid[e] && entry_valid[f] && entry_addr[e] == entry_addr[f]) begin
+          entry_duplicate = 1'b1;
+        end
+      end
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      freed_per_bank[b] = 0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if ((send_entry[e] || taken_entries[e]) && int'(entry_bank[e]) == b) begin
+          freed_per_bank[b]++;
+        end
+      end
+    end
+  end
+
+  assign oldest_taken = |(taken_entries & oldest_entry);
+
+  // Pushes
+  one_push :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(push_grant))
+  else $error("writeback buffer took two pushes in one cycle");
+
+  grant_with_valid :
+  assert property (@(posedge clk) disable iff (rst) (push_grant & ~push_valid) == '0)
+  else $error("writeback buffer granted a bank that was not pushing");
+
+  no_duplicate_push :
+  assert property (@(posedge clk) disable iff (rst) |push_grant |-> !push_duplicate)
+  else $error("writeback buffer push of a line it already holds");
+
+  no_duplicate_entries :
+  assert property (@(posedge clk) disable iff (rst) !entry_duplicate)
+  else $error("writeback buffer holds one line twice");
+
+  // Frees
+  hit_with_take :
+  assert property (@(posedge clk) disable iff (rst) (take_hit & ~take_valid) == '0)
+  else $error("writeback buffer take hit without a take");
+
+  take_not_sent :
+  assert property (@(posedge clk) disable iff (rst) (taken_entries & send_entry) == '0)
+  else $error("writeback buffer entry both taken and sent");
+
+  for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+    done_per_free :
+    assert property (@(posedge clk) disable iff (rst) freed_per_bank[b] == (done_valid[b] ? 1 : 0))
+    else $error("bank %0d saw %0d entries freed", b, freed_per_bank[b]);
+  end
+
+  // WB message
+  oldest_only :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(oldest_entry))
+  else $error("writeback buffer selected two entries to send");
+
+  valid_with_entry :
+  assert property (@(posedge clk) disable iff (rst) wb_valid |-> entry_valid != '0)
+  else $error("writeback buffer sent with no entry");
+
+  send_unless_empty :
+  assert property (@(posedge clk) disable iff (rst) entry_valid != '0 && !send_hold |-> wb_valid)
+  else $error("writeback buffer held back a WB without a reason");
+
+  wb_header :
+  assert property (@(posedge clk) disable iff (rst)
+      wb_valid |-> wb_hdr.msg_type == MSG_WB && wb_hdr.has_data && wb_hdr.wb_count == '0)
+  else $error("writeback buffer WB header malformed");
+
+  // A waiting WB changes only when a snoop takes it
+  wb_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      wb_valid && !wb_ready && !oldest_taken |=> (wb_valid || send_hold) && $stable(
+      wb_hdr
+  ) && $stable(
+      wb_data
+  ))
+  else $error("writeback buffer WB changed while waiting");
+
+endmodule
+
+`ifndef SYNTHESIS
+bind sp_wb_buffer sp_wb_buffer_checker #(
+    .SIZE(SIZE)
+) u_sp_wb_buffer_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .push_valid        (push_valid),
+    .push_grant        (push_grant),
+    .push_selected_addr(push_selected_addr),
+    .entry_valid       (entry_valid),
+    .entry_addr        (entry_addr),
+    .entry_bank        (entry_bank),
+    .oldest_entry      (oldest_entry),
+    .send_entry        (send_entry),
+    .taken_entries     (taken_entries),
+    .send_hold         (send_hold),
+    .take_valid        (take_valid),
+    .take_hit          (take_hit),
+    .done_valid        (done_valid),
+    .wb_valid          (wb_out.valid),
+    .wb_ready          (wb_out.ready),
+    .wb_hdr            (wb_out.hdr),
+    .wb_data           (wb_out.data)
+);
+`endif
