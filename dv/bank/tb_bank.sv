@@ -1,0 +1,1138 @@
+// Cache bank testbench
+
+module tb_bank;
+  import sp_pkg::*;
+  import sp_bank_pkg::*;
+  import bank_tb_pkg::*;
+
+  localparam node_id_t NODE = 2'd2;
+  localparam int MAX_ERRORS = 10;
+  localparam int WB_ENTRIES = FULL_WB_ENTRIES;
+  localparam int TXNS = CORE_MAX_OUTSTANDING;
+
+  // ---------------------------------------------------------------------
+  // Clock, reset and the bank
+
+  logic        clk;
+  logic        rst;
+  logic        test_enable;
+  cfg_t        cfg;
+  longint      cycle;
+  logic        clean_victim_valid;
+  line_addr_t  clean_victim_addr;
+  err_report_t err;
+  logic        gate_enable;
+  logic        init_done;
+
+  sp_bank_req_if req ();
+  sp_bank_rsp_if rsp ();
+  sp_msg_if home_req ();
+  sp_msg_if home_rsp ();
+  sp_wb_if wb ();
+  sp_engine_if engine ();
+
+  sp_bank #(
+      .SIZE   (SIZE),
+      .BANK   (BANK),
+      .RING_EN(1'b1)
+  ) u_bank (
+      .clk               (clk),
+      .rst               (rst),
+      .node_id           (NODE),
+      .test_enable       (test_enable),
+      .cfg               (cfg),
+      .req               (req),
+      .rsp               (rsp),
+      .home_req          (home_req),
+      .home_rsp          (home_rsp),
+      .wb                (wb),
+      .engine            (engine),
+      .clean_victim_valid(clean_victim_valid),
+      .clean_victim_addr (clean_victim_addr),
+      .err               (err),
+      .gate_enable       (gate_enable),
+      .init_done         (init_done)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // ---------------------------------------------------------------------
+  // Knobs set by each test
+
+  int                         issue_pct;
+  int                         unique_pct;
+  int                         upgrade_pct;
+  int                         evict_pct;
+  int                         write_pct;
+  int                         writeback_pct;
+  int                         illegal_pct;
+  int                         max_outstanding;
+  logic       [NUM_CORES-1:0] issuing;
+  int                         rsp_ready_pct;
+  int                         ack_delay_max;
+  int                         home_ready_pct;
+  int                         home_delay_min;
+  int                         home_delay_max;
+  int                         retry_pct;
+  int                         max_retries;
+  int                         fail_pct;
+  int                         grant_s_pct;
+  int                         grant_m_pct;
+  int                         upgrade_data_pct;
+  int                         engine_ready_pct;
+  int                         engine_delay_max;
+  int                         wb_ready_pct;
+  int                         wb_hold_min;
+  int                         wb_hold_max;
+  line_addr_t                 pool             [          $];
+  line_addr_t                 core_pool        [  NUM_CORES] [          $];
+  bit                         expect_err       [ err_kind_e];
+  bit                         check_mru;
+
+  // ---------------------------------------------------------------------
+  // Reference state
+
+  core_line_e                 core_state       [  NUM_CORES] [line_addr_t];
+  line_data_t                 core_data        [  NUM_CORES] [line_addr_t];
+  bit                         ack_wait         [  NUM_CORES] [line_addr_t];
+  line_data_t                 golden           [line_addr_t];
+  line_data_t                 memory           [line_addr_t];
+  state_e                     node_state       [line_addr_t];
+  bit                         home_pending     [line_addr_t];
+  int                         failed_lines     [line_addr_t];
+  bit                         lost_lines       [line_addr_t];
+
+  // Core requests in flight
+  bit                         out_valid        [  NUM_CORES] [       TXNS];
+  core_op_e                   out_op           [  NUM_CORES] [       TXNS];
+  line_addr_t                 out_line         [  NUM_CORES] [       TXNS];
+  longint                     out_start        [  NUM_CORES] [       TXNS];
+  bit                         out_measure      [  NUM_CORES] [       TXNS];
+  int                         line_txn         [  NUM_CORES] [line_addr_t];
+
+  typedef enum int {
+    PRESENT_IDLE,
+    PRESENT_WAKE,
+    PRESENT_VALID
+  } present_e;
+
+  present_e   present      [NUM_CORES];
+  core_op_e   present_op   [NUM_CORES];
+  core_txn_t  present_txn  [NUM_CORES];
+  line_addr_t present_addr [NUM_CORES];
+  line_data_t present_data [NUM_CORES];
+  bit         measure_next;
+
+  typedef struct {
+    core_txn_t  txn;
+    line_addr_t line;
+    longint     due;
+  } ack_t;
+
+  ack_t   ack_queue          [ NUM_CORES] [$];
+
+  // Statistics and results
+  int     errors;
+  int     fills;
+  int     hits_measured;
+  int     latency_min;
+  int     latency_max;
+  longint latency_sum;
+  int     home_requests;
+  int     retries_sent;
+  int     evictions;
+  int     writebacks;
+  int     clean_reports;
+  int     victims_in_request;
+  int     engine_requests;
+  int     err_seen           [err_kind_e];
+  longint last_activity;
+
+  string  test_name;
+  string  result_name;
+
+  task automatic fail(string message);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, message);
+    if (errors >= MAX_ERRORS) begin
+      $display("FAIL %s: %s", result_name, message);
+      $finish;
+    end
+  endtask
+
+  function automatic line_data_t golden_of(line_addr_t line);
+    if (!golden.exists(line)) begin
+      golden[line] = initial_data(line);
+      memory[line] = initial_data(line);
+    end
+    return golden[line];
+  endfunction
+
+  function automatic core_line_e state_of(int c, line_addr_t line);
+    return core_state[c].exists(line) ? core_state[c][line] : CORE_I;
+  endfunction
+
+  function automatic bit any_core_holds(line_addr_t line);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (state_of(c, line) != CORE_I) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int lines_in_set(int set);
+    int count;
+    count = 0;
+    foreach (node_state[line]) begin
+      if (set_of_line(line) == set) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int enabled_ways();
+    int ways;
+    ways = 0;
+    for (int g = 0; g < WAY_GROUPS; g++) begin
+      ways += cfg.way_group_enable[g] ? WAY_GROUP_WAYS : 0;
+    end
+    return ways;
+  endfunction
+
+  // Recently used line of each set, for the replacement check
+  line_addr_t recent_line[int];
+
+  // A line leaves the node: it must be present, unrequested and in no core
+  task automatic check_eviction(line_addr_t line, string how);
+    if (!node_state.exists(line)) begin
+      fail($sformatf("%s of line %h that the node does not hold", how, line));
+    end
+    if (home_pending.exists(line)) begin
+      fail($sformatf("%s of line %h with a request in flight", how, line));
+    end
+    if (any_core_holds(line)) begin
+      fail($sformatf("%s of line %h still held by a core", how, line));
+    end
+    if (check_mru && recent_line.exists(
+            set_of_line(line)
+        ) && (recent_line[set_of_line(
+            line
+        )] == line)) begin
+      fail($sformatf("%s of line %h, the most recently used line of its set", how, line));
+    end
+    node_state.delete(line);
+    evictions++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Core models
+
+
+  task automatic core_response();
+    int         c;
+    int         txn;
+    core_op_e   op;
+    line_addr_t line;
+    line_data_t expected;
+
+    if (!(rsp.valid && rsp.ready)) begin
+      return;
+    end
+    last_activity = cycle;
+    c = int'(rsp.core);
+    txn = int'(rsp.txn);
+    if (!out_valid[c][txn]) begin
+      fail($sformatf("response to core %0d txn %0d with no request", c, txn));
+      return;
+    end
+    op   = out_op[c][txn];
+    line = out_line[c][txn];
+
+    if (out_measure[c][txn]) begin
+      int latency;
+      latency = int'(cycle - out_start[c][txn]);
+      hits_measured++;
+      latency_sum += longint'(latency);
+      latency_min = (latency < latency_min) ? latency : latency_min;
+      latency_max = (latency > latency_max) ? latency : latency_max;
+    end
+
+    case (op)
+      CORE_RD_SHARED, CORE_RD_UNIQUE, CORE_UPGRADE: begin
+        if (rsp.kind == CORE_FILL_ERROR) begin
+          if (failed_lines.exists(line) && (failed_lines[line] > 0)) begin
+            failed_lines[line]--;
+          end else begin
+            fail($sformatf("error completion of core %0d request for %h", c, line));
+          end
+          out_valid[c][txn] = 1'b0;
+          line_txn[c].delete(line);
+          return;
+        end
+
+        if (rsp.kind == CORE_FILL_GRANT) begin
+          if ((op != CORE_UPGRADE) || (state_of(c, line) != CORE_S)) begin
+            fail($sformatf("grant without data to core %0d for %h", c, line));
+          end
+          if (rsp.state != STATE_E) begin
+            fail("grant not in E");
+          end
+        end else if (rsp.kind == CORE_FILL_DATA) begin
+          expected = golden_of(line);
+          if (rsp.poison != '0) begin
+            if (!lost_lines.exists(line)) begin
+              fail($sformatf("poisoned fill of %h", line));
+            end
+          end else if (rsp.data != expected) begin
+            fail($sformatf("core %0d read stale data for %h", c, line));
+          end
+          if ((op != CORE_RD_SHARED) && (rsp.state != STATE_E)) begin
+            fail($sformatf("unique request of core %0d for %h granted %s", c, line, rsp.state.name()
+                 ));
+          end
+          if ((rsp.state != STATE_S) && (rsp.state != STATE_E)) begin
+            fail($sformatf("fill in state %s", rsp.state.name()));
+          end
+          core_data[c][line] = rsp.data;
+        end else begin
+          fail($sformatf("completion kind %s for a read", rsp.kind.name()));
+        end
+
+        // One writer or many readers among the cores
+        for (int d = 0; d < NUM_CORES; d++) begin
+          if (d != c) begin
+            core_line_e other;
+            other = state_of(d, line);
+            if ((rsp.state == STATE_E) && (other != CORE_I)) begin
+              fail($sformatf(
+                   "core %0d granted E for %h while core %0d holds %s", c, line, d, other.name()));
+            end
+            if ((rsp.state == STATE_S) && (other != CORE_I) && (other != CORE_S)) begin
+              fail($sformatf(
+                   "core %0d granted S for %h while core %0d holds %s", c, line, d, other.name()));
+            end
+          end
+        end
+
+        if (!node_state.exists(line)) begin
+          fail($sformatf("core %0d filled %h that the node does not hold", c, line));
+        end
+        core_state[c][line] = (rsp.state == STATE_E) ? CORE_E : CORE_S;
+        ack_wait[c][line] = 1'b1;
+        recent_line[set_of_line(line)] = line;
+        ack_queue[c].push_back('{txn: core_txn_t'(txn), line: line,
+                               due: cycle + longint'(between(1, ack_delay_max))});
+        fills++;
+      end
+
+      CORE_WB_DIRTY: begin
+        if (rsp.kind != CORE_FILL_WB_COMP) begin
+          fail($sformatf("writeback of core %0d completed with %s", c, rsp.kind.name()));
+        end
+        if (state_of(c, line) == CORE_WB) begin
+          core_state[c][line] = CORE_I;
+        end
+        out_valid[c][txn] = 1'b0;
+        line_txn[c].delete(line);
+      end
+
+      default: begin
+        if (rsp.kind != CORE_FILL_ERROR) begin
+          fail("illegal opcode not completed with an error");
+        end
+        out_valid[c][txn] = 1'b0;
+      end
+    endcase
+  endtask
+
+  task automatic core_step(int c);
+    // Acknowledge fills
+    req.fill_ack_valid[c] <= 1'b0;
+    if ((ack_queue[c].size() > 0) && (ack_queue[c][0].due <= cycle)) begin
+      ack_t ack;
+      ack = ack_queue[c].pop_front();
+      req.fill_ack_valid[c] <= 1'b1;
+      req.fill_ack_txn[c]   <= ack.txn;
+      ack_wait[c].delete(ack.line);
+      out_valid[c][int'(ack.txn)] = 1'b0;
+      line_txn[c].delete(ack.line);
+      last_activity = cycle;
+    end
+
+    // Request taken by the bank
+    if (req.valid[c] && req.ready[c]) begin
+      present[c] = PRESENT_IDLE;
+      req.valid[c] <= 1'b0;
+      req.wake[c]  <= 1'b0;
+      out_start[c][int'(present_txn[c])] = cycle;
+      last_activity = cycle;
+    end
+
+    // Store into a line held exclusively
+    if ((pool_size(c) > 0) && chance(write_pct)) begin
+      line_addr_t line;
+      line = pick_line(c);
+      if (((state_of(
+              c, line
+          ) == CORE_E) || (state_of(
+              c, line
+          ) == CORE_M)) && !ack_wait[c].exists(
+              line
+          )) begin
+        golden[line]        = random_data();
+        core_data[c][line]  = golden[line];
+        core_state[c][line] = CORE_M;
+      end
+    end
+
+    // Move a chosen request onto the channel, one cycle after its wake
+    if (present[c] == PRESENT_WAKE) begin
+      present[c] = PRESENT_VALID;
+      req.valid[c] <= 1'b1;
+      req.op[c]    <= present_op[c];
+      req.txn[c]   <= present_txn[c];
+      req.addr[c]  <= present_addr[c];
+      req.data[c]  <= present_data[c];
+    end
+
+    if (issuing[c] && (present[c] == PRESENT_IDLE) && (pool_size(c) > 0) && chance(issue_pct)) begin
+      core_issue(c);
+    end
+  endtask
+
+  // A core uses its own pool when it has one
+  function automatic int pool_size(int c);
+    return (core_pool[c].size() > 0) ? core_pool[c].size() : pool.size();
+  endfunction
+
+  function automatic line_addr_t pick_line(int c);
+    if (core_pool[c].size() > 0) begin
+      return core_pool[c][$urandom%core_pool[c].size()];
+    end
+    return pool[$urandom%pool.size()];
+  endfunction
+
+  function automatic int free_txn(int c);
+    int count;
+    int free;
+    count = 0;
+    free  = -1;
+    for (int t = 0; t < TXNS; t++) begin
+      if (out_valid[c][t]) begin
+        count++;
+      end else if (free < 0) begin
+        free = t;
+      end
+    end
+    return (count < max_outstanding) ? free : -1;
+  endfunction
+
+  task automatic core_issue(int c);
+    line_addr_t line;
+    core_line_e state;
+    core_op_e   op;
+    int         txn;
+    bit         send;
+
+    line  = pick_line(c);
+    state = state_of(c, line);
+    txn   = free_txn(c);
+    if (line_txn[c].exists(line) || ack_wait[c].exists(line) || (txn < 0)) begin
+      return;
+    end
+
+    send = 1'b1;
+    case (state)
+      CORE_I:  op = chance(unique_pct) ? CORE_RD_UNIQUE : CORE_RD_SHARED;
+      CORE_S: begin
+        if (chance(upgrade_pct)) begin
+          op = CORE_UPGRADE;
+        end else if (chance(evict_pct)) begin
+          op = CORE_EVICT_CLEAN;
+        end else begin
+          send = 1'b0;
+        end
+      end
+      CORE_E: begin
+        if (chance(evict_pct)) begin
+          op = CORE_EVICT_CLEAN;
+        end else begin
+          send = 1'b0;
+        end
+      end
+      CORE_M: begin
+        if (chance(writeback_pct)) begin
+          op = CORE_WB_DIRTY;
+        end else begin
+          send = 1'b0;
+        end
+      end
+      default: send = 1'b0;
+    endcase
+    if (!send) begin
+      return;
+    end
+    if (chance(illegal_pct)) begin
+      op = core_op_e'(3'd5 + 3'($urandom % 3));
+    end
+
+    present[c]      = PRESENT_WAKE;
+    present_op[c]   = op;
+    present_txn[c]  = core_txn_t'(txn);
+    present_addr[c] = line;
+    present_data[c] = '0;
+    req.wake[c] <= 1'b1;
+
+    case (op)
+      CORE_EVICT_CLEAN: begin
+        core_state[c][line] = CORE_I;
+        present_txn[c]      = '0;
+        return;
+      end
+      CORE_WB_DIRTY: begin
+        present_data[c]     = core_data[c][line];
+        core_state[c][line] = CORE_WB;
+      end
+      default: begin
+      end
+    endcase
+
+    out_valid[c][txn]   = 1'b1;
+    out_op[c][txn]      = op;
+    out_line[c][txn]    = line;
+    out_measure[c][txn] = measure_next;
+    if ((op == CORE_RD_SHARED) || (op == CORE_RD_UNIQUE) || (op == CORE_UPGRADE) ||
+        (op == CORE_WB_DIRTY)) begin
+      line_txn[c][line] = txn;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Coherence engine model
+
+  typedef struct {
+    logic [ENGINE_TAG_BITS-1:0] tag;
+    core_snp_op_e               op;
+    line_addr_t                 addr;
+    core_mask_t                 cores;
+    longint                     due;
+  } snoop_t;
+
+  snoop_t snoops[$];
+
+  task automatic engine_step();
+    engine.done_valid <= 1'b0;
+    engine.request_ready <= chance(engine_ready_pct);
+
+    if (engine.request_valid && engine.request_ready) begin
+      snoop_t snoop;
+      logic   victim;
+      snoop.tag   = engine.request_tag;
+      snoop.op    = engine.request_op;
+      snoop.addr  = engine.request_addr;
+      snoop.cores = engine.request_cores;
+      snoop.due   = cycle + longint'(between(1, engine_delay_max));
+      victim      = snoop.tag[ENGINE_TAG_BITS-1];
+      engine_requests++;
+      last_activity = cycle;
+
+      if (victim && (snoop.op != CORE_SNP_INV)) begin
+        fail("back-invalidation is not SnpInv");
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        core_line_e state;
+        state = state_of(c, snoop.addr);
+        if (victim && (state != CORE_I) && !snoop.cores[c]) begin
+          fail($sformatf(
+               "back-invalidation of %h misses core %0d in %s", snoop.addr, c, state.name()));
+        end
+        if ((state == CORE_E || state == CORE_M || state == CORE_WB) && !snoop.cores[c]) begin
+          fail($sformatf("snoop of %h misses owner core %0d", snoop.addr, c));
+        end
+        if (snoop.cores[c] && ack_wait[c].exists(snoop.addr)) begin
+          fail($sformatf(
+               "snoop of %h reaches core %0d before its fill acknowledgment", snoop.addr, c));
+        end
+      end
+      snoops.push_back(snoop);
+    end
+
+    foreach (snoops[i]) begin
+      if (snoops[i].due <= cycle) begin
+        snoop_t     snoop;
+        core_mask_t shared;
+        logic       dirty;
+        line_data_t data;
+        snoop  = snoops[i];
+        shared = '0;
+        dirty  = 1'b0;
+        data   = '0;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (snoop.cores[c]) begin
+            core_line_e state;
+            state = state_of(c, snoop.addr);
+            if ((state == CORE_M) || (state == CORE_WB)) begin
+              dirty = 1'b1;
+              data  = core_data[c][snoop.addr];
+            end
+            if ((snoop.op == CORE_SNP_SHARED) && (state != CORE_I) && (state != CORE_WB)) begin
+              core_state[c][snoop.addr] = CORE_S;
+              shared[c] = 1'b1;
+            end else if (state != CORE_I) begin
+              core_state[c][snoop.addr] = CORE_I;
+            end
+          end
+        end
+        engine.done_valid  <= 1'b1;
+        engine.done_tag    <= snoop.tag;
+        engine.done_shared <= shared;
+        engine.done_dirty  <= dirty;
+        engine.done_data   <= data;
+        snoops.delete(i);
+        last_activity = cycle;
+        break;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Home model
+
+  typedef struct {
+    txn_t       txn;
+    msg_type_e  msg_type;
+    line_addr_t addr;
+    longint     due;
+  } answer_t;
+
+  answer_t    answers     [    $];
+  bit         txn_active  [txn_t];
+  int         txn_retries [txn_t];
+  bit         txn_reserved[txn_t];
+  line_addr_t txn_addr    [txn_t];
+  msg_type_e  txn_type    [txn_t];
+
+  task automatic home_step();
+    home_req.ready <= chance(home_ready_pct);
+
+    if (home_req.valid && home_req.ready) begin
+      msg_hdr_t hdr;
+      hdr = home_req.hdr;
+      home_requests++;
+      last_activity = cycle;
+
+      if ((hdr.src_node != NODE) || (hdr.requester.io != 1'b0) ||
+          (hdr.requester.node != NODE) || (hdr.dst_node != home_of(
+              hdr.addr
+          ))) begin
+        fail($sformatf("request header fields wrong for %h", hdr.addr));
+      end
+      if ((int'(hdr.txn) / TRACKERS_PER_BANK) != BANK) begin
+        fail($sformatf("request txn %0d outside the bank", hdr.txn));
+      end
+      if ((hdr.msg_type != MSG_RD_SHARED) && (hdr.msg_type != MSG_RD_UNIQUE) &&
+          (hdr.msg_type != MSG_UPGRADE)) begin
+        fail($sformatf("request type %s", hdr.msg_type.name()));
+      end
+
+      if (txn_active.exists(hdr.txn)) begin
+        // Resend after a Retry
+        if ((hdr.addr != txn_addr[hdr.txn]) || (hdr.msg_type != txn_type[hdr.txn])) begin
+          fail("resend differs from the retried request");
+        end
+        if (int'(hdr.retry_count) != txn_retries[hdr.txn]) begin
+          fail($sformatf(
+               "resend of %h carries retry count %0d, expected %0d",
+               hdr.addr,
+               hdr.retry_count,
+               txn_retries[hdr.txn]
+               ));
+        end
+        if (hdr.reserved != txn_reserved[hdr.txn]) begin
+          fail("resend does not carry its reservation");
+        end
+        if (hdr.victim0.valid) begin
+          fail("resend repeats its victim address");
+        end
+      end else begin
+        if (hdr.retry_count != '0) begin
+          fail("new request with a retry count");
+        end
+        if (home_pending.exists(hdr.addr)) begin
+          fail($sformatf("second request in flight for %h", hdr.addr));
+        end
+        if (hdr.msg_type == MSG_UPGRADE) begin
+          if (!node_state.exists(hdr.addr) || (node_state[hdr.addr] != STATE_S)) begin
+            fail($sformatf("Upgrade for %h that the node does not hold in S", hdr.addr));
+          end
+        end else if (node_state.exists(hdr.addr)) begin
+          fail($sformatf("%s for %h that the node already holds", hdr.msg_type.name(), hdr.addr));
+        end
+
+        // The miss's own clean victim
+        if (hdr.victim0.valid) begin
+          line_addr_t victim;
+          victim = hdr.victim0.addr;
+          if (set_of_line(victim) != set_of_line(hdr.addr)) begin
+            fail("victim address outside the set of its miss");
+          end
+          if (golden_of(victim) != memory[victim]) begin
+            fail($sformatf("dirty line %h reported as a clean victim", victim));
+          end
+          if (node_state.exists(victim) && (node_state[victim] == STATE_M)) begin
+            fail($sformatf("line %h held in M reported as a clean victim", victim));
+          end
+          check_eviction(victim, "request victim");
+          victims_in_request++;
+        end
+
+        txn_active[hdr.txn]    = 1'b1;
+        txn_retries[hdr.txn]   = 0;
+        txn_reserved[hdr.txn]  = 1'b0;
+        txn_addr[hdr.txn]      = hdr.addr;
+        txn_type[hdr.txn]      = hdr.msg_type;
+        home_pending[hdr.addr] = 1'b1;
+      end
+
+      answers.push_back('{txn: hdr.txn, msg_type: hdr.msg_type, addr: hdr.addr,
+                        due: cycle + longint'(between(home_delay_min, home_delay_max))});
+    end
+
+    // Present one answer at a time, held until the bank takes it
+    if (home_rsp.valid && home_rsp.ready) begin
+      home_rsp.valid <= 1'b0;
+      last_activity = cycle;
+    end else if (!home_rsp.valid) begin
+      foreach (answers[i]) begin
+        if (answers[i].due <= cycle) begin
+          home_answer(answers[i]);
+          answers.delete(i);
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic home_answer(answer_t answer);
+    msg_hdr_t   hdr;
+    line_data_t data;
+
+    hdr           = '0;
+    hdr.src_node  = home_of(answer.addr);
+    hdr.dst_node  = NODE;
+    hdr.requester = '{io: 1'b0, node: NODE};
+    hdr.txn       = answer.txn;
+    hdr.addr      = answer.addr;
+    data          = '0;
+
+    if ((txn_retries[answer.txn] < max_retries) && chance(retry_pct)) begin
+      hdr.msg_type = MSG_RETRY;
+      hdr.reserved = txn_retries[answer.txn] >= int'(cfg.retry_limit);
+      txn_reserved[answer.txn] = hdr.reserved;
+      txn_retries[answer.txn]++;
+      retries_sent++;
+    end else if (chance(fail_pct)) begin
+      hdr.msg_type = MSG_COMP;
+      hdr.error    = 1'b1;
+      txn_active.delete(answer.txn);
+      home_pending.delete(answer.addr);
+      failed_lines[answer.addr] = NUM_CORES;
+    end else begin
+      if ((answer.msg_type == MSG_UPGRADE) && !chance(upgrade_data_pct)) begin
+        hdr.msg_type = MSG_GRANT_E;
+        hdr.state    = STATE_E;
+      end else begin
+        hdr.msg_type = MSG_DATA;
+        hdr.has_data = 1'b1;
+        if (answer.msg_type == MSG_RD_SHARED) begin
+          hdr.state = chance(grant_s_pct) ? STATE_S : STATE_E;
+        end else begin
+          hdr.state = chance(grant_m_pct) ? STATE_M : STATE_E;
+        end
+        data = golden_of(answer.addr);
+      end
+      node_state[answer.addr] = hdr.state;
+      txn_active.delete(answer.txn);
+      home_pending.delete(answer.addr);
+    end
+
+    home_rsp.valid <= 1'b1;
+    home_rsp.hdr   <= hdr;
+    home_rsp.data  <= data;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Writeback buffer model
+
+  logic       [WB_ENTRIES-1:0] wb_valid;
+  logic       [WB_ENTRIES-1:0] wb_done;
+  line_addr_t                  wb_addr  [WB_ENTRIES];
+  longint                      wb_free  [WB_ENTRIES];
+
+  task automatic wb_step();
+
+    if (wb.push_valid && wb.push_ready) begin
+      line_addr_t line;
+      line = wb.push_addr;
+      last_activity = cycle;
+      if ((wb.push_poison == '0) && (wb.push_data != golden_of(line))) begin
+        fail($sformatf("writeback of %h carries stale data", line));
+      end
+      check_eviction(line, "writeback");
+      memory[line] = wb.push_data;
+      writebacks++;
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        if (!wb_valid[e]) begin
+          wb_valid[e] = 1'b1;
+          wb_addr[e]  = line;
+          wb_free[e]  = cycle + longint'(between(wb_hold_min, wb_hold_max));
+          break;
+        end
+      end
+    end
+
+    // An entry stays visible in the cycle of its done, as in the buffer
+    wb.done_valid <= 1'b0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      if (wb_done[e]) begin
+        wb_done[e]  = 1'b0;
+        wb_valid[e] = 1'b0;
+      end
+    end
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      if (wb_valid[e] && !wb_done[e] && (wb_free[e] <= cycle)) begin
+        wb_done[e] = 1'b1;
+        wb.done_valid <= 1'b1;
+        wb.done_addr  <= wb_addr[e];
+        last_activity = cycle;
+        break;
+      end
+    end
+
+    wb.push_ready <= chance(wb_ready_pct) && (wb_valid != '1);
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      wb.entry_valid[e] <= wb_valid[e];
+      wb.entry_addr[e]  <= wb_addr[e];
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Clean victims and error reports
+
+  task automatic monitor_step();
+    if (clean_victim_valid) begin
+      line_addr_t line;
+      line = clean_victim_addr;
+      last_activity = cycle;
+      if (golden_of(line) != memory[line]) begin
+        fail($sformatf("dirty line %h reported clean", line));
+      end
+      if (node_state.exists(line) && (node_state[line] == STATE_M)) begin
+        fail($sformatf("line %h held in M reported clean", line));
+      end
+      check_eviction(line, "clean victim report");
+      clean_reports++;
+    end
+
+    if (err.valid) begin
+      last_activity = cycle;
+      if (expect_err.exists(err.kind)) begin
+        err_seen[err.kind] = err_seen.exists(err.kind) ? err_seen[err.kind] + 1 : 1;
+        $display("[%0d] error report %s for %h", cycle, err.kind.name(), err.addr);
+      end else begin
+        fail($sformatf("unexpected error report %s for %h", err.kind.name(), err.addr));
+      end
+    end
+  endtask
+
+  // Every model steps once per clock, in a fixed order
+  always @(posedge clk) begin
+    if (!rst) begin
+      core_response();
+      engine_step();
+      home_step();
+      wb_step();
+      monitor_step();
+      for (int c = 0; c < NUM_CORES; c++) begin
+        core_step(c);
+      end
+      rsp.ready <= chance(rsp_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequences
+
+  // A reset loses the cached lines and everything in flight. Memory keeps
+  // what was written back, and the cores start empty.
+  task automatic clear_models();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_state[c].delete();
+      core_data[c].delete();
+      ack_wait[c].delete();
+      line_txn[c].delete();
+      ack_queue[c].delete();
+      for (int t = 0; t < TXNS; t++) begin
+        out_valid[c][t] = 1'b0;
+      end
+    end
+    foreach (memory[line]) begin
+      golden[line] = memory[line];
+    end
+    node_state.delete();
+    home_pending.delete();
+    failed_lines.delete();
+    recent_line.delete();
+    answers.delete();
+    snoops.delete();
+    txn_active.delete();
+    txn_retries.delete();
+    txn_reserved.delete();
+  endtask
+
+  task automatic reset_bank();
+    rst                  = 1'b1;
+    req.valid            = '0;
+    req.wake             = '0;
+    req.fill_ack_valid   = '0;
+    req.op               = '0;
+    req.txn              = '0;
+    req.addr             = '0;
+    req.data             = '0;
+    req.fill_ack_txn     = '0;
+    rsp.ready            = 1'b0;
+    home_req.ready       = 1'b0;
+    home_rsp.valid       = 1'b0;
+    home_rsp.hdr         = '0;
+    home_rsp.data        = '0;
+    wb.push_ready        = 1'b0;
+    wb.entry_valid       = '0;
+    wb.entry_addr        = '0;
+    wb.done_valid        = 1'b0;
+    wb.done_addr         = '0;
+    wb.take_hit          = 1'b0;
+    wb.take_data         = '0;
+    wb.take_poison       = '0;
+    engine.request_ready = 1'b0;
+    engine.done_valid    = 1'b0;
+    engine.done_tag      = '0;
+    engine.done_shared   = '0;
+    engine.done_dirty    = 1'b0;
+    engine.done_data     = '0;
+    wb_valid             = '0;
+    wb_done              = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      present[c] = PRESENT_IDLE;
+    end
+    clear_models();
+    repeat (4) @(posedge clk);
+    rst = 1'b0;
+    wait (init_done);
+    @(posedge clk);
+    $display("[%0d] bank initialized", cycle);
+  endtask
+
+  function automatic bit drained();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (present[c] != PRESENT_IDLE || ack_queue[c].size() != 0) begin
+        return 1'b0;
+      end
+      for (int t = 0; t < TXNS; t++) begin
+        if (out_valid[c][t]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return (answers.size() == 0) && !home_rsp.valid && (snoops.size() == 0) && (wb_valid == '0);
+  endfunction
+
+  // Stop issuing and wait until every request is answered
+  task automatic drain(int limit);
+    longint start;
+    issuing = '0;
+    start   = cycle;
+    while (!drained() || (cycle - last_activity < 40)) begin
+      @(posedge clk);
+      if (cycle - start > longint'(limit)) begin
+        fail("requests still outstanding at the drain limit");
+        report_hang();
+        return;
+      end
+    end
+  endtask
+
+  task automatic report_hang();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int t = 0; t < TXNS; t++) begin
+        if (out_valid[c][t]) begin
+          $display("  core %0d txn %0d %s %h outstanding", c, t, out_op[c][t].name(),
+                   out_line[c][t]);
+        end
+      end
+    end
+    $display("  answers %0d, snoops %0d, trackers busy %b, queue %b", answers.size(),
+             snoops.size(), u_bank.tracker_busy, u_bank.queue_valid);
+  endtask
+
+  task automatic check_capacity();
+    int checked[int];
+    foreach (node_state[line]) begin
+      int set;
+      set = set_of_line(line);
+      if (!checked.exists(set)) begin
+        checked[set] = 1;
+        if (lines_in_set(set) > enabled_ways()) begin
+          fail($sformatf(
+               "set %0d holds %0d lines in %0d enabled ways", set, lines_in_set(set), enabled_ways()
+               ));
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      foreach (core_state[c][line]) begin
+        if ((core_state[c][line] != CORE_I) && !node_state.exists(line)) begin
+          fail($sformatf("core %0d holds %h outside the inclusive cache", c, line));
+        end
+      end
+    end
+  endtask
+
+  task automatic set_defaults();
+    issue_pct        = 30;
+    unique_pct       = 30;
+    upgrade_pct      = 30;
+    evict_pct        = 10;
+    write_pct        = 5;
+    writeback_pct    = 30;
+    illegal_pct      = 0;
+    max_outstanding  = 4;
+    issuing          = '0;
+    rsp_ready_pct    = 90;
+    ack_delay_max    = 4;
+    home_ready_pct   = 80;
+    home_delay_min   = 4;
+    home_delay_max   = 30;
+    retry_pct        = 0;
+    max_retries      = 6;
+    fail_pct         = 0;
+    grant_s_pct      = 10;
+    grant_m_pct      = 5;
+    upgrade_data_pct = 10;
+    engine_ready_pct = 80;
+    engine_delay_max = 12;
+    wb_ready_pct     = 80;
+    wb_hold_min      = 2;
+    wb_hold_max      = 20;
+    measure_next     = 1'b0;
+    check_mru        = 1'b0;
+    cfg              = CFG_DEFAULT;
+    test_enable      = 1'b0;
+    latency_min      = 1000;
+    latency_max      = 0;
+    latency_sum      = 0;
+    hits_measured    = 0;
+  endtask
+
+  function automatic void make_pool(int first_set, int sets, int lines_per_set);
+    for (int s = 0; s < sets; s++) begin
+      for (int l = 0; l < lines_per_set; l++) begin
+        pool.push_back(make_line(first_set + s, 'h100 + l));
+      end
+    end
+  endfunction
+
+  // Start one request without waiting for it
+  task automatic start_request(int c, core_op_e op, line_addr_t line, bit measure, output int txn);
+    txn = free_txn(c);
+    while (present[c] != PRESENT_IDLE || txn < 0) begin
+      @(posedge clk);
+      txn = free_txn(c);
+    end
+    present[c]      = PRESENT_WAKE;
+    present_op[c]   = op;
+    present_txn[c]  = core_txn_t'(txn);
+    present_addr[c] = line;
+    present_data[c] = (op == CORE_WB_DIRTY) ? core_data[c][line] : '0;
+    req.wake[c] <= 1'b1;
+    if (op == CORE_EVICT_CLEAN) begin
+      core_state[c][line] = CORE_I;
+      present_txn[c] = '0;
+    end else begin
+      if (op == CORE_WB_DIRTY) begin
+        core_state[c][line] = CORE_WB;
+      end
+      out_valid[c][txn]   = 1'b1;
+      out_op[c][txn]      = op;
+      out_line[c][txn]    = line;
+      out_measure[c][txn] = measure;
+      line_txn[c][line]   = txn;
+    end
+  endtask
+
+  task automatic finish_request(int c, int txn);
+    while (present[c] != PRESENT_IDLE || out_valid[c][txn] || ack_queue[c].size() != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Issue one request and wait for it to finish
+  task automatic single_request(int c, core_op_e op, line_addr_t line, bit measure);
+    int txn;
+    start_request(c, op, line, measure, txn);
+    finish_request(c, txn);
+  endtask
+
+  `include "bank_tests.svh"
+
+  // ---------------------------------------------------------------------
+  // Test selection
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "bank_misses";
+    end
+    if (!$value$plusargs("NAME=%s", result_name)) begin
+      result_name = test_name;
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("test %s seed %0d", test_name, seed);
+
+    cycle         = 0;
+    errors        = 0;
+    last_activity = 0;
+    set_defaults();
+    reset_bank();
+
+    case (test_name)
+      "bank_hits":      test_hits();
+      "bank_misses":    test_misses();
+      "bank_conflicts": test_conflicts();
+      "bank_ecc":       test_ecc();
+      "bank_lru":       test_lru();
+      "bank_gate":      test_gate();
+      default:          fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    check_capacity();
+    if (errors == 0) begin
+      $display("PASS %s", result_name);
+    end else begin
+      $display("FAIL %s: %0d errors", result_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

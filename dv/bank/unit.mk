@@ -1,0 +1,53 @@
+# Cache bank tests
+#
+# The testbench is built once per cache size, and each test runs that binary
+# with its test name and seed.
+
+BANK_TB_DEPENDS := rtl/lib.f rtl/lint_waivers.vlt dv/bank/bank.f \
+	$(wildcard rtl/pkg/*.sv rtl/if/*.sv rtl/lib/*.sv rtl/cache/sp_bank*.sv \
+	rtl/cache/sp_tag_pipe*.sv rtl/cache/sp_miss_tracker*.sv rtl/cache/sp_data_array.sv \
+	rtl/sva/sp_bank*.sv rtl/sva/sp_tag_pipe*.sv rtl/sva/sp_miss_tracker*.sv \
+	rtl/sva/sp_data_array*.sv dv/bank/*.sv dv/bank/*.svh)
+
+BANK_CONFIGS := full layout
+bank_full_FLAGS :=
+bank_layout_FLAGS := +define+BANK_LAYOUT
+
+# Each test is a configuration and its plusargs
+bank_hits_RUN := full +TEST=bank_hits +SEED=1
+bank_misses_RUN := full +TEST=bank_misses +SEED=1
+bank_conflicts_RUN := full +TEST=bank_conflicts +SEED=1
+bank_ecc_RUN := full +TEST=bank_ecc +SEED=1
+bank_lru_RUN := full +TEST=bank_lru +SEED=1
+bank_gate_RUN := full +TEST=bank_gate +SEED=1
+bank_misses_layout_RUN := layout +TEST=bank_misses +SEED=2
+
+BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout
+
+# A failed build leaves no binary, and every test of that configuration then reports it
+define bank_build
+$(BUILD_DIR)/test/bank_tb_$(1)/obj/sim: $(BANK_TB_DEPENDS)
+	@mkdir -p $(BUILD_DIR)/test/bank_tb_$(1)
+	@echo "build bank testbench ($(1))"
+	@rm -f $$@
+	@$(VERILATOR) $(VERILATOR_FLAGS) $(bank_$(1)_FLAGS) --top-module tb_bank \
+		-Mdir $(BUILD_DIR)/test/bank_tb_$(1)/obj -o sim -f dv/bank/bank.f \
+		> $(BUILD_DIR)/test/bank_tb_$(1)/build.log 2>&1 || \
+		grep -E "^%Error" $(BUILD_DIR)/test/bank_tb_$(1)/build.log | head -n 20
+endef
+
+define bank_test
+.PHONY: $(1)
+$(1): $(BUILD_DIR)/test/bank_tb_$(firstword $($(1)_RUN))/obj/sim
+	@mkdir -p $(BUILD_DIR)/test/$(1)
+	@if [ ! -x $$< ]; then echo "FAIL $(1): build error" | tee $(BUILD_DIR)/test/$(1)/result; \
+		exit 1; fi
+	@scripts/run_test.sh $(1) $(TEST_TIMEOUT) $$< $(SIM_FLAGS) \
+		$(wordlist 2,$(words $($(1)_RUN)),$($(1)_RUN)) +NAME=$(1)
+endef
+
+$(foreach c,$(BANK_CONFIGS),$(eval $(call bank_build,$(c))))
+$(foreach t,$(BANK_TESTS),$(eval $(call bank_test,$(t))))
+
+TEST_TARGETS += $(BANK_TESTS)
+MUTANT_TESTS += $(BANK_TESTS)

@@ -1,0 +1,481 @@
+// Shared cache bank
+
+module sp_bank
+  import sp_pkg::*;
+  import sp_bank_pkg::*;
+#(
+    parameter size_e SIZE    = SIZE_FULL,
+    parameter int    BANK    = 0,
+    parameter bit    RING_EN = 1'b1
+) (
+    input logic     clk,
+    input logic     rst,
+    input node_id_t node_id,
+    input logic     test_enable,
+    input cfg_t     cfg,
+
+    sp_bank_req_if.bank req,
+    sp_bank_rsp_if.bank rsp,
+    sp_msg_if.source    home_req,
+    sp_msg_if.sink      home_rsp,
+    sp_wb_if.bank       wb,
+    sp_engine_if.bank   engine,
+
+    output logic        clean_victim_valid,
+    output line_addr_t  clean_victim_addr,
+    output err_report_t err,
+    output logic        gate_enable,
+    output logic        init_done
+);
+
+  localparam int RSP_COUNT_BITS = $clog2(RSP_QUEUE_DEPTH + 1);
+
+  // ---------------------------------------------------------------------
+  // Clock gate
+
+  logic gated_clk;
+  logic sleep;
+  logic wake;
+  logic busy;
+
+  assign wake = (|req.wake) || (|req.valid) || (|req.fill_ack_valid) || home_rsp.valid ||
+      engine.done_valid || wb.done_valid;
+
+  sp_bank_gate u_gate (
+      .clk        (clk),
+      .rst        (rst),
+      .test_enable(test_enable),
+      .cfg        (cfg),
+      .busy       (busy),
+      .wake       (wake),
+      .gate_enable(gate_enable),
+      .gated_clk  (gated_clk),
+      .sleep      (sleep)
+  );
+
+  // ---------------------------------------------------------------------
+  // Reset walker
+
+  logic walk_valid;
+  set_t walk_set;
+
+  sp_bank_walker #(
+      .SIZE(SIZE)
+  ) u_walker (
+      .clk       (gated_clk),
+      .rst       (rst),
+      .walk_valid(walk_valid),
+      .walk_set  (walk_set),
+      .init_done (init_done)
+  );
+
+  // ---------------------------------------------------------------------
+  // Input queues
+
+  logic       [NUM_CORES-1:0] head_valid;
+  core_req_t  [NUM_CORES-1:0] head;
+  logic       [NUM_CORES-1:0] head_pop;
+  logic       [NUM_CORES-1:0] hint_valid;
+  line_addr_t [NUM_CORES-1:0] hint_addr;
+  logic       [NUM_CORES-1:0] hint_pop;
+  wb_slot_t                   slot_read;
+  line_data_t                 slot_data;
+  logic                       slot_free;
+  wb_slot_t                   slot_free_index;
+  logic                       input_busy;
+
+  sp_bank_input u_input (
+      .clk            (gated_clk),
+      .rst            (rst),
+      .enable         (init_done),
+      .req            (req),
+      .head_valid     (head_valid),
+      .head           (head),
+      .head_pop       (head_pop),
+      .hint_valid     (hint_valid),
+      .hint_addr      (hint_addr),
+      .hint_pop       (hint_pop),
+      .slot_read      (slot_read),
+      .slot_data      (slot_data),
+      .slot_free      (slot_free),
+      .slot_free_index(slot_free_index),
+      .busy           (input_busy)
+  );
+
+  // ---------------------------------------------------------------------
+  // Conflict queue
+
+  cq_mask_t                         queue_valid;
+  core_req_t      [ CQ_ENTRIES-1:0] queue_req;
+  cq_mask_t                         queue_ready;
+  logic           [CQ_INDEX_BITS:0] queue_free_count;
+  cq_mask_t                         queue_eligible;
+  cq_mask_t                         queue_oldest;
+  logic                             queue_issue_valid;
+  cq_index_t                        queue_issue_index;
+  logic                             queue_insert_valid;
+  core_req_t                        queue_insert_req;
+  wait_e                            queue_insert_wait;
+  tracker_index_t                   queue_insert_tracker;
+  logic                             queue_insert_woken;
+  cq_mask_t                         queue_insert_same_line;
+  logic                             queue_update_valid;
+  cq_index_t                        queue_update_index;
+  logic                             queue_update_free;
+  wait_e                            queue_update_wait;
+  tracker_index_t                   queue_update_tracker;
+  logic                             queue_update_woken;
+  tracker_mask_t                    tracker_complete;
+
+  sp_bank_conflict_queue u_queue (
+      .clk             (gated_clk),
+      .rst             (rst),
+      .insert_valid    (queue_insert_valid),
+      .insert_req      (queue_insert_req),
+      .insert_wait     (queue_insert_wait),
+      .insert_tracker  (queue_insert_tracker),
+      .insert_woken    (queue_insert_woken),
+      .insert_same_line(queue_insert_same_line),
+      .update_valid    (queue_update_valid),
+      .update_index    (queue_update_index),
+      .update_free     (queue_update_free),
+      .update_wait     (queue_update_wait),
+      .update_tracker  (queue_update_tracker),
+      .update_woken    (queue_update_woken),
+      .select_eligible (queue_eligible),
+      .select_oldest   (queue_oldest),
+      .issue_valid     (queue_issue_valid),
+      .issue_index     (queue_issue_index),
+      .tracker_complete(tracker_complete),
+      .wb_done_valid   (wb.done_valid),
+      .wb_done_addr    (wb.done_addr),
+      .entry_valid     (queue_valid),
+      .entry_req       (queue_req),
+      .entry_ready     (queue_ready),
+      .free_count      (queue_free_count)
+  );
+
+  // ---------------------------------------------------------------------
+  // Trackers, engine port and victim register
+
+  tracker_t        [TRACKERS_PER_BANK-1:0] trackers;
+  tracker_mask_t                           tracker_busy;
+  line_addr_t      [TRACKERS_PER_BANK-1:0] tracker_addr;
+  way_t            [TRACKERS_PER_BANK-1:0] tracker_way;
+  tracker_mask_t                           tracker_victim_valid;
+  line_addr_t      [TRACKERS_PER_BANK-1:0] tracker_victim_addr;
+  tracker_mask_t                           tracker_mergeable;
+  tracker_mask_t                           pass_request;
+  pipe_op_t        [TRACKERS_PER_BANK-1:0] pass_op;
+  dir_t            [TRACKERS_PER_BANK-1:0] install_dir;
+  core_id_t        [TRACKERS_PER_BANK-1:0] install_core;
+  core_txn_t       [TRACKERS_PER_BANK-1:0] install_txn;
+  core_fill_kind_e [TRACKERS_PER_BANK-1:0] install_kind;
+  state_e          [TRACKERS_PER_BANK-1:0] install_state;
+  logic                                    pass_issue_valid;
+  tracker_index_t                          pass_issue_index;
+  logic                                    pass_end_valid;
+  tracker_index_t                          pass_end_index;
+  pass_e                                   pass_end_kind;
+  logic                                    pass_end_abort;
+  core_id_t                                pass_end_core;
+  logic                                    alloc_valid;
+  tracker_index_t                          alloc_index;
+  tracker_alloc_t                          alloc;
+  logic                                    merge_valid;
+  tracker_index_t                          merge_index;
+  core_id_t                                merge_core;
+  core_txn_t                               merge_txn;
+  logic                                    hit_fill_valid;
+  core_id_t                                hit_fill_core;
+  logic                                    home_consume;
+  core_mask_t                              fills_clear;
+  err_report_t                             protocol_err;
+  logic                                    tracker_slice_busy;
+
+  tracker_mask_t                           engine_sent;
+  tracker_mask_t                           victim_sent;
+  core_mask_t                              engine_hold;
+  tracker_mask_t                           engine_done;
+  core_mask_t                              engine_shared;
+  logic                                    engine_dirty;
+  tracker_mask_t                           victim_done;
+  logic                                    victim_dirty;
+  line_data_t                              done_data;
+  logic                                    done_consume;
+  logic                                    engine_busy;
+
+  sp_miss_tracker #(
+      .BANK   (BANK),
+      .RING_EN(RING_EN)
+  ) u_tracker (
+      .clk                 (gated_clk),
+      .rst                 (rst),
+      .test_enable         (test_enable),
+      .cfg                 (cfg),
+      .node_id             (node_id),
+      .enable              (init_done),
+      .alloc_valid         (alloc_valid),
+      .alloc_index         (alloc_index),
+      .alloc               (alloc),
+      .merge_valid         (merge_valid),
+      .merge_index         (merge_index),
+      .merge_core          (merge_core),
+      .merge_txn           (merge_txn),
+      .pass_issue_valid    (pass_issue_valid),
+      .pass_issue_index    (pass_issue_index),
+      .pass_end_valid      (pass_end_valid),
+      .pass_end_index      (pass_end_index),
+      .pass_end_kind       (pass_end_kind),
+      .pass_end_abort      (pass_end_abort),
+      .pass_end_core       (pass_end_core),
+      .hit_fill_valid      (hit_fill_valid),
+      .hit_fill_core       (hit_fill_core),
+      .home_consume        (home_consume),
+      .trackers            (trackers),
+      .tracker_busy        (tracker_busy),
+      .tracker_addr        (tracker_addr),
+      .tracker_way         (tracker_way),
+      .tracker_victim_valid(tracker_victim_valid),
+      .tracker_victim_addr (tracker_victim_addr),
+      .tracker_mergeable   (tracker_mergeable),
+      .tracker_complete    (tracker_complete),
+      .pass_request        (pass_request),
+      .pass_op             (pass_op),
+      .install_dir         (install_dir),
+      .install_core        (install_core),
+      .install_txn         (install_txn),
+      .install_kind        (install_kind),
+      .install_state       (install_state),
+      .engine_sent         (engine_sent),
+      .victim_sent         (victim_sent),
+      .engine_done         (engine_done),
+      .engine_shared       (engine_shared),
+      .engine_dirty        (engine_dirty),
+      .victim_done         (victim_done),
+      .victim_dirty        (victim_dirty),
+      .fills_clear         (fills_clear),
+      .ack_valid           (req.fill_ack_valid),
+      .ack_txn             (req.fill_ack_txn),
+      .home_req            (home_req),
+      .home_rsp            (home_rsp),
+      .protocol_err        (protocol_err),
+      .busy                (tracker_slice_busy)
+  );
+
+  logic             victim_free;
+  logic             victim_reserve;
+  logic             pipe_victim_valid;
+  line_addr_t       pipe_victim_addr;
+  line_data_t       pipe_victim_data;
+  poison_t          pipe_victim_poison;
+  logic             engine_victim_free;
+  logic             engine_victim_valid;
+  line_addr_t       engine_victim_addr;
+  line_data_t       engine_victim_data;
+  logic       [1:0] victim_hold_valid;
+  line_addr_t [1:0] victim_hold_addr;
+  logic             victim_busy;
+
+  sp_bank_engine_port u_engine_port (
+      .clk              (gated_clk),
+      .rst              (rst),
+      .trackers         (trackers),
+      .fills_clear      (fills_clear),
+      .engine           (engine),
+      .engine_sent      (engine_sent),
+      .victim_sent      (victim_sent),
+      .engine_hold      (engine_hold),
+      .engine_done      (engine_done),
+      .engine_shared    (engine_shared),
+      .engine_dirty     (engine_dirty),
+      .victim_done      (victim_done),
+      .victim_dirty     (victim_dirty),
+      .done_data        (done_data),
+      .done_consume     (done_consume),
+      .victim_free      (engine_victim_free),
+      .victim_load_valid(engine_victim_valid),
+      .victim_load_addr (engine_victim_addr),
+      .victim_load_data (engine_victim_data),
+      .busy             (engine_busy)
+  );
+
+  sp_bank_victim u_victim (
+      .clk              (gated_clk),
+      .rst              (rst),
+      .reserve          (victim_reserve),
+      .pipe_load_valid  (pipe_victim_valid),
+      .pipe_load_addr   (pipe_victim_addr),
+      .pipe_load_data   (pipe_victim_data),
+      .pipe_load_poison (pipe_victim_poison),
+      .pipe_free        (victim_free),
+      .engine_load_valid(engine_victim_valid),
+      .engine_load_addr (engine_victim_addr),
+      .engine_load_data (engine_victim_data),
+      .engine_free      (engine_victim_free),
+      .wb               (wb),
+      .hold_valid       (victim_hold_valid),
+      .hold_addr        (victim_hold_addr),
+      .busy             (victim_busy)
+  );
+
+  // ---------------------------------------------------------------------
+  // Tag pipeline, data array and response queue
+
+  sp_data_array_if data_if ();
+
+  logic                             rsp_push_valid;
+  rsp_item_t                        rsp_push_item;
+  logic        [RSP_COUNT_BITS-1:0] rsp_count;
+  logic                             clean_report_valid;
+  line_addr_t                       clean_report_addr;
+  err_report_t                      decide_err;
+  err_report_t                      data_err;
+  logic                             pipe_busy;
+
+  sp_tag_pipe #(
+      .SIZE   (SIZE),
+      .BANK   (BANK),
+      .RING_EN(RING_EN)
+  ) u_pipe (
+      .clk                   (gated_clk),
+      .rst                   (rst),
+      .cfg                   (cfg),
+      .sleep                 (sleep),
+      .walk_valid            (walk_valid),
+      .walk_set              (walk_set),
+      .head_valid            (head_valid),
+      .head                  (head),
+      .head_pop              (head_pop),
+      .hint_valid            (hint_valid),
+      .hint_addr             (hint_addr),
+      .hint_pop              (hint_pop),
+      .slot_read             (slot_read),
+      .slot_data             (slot_data),
+      .slot_free             (slot_free),
+      .slot_free_index       (slot_free_index),
+      .queue_valid           (queue_valid),
+      .queue_req             (queue_req),
+      .queue_ready           (queue_ready),
+      .queue_free_count      (queue_free_count),
+      .queue_eligible        (queue_eligible),
+      .queue_oldest          (queue_oldest),
+      .queue_issue_valid     (queue_issue_valid),
+      .queue_issue_index     (queue_issue_index),
+      .queue_insert_valid    (queue_insert_valid),
+      .queue_insert_req      (queue_insert_req),
+      .queue_insert_wait     (queue_insert_wait),
+      .queue_insert_tracker  (queue_insert_tracker),
+      .queue_insert_woken    (queue_insert_woken),
+      .queue_insert_same_line(queue_insert_same_line),
+      .queue_update_valid    (queue_update_valid),
+      .queue_update_index    (queue_update_index),
+      .queue_update_free     (queue_update_free),
+      .queue_update_wait     (queue_update_wait),
+      .queue_update_tracker  (queue_update_tracker),
+      .queue_update_woken    (queue_update_woken),
+      .tracker_busy          (tracker_busy),
+      .tracker_addr          (tracker_addr),
+      .tracker_way           (tracker_way),
+      .tracker_victim_valid  (tracker_victim_valid),
+      .tracker_victim_addr   (tracker_victim_addr),
+      .tracker_mergeable     (tracker_mergeable),
+      .tracker_complete      (tracker_complete),
+      .pass_request          (pass_request),
+      .pass_op               (pass_op),
+      .install_dir           (install_dir),
+      .install_core          (install_core),
+      .install_txn           (install_txn),
+      .install_kind          (install_kind),
+      .install_state         (install_state),
+      .pass_issue_valid      (pass_issue_valid),
+      .pass_issue_index      (pass_issue_index),
+      .pass_end_valid        (pass_end_valid),
+      .pass_end_index        (pass_end_index),
+      .pass_end_kind         (pass_end_kind),
+      .pass_end_abort        (pass_end_abort),
+      .pass_end_core         (pass_end_core),
+      .alloc_valid           (alloc_valid),
+      .alloc_index           (alloc_index),
+      .alloc                 (alloc),
+      .merge_valid           (merge_valid),
+      .merge_index           (merge_index),
+      .merge_core            (merge_core),
+      .merge_txn             (merge_txn),
+      .hit_fill_valid        (hit_fill_valid),
+      .hit_fill_core         (hit_fill_core),
+      .engine_hold           (engine_hold),
+      .home_data             (home_rsp.data),
+      .home_poison           (home_rsp.hdr.poison),
+      .home_error            (home_rsp.hdr.error),
+      .home_consume          (home_consume),
+      .done_data             (done_data),
+      .done_consume          (done_consume),
+      .wb_entry_valid        (wb.entry_valid),
+      .wb_entry_addr         (wb.entry_addr),
+      .victim_hold_valid     (victim_hold_valid),
+      .victim_hold_addr      (victim_hold_addr),
+      .victim_free           (victim_free),
+      .victim_reserve        (victim_reserve),
+      .victim_load_valid     (pipe_victim_valid),
+      .victim_load_addr      (pipe_victim_addr),
+      .victim_load_data      (pipe_victim_data),
+      .victim_load_poison    (pipe_victim_poison),
+      .clean_report_valid    (clean_report_valid),
+      .clean_report_addr     (clean_report_addr),
+      .data                  (data_if),
+      .rsp_push_valid        (rsp_push_valid),
+      .rsp_push_item         (rsp_push_item),
+      .rsp_count             (rsp_count),
+      .decide_err            (decide_err),
+      .data_err              (data_err),
+      .busy                  (pipe_busy)
+  );
+
+  sp_data_array #(
+      .SIZE(SIZE)
+  ) u_data (
+      .clk (gated_clk),
+      .rst (rst),
+      .port(data_if)
+  );
+
+  sp_bank_rsp_queue u_rsp_queue (
+      .clk       (gated_clk),
+      .rst       (rst),
+      .push_valid(rsp_push_valid),
+      .push_item (rsp_push_item),
+      .count     (rsp_count),
+      .rsp       (rsp)
+  );
+
+  // ---------------------------------------------------------------------
+  // Clean victims and errors
+
+  always_ff @(posedge gated_clk) begin
+    if (rst) begin
+      clean_victim_valid <= 1'b0;
+      clean_victim_addr  <= '0;
+    end else begin
+      clean_victim_valid <= clean_report_valid;
+      clean_victim_addr  <= clean_report_addr;
+    end
+  end
+
+  logic errors_busy;
+
+  sp_bank_errors #(
+      .SOURCES(3)
+  ) u_errors (
+      .clk   (gated_clk),
+      .rst   (rst),
+      .report({protocol_err, data_err, decide_err}),
+      .err   (err),
+      .busy  (errors_busy)
+  );
+
+  assign busy = !init_done || input_busy || (|queue_valid) || tracker_slice_busy ||
+      engine_busy || victim_busy || pipe_busy || (rsp_count != '0) || errors_busy ||
+      clean_victim_valid;
+
+endmodule

@@ -1,0 +1,95 @@
+// Cache bank victim register
+
+module sp_bank_victim
+  import sp_pkg::*;
+  import sp_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    // Array read by a retire pass, reserved when the pass is issued
+    input  logic       reserve,
+    input  logic       pipe_load_valid,
+    input  line_addr_t pipe_load_addr,
+    input  line_data_t pipe_load_data,
+    input  poison_t    pipe_load_poison,
+    output logic       pipe_free,
+
+    // Dirty data from a back-invalidation
+    input  logic       engine_load_valid,
+    input  line_addr_t engine_load_addr,
+    input  line_data_t engine_load_data,
+    output logic       engine_free,
+
+    sp_wb_if.bank wb,
+
+    // Lines held here, and the one pushed last cycle, for the conflict check
+    output logic       [1:0] hold_valid,
+    output line_addr_t [1:0] hold_addr,
+
+    output logic busy
+);
+
+  logic       valid;
+  logic       reserved;
+  line_addr_t addr;
+  line_data_t data;
+  poison_t    poison;
+  logic       pushed_valid;
+  line_addr_t pushed_addr;
+  logic       push_fire;
+
+  assign push_fire   = wb.push_valid && wb.push_ready;
+  assign pipe_free   = !valid && !reserved;
+  assign engine_free = !valid && !reserved && !reserve;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid        <= 1'b0;
+      reserved     <= 1'b0;
+      pushed_valid <= 1'b0;
+    end else begin
+      if (reserve) begin
+        reserved <= 1'b1;
+      end else if (pipe_load_valid) begin
+        reserved <= 1'b0;
+      end
+      if (pipe_load_valid || engine_load_valid) begin
+        valid <= 1'b1;
+      end else if (push_fire) begin
+        valid <= 1'b0;
+      end
+      pushed_valid <= push_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_load_valid) begin
+      addr   <= pipe_load_addr;
+      data   <= pipe_load_data;
+      poison <= pipe_load_poison;
+    end else if (engine_load_valid) begin
+      addr   <= engine_load_addr;
+      data   <= engine_load_data;
+      poison <= '0;
+    end
+    if (push_fire) begin
+      pushed_addr <= addr;
+    end
+  end
+
+  assign wb.push_valid = valid;
+  assign wb.push_addr = addr;
+  assign wb.push_data = data;
+  assign wb.push_poison = poison;
+
+  // Snoop takes arrive with the snoop port
+  assign wb.take_valid = 1'b0;
+  assign wb.take_addr = '0;
+
+  assign hold_valid = {pushed_valid, valid};
+  assign hold_addr = {pushed_addr, addr};
+
+  assign busy = valid || reserved || pushed_valid;
+
+endmodule

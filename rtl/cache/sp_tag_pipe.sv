@@ -1,0 +1,700 @@
+// Cache bank tag pipeline
+
+module sp_tag_pipe
+  import sp_pkg::*;
+  import sp_bank_pkg::*;
+#(
+    parameter size_e SIZE    = SIZE_FULL,
+    parameter int    BANK    = 0,
+    parameter bit    RING_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst,
+
+    // Each unit reads its own settings
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic sleep,
+
+    // Reset walker
+    input logic walk_valid,
+    input set_t walk_set,
+
+    // Input queues
+    input  logic       [NUM_CORES-1:0] head_valid,
+    input  core_req_t  [NUM_CORES-1:0] head,
+    output logic       [NUM_CORES-1:0] head_pop,
+    input  logic       [NUM_CORES-1:0] hint_valid,
+    input  line_addr_t [NUM_CORES-1:0] hint_addr,
+    output logic       [NUM_CORES-1:0] hint_pop,
+    output wb_slot_t                   slot_read,
+    input  line_data_t                 slot_data,
+    output logic                       slot_free,
+    output wb_slot_t                   slot_free_index,
+
+    // Conflict queue
+    input  cq_mask_t                         queue_valid,
+    input  core_req_t      [ CQ_ENTRIES-1:0] queue_req,
+    input  cq_mask_t                         queue_ready,
+    input  logic           [CQ_INDEX_BITS:0] queue_free_count,
+    output cq_mask_t                         queue_eligible,
+    input  cq_mask_t                         queue_oldest,
+    output logic                             queue_issue_valid,
+    output cq_index_t                        queue_issue_index,
+    output logic                             queue_insert_valid,
+    output core_req_t                        queue_insert_req,
+    output wait_e                            queue_insert_wait,
+    output tracker_index_t                   queue_insert_tracker,
+    output logic                             queue_insert_woken,
+    output cq_mask_t                         queue_insert_same_line,
+    output logic                             queue_update_valid,
+    output cq_index_t                        queue_update_index,
+    output logic                             queue_update_free,
+    output wait_e                            queue_update_wait,
+    output tracker_index_t                   queue_update_tracker,
+    output logic                             queue_update_woken,
+
+    // Trackers
+    input  tracker_mask_t                           tracker_busy,
+    input  line_addr_t      [TRACKERS_PER_BANK-1:0] tracker_addr,
+    input  way_t            [TRACKERS_PER_BANK-1:0] tracker_way,
+    input  tracker_mask_t                           tracker_victim_valid,
+    input  line_addr_t      [TRACKERS_PER_BANK-1:0] tracker_victim_addr,
+    input  tracker_mask_t                           tracker_mergeable,
+    input  tracker_mask_t                           tracker_complete,
+    input  tracker_mask_t                           pass_request,
+    input  pipe_op_t        [TRACKERS_PER_BANK-1:0] pass_op,
+    input  dir_t            [TRACKERS_PER_BANK-1:0] install_dir,
+    input  core_id_t        [TRACKERS_PER_BANK-1:0] install_core,
+    input  core_txn_t       [TRACKERS_PER_BANK-1:0] install_txn,
+    input  core_fill_kind_e [TRACKERS_PER_BANK-1:0] install_kind,
+    input  state_e          [TRACKERS_PER_BANK-1:0] install_state,
+    output logic                                    pass_issue_valid,
+    output tracker_index_t                          pass_issue_index,
+    output logic                                    pass_end_valid,
+    output tracker_index_t                          pass_end_index,
+    output pass_e                                   pass_end_kind,
+    output logic                                    pass_end_abort,
+    output core_id_t                                pass_end_core,
+    output logic                                    alloc_valid,
+    output tracker_index_t                          alloc_index,
+    output tracker_alloc_t                          alloc,
+    output logic                                    merge_valid,
+    output tracker_index_t                          merge_index,
+    output core_id_t                                merge_core,
+    output core_txn_t                               merge_txn,
+    output logic                                    hit_fill_valid,
+    output core_id_t                                hit_fill_core,
+    input  core_mask_t                              engine_hold,
+
+    // Fill data held at the inputs until the install pass takes it
+    input  line_data_t home_data,
+    input  poison_t    home_poison,
+    input  logic       home_error,
+    output logic       home_consume,
+    input  line_data_t done_data,
+    output logic       done_consume,
+
+    // Writeback conflicts and the victim register
+    input  logic       [FULL_WB_ENTRIES-1:0] wb_entry_valid,
+    input  line_addr_t [FULL_WB_ENTRIES-1:0] wb_entry_addr,
+    input  logic       [                1:0] victim_hold_valid,
+    input  line_addr_t [                1:0] victim_hold_addr,
+    input  logic                             victim_free,
+    output logic                             victim_reserve,
+    output logic                             victim_load_valid,
+    output line_addr_t                       victim_load_addr,
+    output line_data_t                       victim_load_data,
+    output poison_t                          victim_load_poison,
+
+    // Clean victim whose cores have given it up
+    output logic       clean_report_valid,
+    output line_addr_t clean_report_addr,
+
+    sp_data_array_if.pipeline data,
+
+    // Response queue
+    output logic                                      rsp_push_valid,
+    output rsp_item_t                                 rsp_push_item,
+    input  logic      [$clog2(RSP_QUEUE_DEPTH+1)-1:0] rsp_count,
+
+    output err_report_t decide_err,
+    output err_report_t data_err,
+    output logic        busy
+);
+
+  localparam int SET_BITS = cfg_set_bits(SIZE);
+  localparam int BANK_BITS = cfg_bank_bits(SIZE);
+  localparam int ARRAY_SET_BITS = $clog2(FULL_SETS);
+  localparam int TAG_BITS = cfg_tag_bits(SIZE);
+  localparam int TAG_DATA_BITS = TAG_BITS + 1;
+  localparam int TAG_CHECK_BITS = sp_lib_pkg::secded_check_bits(TAG_DATA_BITS);
+
+  typedef logic [TAG_BITS-1:0] tag_t;
+
+  // Field helpers take a whole line address and read only their own bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_index(line_addr_t addr);
+    return set_t'(addr[BANK_BITS+:SET_BITS]);
+  endfunction
+
+  function automatic tag_t tag_of(line_addr_t addr);
+    return addr[LINE_ADDR_BITS-1-:TAG_BITS];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pipeline stage registers
+  pipe_op_t    op_a;
+  pipe_op_t    op_r;
+  pipe_op_t    op_c;
+  pipe_op_t    op_d;
+  look_t       look_c;
+  look_t       look_d;
+  data_stage_t stage_d;
+  data_stage_t stage_e1;
+  data_stage_t stage_e2;
+
+  // Scrub request and ways taken out of service
+  logic        scrub_valid;
+  line_addr_t  scrub_addr;
+  way_t        scrub_way;
+  tag_word_t   scrub_word;
+  logic        scrub_take;
+  way_mask_t   disabled_ways;
+
+  // ---------------------------------------------------------------------
+  // Arbitration
+
+  sp_tag_pipe_arb #(
+      .SIZE(SIZE)
+  ) u_arb (
+      .clk              (clk),
+      .rst              (rst),
+      .walk_valid       (walk_valid),
+      .op_r             (op_r),
+      .op_c             (op_c),
+      .op_d             (op_d),
+      .scrub_valid      (scrub_valid),
+      .scrub_addr       (scrub_addr),
+      .scrub_way        (scrub_way),
+      .scrub_word       (scrub_word),
+      .scrub_take       (scrub_take),
+      .pass_request     (pass_request),
+      .pass_op          (pass_op),
+      .pass_issue_valid (pass_issue_valid),
+      .pass_issue_index (pass_issue_index),
+      .victim_free      (victim_free),
+      .victim_reserve   (victim_reserve),
+      .queue_ready      (queue_ready),
+      .queue_req        (queue_req),
+      .queue_free_count (queue_free_count),
+      .queue_eligible   (queue_eligible),
+      .queue_oldest     (queue_oldest),
+      .queue_issue_valid(queue_issue_valid),
+      .queue_issue_index(queue_issue_index),
+      .head_valid       (head_valid),
+      .head             (head),
+      .head_pop         (head_pop),
+      .hint_valid       (hint_valid),
+      .hint_addr        (hint_addr),
+      .hint_pop         (hint_pop),
+      .engine_hold      (engine_hold),
+      .op_a             (op_a)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      op_r <= '0;
+      op_c <= '0;
+      op_d <= '0;
+    end else begin
+      op_r <= op_a;
+      op_c <= op_r;
+      op_d <= op_c;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Read stage
+
+  way_mask_t                      tag_write_mask;
+  set_t                           tag_write_set;
+  tag_word_t                      tag_write_word;
+  logic      [TAG_CHECK_BITS-1:0] install_check;
+  logic      [    WAY_GROUPS-1:0] dir_write_groups;
+  set_t                           dir_write_set;
+  dir_t      [          WAYS-1:0] dir_write_words;
+  logic                           plru_write;
+  set_t                           plru_write_set;
+  plru_t                          plru_write_bits;
+
+  tag_word_t [          WAYS-1:0] tag_raw;
+  tag_word_t [          WAYS-1:0] tag_corrected;
+  way_mask_t                      tag_single;
+  way_mask_t                      tag_double;
+  dir_t      [          WAYS-1:0] dir_corrected;
+  way_mask_t                      dir_single;
+  way_mask_t                      dir_double;
+  plru_t                          plru_bits;
+
+  sp_secded_enc #(
+      .DATA_BITS(TAG_DATA_BITS)
+  ) u_install_enc (
+      .data ({1'b1, tag_of(op_r.addr)}),
+      .check(install_check)
+  );
+
+  always_comb begin
+    tag_write_mask = '0;
+    tag_write_set  = set_index(op_r.addr);
+    tag_write_word = '0;
+    if (walk_valid) begin
+      tag_write_mask = '1;
+      tag_write_set  = walk_set;
+    end else if (op_r.valid) begin
+      case (op_r.kind)
+        PASS_INSTALL: begin
+          if (op_r.tag_write) begin
+            tag_write_mask[op_r.way] = 1'b1;
+            tag_write_word = tag_word_t'({install_check, 1'b1, tag_of(op_r.addr)});
+          end
+        end
+        PASS_RETIRE: begin
+          tag_write_mask[op_r.way] = op_r.tag_write;
+        end
+        PASS_SCRUB: begin
+          tag_write_mask[op_r.way] = 1'b1;
+          tag_write_word = op_r.scrub_word;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  sp_tag_pipe_array #(
+      .SIZE(SIZE)
+  ) u_array (
+      .clk             (clk),
+      .sleep           (sleep),
+      .read_valid      (op_r.valid && ((op_r.kind == PASS_LOOKUP) || (op_r.kind == PASS_INSTALL))),
+      .read_set        (set_index(op_r.addr)),
+      .tag_write_mask  (tag_write_mask),
+      .tag_write_set   (tag_write_set),
+      .tag_write_word  (tag_write_word),
+      .dir_write_groups(dir_write_groups),
+      .dir_write_set   (dir_write_set),
+      .dir_write_words (dir_write_words),
+      .plru_write      (plru_write),
+      .plru_write_set  (plru_write_set),
+      .plru_write_bits (plru_write_bits),
+      .tag_raw         (tag_raw),
+      .tag_corrected   (tag_corrected),
+      .tag_single      (tag_single),
+      .tag_double      (tag_double),
+      .dir_corrected   (dir_corrected),
+      .dir_single      (dir_single),
+      .dir_double      (dir_double),
+      .plru_bits       (plru_bits)
+  );
+
+  // ---------------------------------------------------------------------
+  // Compare stage
+
+  sp_tag_pipe_compare #(
+      .SIZE(SIZE),
+      .BANK(BANK)
+  ) u_compare (
+      .op_c                (op_c),
+      .group_enable        (cfg.way_group_enable),
+      .disabled_ways       (disabled_ways),
+      .tag_raw             (tag_raw),
+      .tag_corrected       (tag_corrected),
+      .tag_single          (tag_single),
+      .tag_double          (tag_double),
+      .dir_corrected       (dir_corrected),
+      .dir_single          (dir_single),
+      .dir_double          (dir_double),
+      .plru_bits           (plru_bits),
+      .tracker_busy        (tracker_busy),
+      .tracker_addr        (tracker_addr),
+      .tracker_way         (tracker_way),
+      .tracker_victim_valid(tracker_victim_valid),
+      .tracker_victim_addr (tracker_victim_addr),
+      .tracker_mergeable   (tracker_mergeable),
+      .tracker_complete    (tracker_complete),
+      .queue_valid         (queue_valid),
+      .queue_req           (queue_req),
+      .look_c              (look_c)
+  );
+
+  always_ff @(posedge clk) begin
+    look_d <= look_c;
+  end
+
+  // ---------------------------------------------------------------------
+  // Decide stage
+
+  logic           rsp_slot;
+  logic           writeback_match;
+  logic           tracker_free;
+  tracker_index_t tracker_free_index;
+
+  assign rsp_slot = ($bits(
+      rsp_count
+  ) + 1)'(rsp_count) + ($bits(
+      rsp_count
+  ) + 1)'(stage_e1.to_rsp) + ($bits(
+      rsp_count
+  ) + 1)'(stage_e2.to_rsp) < ($bits(
+      rsp_count
+  ) + 1)'(RSP_QUEUE_DEPTH);
+
+  always_comb begin
+    writeback_match = 1'b0;
+    for (int e = 0; e < FULL_WB_ENTRIES; e++) begin
+      if (wb_entry_valid[e] && (wb_entry_addr[e] == op_d.addr)) begin
+        writeback_match = 1'b1;
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      if (victim_hold_valid[h] && (victim_hold_addr[h] == op_d.addr)) begin
+        writeback_match = 1'b1;
+      end
+    end
+
+    tracker_free       = !(&tracker_busy);
+    tracker_free_index = '0;
+    for (int t = TRACKERS_PER_BANK - 1; t >= 0; t--) begin
+      if (!tracker_busy[t]) begin
+        tracker_free_index = tracker_index_t'(t);
+      end
+    end
+  end
+
+  logic            is_lookup;
+  logic            is_install;
+  logic            is_retire;
+  logic            is_reply;
+  logic            served;
+  logic            requeue;
+  wait_e           wait_kind;
+  tracker_index_t  wait_tracker;
+  logic            woken;
+  logic            decide_rsp_valid;
+  core_fill_kind_e decide_rsp_kind;
+  state_e          decide_rsp_state;
+  logic            decide_rsp_read;
+  logic            decide_hit_fill;
+  logic            decide_data_write;
+  logic            decide_dir_write;
+  dir_t            decide_dir_value;
+  logic            decide_plru_touch;
+  way_t            decide_plru_way;
+  logic            decide_scrub;
+  way_mask_t       decide_disable;
+  logic            decide_report;
+  err_kind_e       decide_report_kind;
+  logic            reply_sent;
+
+  assign is_lookup = op_d.valid && (op_d.kind == PASS_LOOKUP);
+  assign is_install = op_d.valid && (op_d.kind == PASS_INSTALL);
+  assign is_retire = op_d.valid && (op_d.kind == PASS_RETIRE);
+  assign is_reply = op_d.valid && (op_d.kind == PASS_REPLY);
+  // An install pass answers a requester unless the request failed, whose
+  // errors go out in reply passes
+  assign reply_sent = (is_reply || (is_install && (install_kind[op_d.tracker] != CORE_FILL_ERROR)))
+      && rsp_slot;
+
+  sp_tag_pipe_decide #(
+      .RING_EN(RING_EN)
+  ) u_decide (
+      .lookup            (is_lookup),
+      .op                (op_d),
+      .hit               (look_d.hit),
+      .hit_way           (look_d.hit_way),
+      .hit_dir           (look_d.dir_words[look_d.hit_way]),
+      .tag_ue            (look_d.tag_ue),
+      .tag_ce            (look_d.tag_ce),
+      .dir_ue            (look_d.dir_ue),
+      .dir_ue_way        (look_d.dir_ue_way),
+      .dir_ue_addr       (look_d.dir_ue_addr),
+      .victim_found      (look_d.victim_found),
+      .victim_way        (look_d.victim_way),
+      .victim_valid      (look_d.victim_valid),
+      .victim_addr       (look_d.victim_addr),
+      .victim_dir        (look_d.dir_words[look_d.victim_way]),
+      .tracker_line      (look_d.tracker_line),
+      .tracker_victim    (look_d.tracker_victim),
+      .tracker_mergeable (look_d.tracker_mergeable),
+      .queue_same_line   (look_d.queue_same_line),
+      .completion_seen   (look_d.completion_seen || (|tracker_complete)),
+      .writeback_match   (writeback_match),
+      .rsp_slot          (rsp_slot),
+      .tracker_free      (tracker_free),
+      .tracker_free_index(tracker_free_index),
+      .tracker_busy      (tracker_busy),
+      .served            (served),
+      .requeue           (requeue),
+      .wait_kind         (wait_kind),
+      .wait_tracker      (wait_tracker),
+      .woken             (woken),
+      .rsp_valid         (decide_rsp_valid),
+      .rsp_kind          (decide_rsp_kind),
+      .rsp_state         (decide_rsp_state),
+      .rsp_read          (decide_rsp_read),
+      .hit_fill          (decide_hit_fill),
+      .data_write        (decide_data_write),
+      .dir_write         (decide_dir_write),
+      .dir_value         (decide_dir_value),
+      .plru_update       (decide_plru_touch),
+      .plru_way          (decide_plru_way),
+      .alloc_valid       (alloc_valid),
+      .alloc             (alloc),
+      .merge_valid       (merge_valid),
+      .merge_index       (merge_index),
+      .scrub             (decide_scrub),
+      .disable_ways      (decide_disable),
+      .report_valid      (decide_report),
+      .report_kind       (decide_report_kind)
+  );
+
+  assign alloc_index            = tracker_free_index;
+  assign merge_core             = op_d.req.core;
+  assign merge_txn              = op_d.req.txn;
+  assign hit_fill_valid         = decide_hit_fill;
+  assign hit_fill_core          = op_d.req.core;
+
+  // Conflict queue insert and replay outcome
+  assign queue_insert_valid     = is_lookup && !op_d.from_queue && requeue;
+  assign queue_insert_req       = op_d.req;
+  assign queue_insert_wait      = wait_kind;
+  assign queue_insert_tracker   = wait_tracker;
+  assign queue_insert_woken     = woken;
+  assign queue_insert_same_line = look_d.queue_same_line;
+  assign queue_update_valid     = is_lookup && op_d.from_queue;
+  assign queue_update_index     = op_d.cq_index;
+  assign queue_update_free      = served;
+  assign queue_update_wait      = wait_kind;
+  assign queue_update_tracker   = wait_tracker;
+  assign queue_update_woken     = woken;
+
+  assign slot_read              = op_d.req.slot;
+  assign slot_free              = is_lookup && served && (op_d.req.op == CORE_WB_DIRTY);
+  assign slot_free_index        = op_d.req.slot;
+
+  // Tracker pass ends
+  assign pass_end_valid         = is_install || is_retire || is_reply;
+  assign pass_end_index         = op_d.tracker;
+  assign pass_end_kind          = op_d.kind;
+  assign pass_end_abort         = (is_reply || is_install) && !reply_sent;
+  assign pass_end_core          = is_install ? install_core[op_d.tracker] : op_d.req.core;
+
+  // Held fill data leaves its input once the install pass has used it
+  assign home_consume           = stage_e2.valid && stage_e2.from_home;
+  assign done_consume           = stage_e2.valid && stage_e2.from_engine;
+  assign clean_report_valid     = is_retire && op_d.victim_report;
+  assign clean_report_addr      = op_d.addr;
+
+  // Directory writes merge into the group word read by the same pass, which
+  // also rewrites any corrected words of that group
+  always_comb begin
+    dir_write_groups = '0;
+    dir_write_set    = set_index(op_d.addr);
+    dir_write_words  = look_d.dir_words;
+    if (walk_valid) begin
+      dir_write_groups = '1;
+      dir_write_set    = walk_set;
+      dir_write_words  = '0;
+    end else if (is_lookup) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (look_d.dir_ce[w]) begin
+          dir_write_groups[w/WAY_GROUP_WAYS] = 1'b1;
+        end
+      end
+      if (decide_dir_write) begin
+        dir_write_words[look_d.hit_way] = decide_dir_value;
+        dir_write_groups[look_d.hit_way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
+      end
+    end else if (is_install) begin
+      // Readers can still merge while the install pass is in flight
+      dir_write_words[op_d.way] = install_dir[op_d.tracker];
+      dir_write_groups[op_d.way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
+    end
+  end
+
+  // Replacement bits
+  always_comb begin
+    plru_write      = walk_valid || (is_lookup && decide_plru_touch);
+    plru_write_set  = walk_valid ? walk_set : set_index(op_d.addr);
+    plru_write_bits = walk_valid ? '0 : plru_touch(look_d.plru, decide_plru_way);
+  end
+
+  // Data array request and the read stages behind it
+  always_comb begin
+    data.request_valid  = 1'b0;
+    data.request_write  = 1'b0;
+    data.request_set    = ARRAY_SET_BITS'(op_d.addr[BANK_BITS+:SET_BITS]);
+    data.request_way    = op_d.way;
+    data.request_data   = '0;
+    data.request_poison = '0;
+    data.group_sleep    = {WAY_GROUPS{sleep}};
+    data.shutdown       = 1'b0;
+
+    stage_d             = '0;
+    stage_d.addr        = op_d.addr;
+    stage_d.core        = op_d.req.core;
+    stage_d.txn         = op_d.req.txn;
+
+    if (is_lookup) begin
+      data.request_way = look_d.hit_way;
+      if (decide_rsp_valid) begin
+        stage_d.valid  = 1'b1;
+        stage_d.to_rsp = 1'b1;
+        stage_d.read   = decide_rsp_read;
+        stage_d.kind   = decide_rsp_kind;
+        stage_d.state  = decide_rsp_state;
+      end
+      if (decide_rsp_read) begin
+        data.request_valid = 1'b1;
+      end else if (decide_data_write) begin
+        data.request_valid = 1'b1;
+        data.request_write = 1'b1;
+        data.request_data  = slot_data;
+      end
+    end else if (is_install) begin
+      // The fill answers its first requester in the same pass, with the data
+      // from the held input, or read from the array when nothing new arrived
+      stage_d.valid       = op_d.data_from_home || op_d.data_from_engine || reply_sent;
+      stage_d.from_home   = op_d.data_from_home;
+      stage_d.from_engine = op_d.data_from_engine;
+      stage_d.to_rsp      = reply_sent;
+      stage_d.core        = install_core[op_d.tracker];
+      stage_d.txn         = install_txn[op_d.tracker];
+      stage_d.kind        = install_kind[op_d.tracker];
+      stage_d.state       = install_state[op_d.tracker];
+      stage_d.error       = op_d.data_from_home && home_error;
+      if (op_d.data_from_home) begin
+        data.request_valid  = 1'b1;
+        data.request_write  = 1'b1;
+        data.request_data   = home_data;
+        data.request_poison = home_poison;
+      end else if (op_d.data_from_engine) begin
+        data.request_valid = 1'b1;
+        data.request_write = 1'b1;
+        data.request_data  = done_data;
+      end else if (reply_sent && (install_kind[op_d.tracker] == CORE_FILL_DATA)) begin
+        data.request_valid = 1'b1;
+        stage_d.read       = 1'b1;
+      end
+    end else if (is_retire && op_d.victim_read) begin
+      data.request_valid = 1'b1;
+      stage_d.valid      = 1'b1;
+      stage_d.to_victim  = 1'b1;
+      stage_d.read       = 1'b1;
+    end else if (is_reply && reply_sent) begin
+      data.request_valid = op_d.fill_kind == CORE_FILL_DATA;
+      stage_d.valid      = 1'b1;
+      stage_d.to_rsp     = 1'b1;
+      stage_d.read       = op_d.fill_kind == CORE_FILL_DATA;
+      stage_d.kind       = op_d.fill_kind;
+      stage_d.state      = op_d.fill_state;
+      stage_d.error      = op_d.fill_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_e1 <= '0;
+      stage_e2 <= '0;
+    end else begin
+      stage_e1 <= stage_d;
+      stage_e2 <= stage_e1;
+    end
+  end
+
+  // Finished lines leave for the response queue or the victim register
+  always_comb begin
+    rsp_push_valid      = stage_e2.valid && stage_e2.to_rsp;
+    rsp_push_item       = '0;
+    rsp_push_item.core  = stage_e2.core;
+    rsp_push_item.txn   = stage_e2.txn;
+    rsp_push_item.kind  = stage_e2.kind;
+    rsp_push_item.state = stage_e2.state;
+    rsp_push_item.error = stage_e2.error;
+    if (stage_e2.from_home) begin
+      rsp_push_item.poison = home_poison;
+      rsp_push_item.data   = home_data;
+    end else if (stage_e2.from_engine) begin
+      rsp_push_item.data = done_data;
+    end else if (stage_e2.read) begin
+      rsp_push_item.poison = data.read_poison;
+      rsp_push_item.data   = data.read_data;
+    end
+
+    victim_load_valid  = stage_e2.valid && stage_e2.to_victim;
+    victim_load_addr   = stage_e2.addr;
+    victim_load_data   = data.read_data;
+    victim_load_poison = data.read_poison;
+  end
+
+  // ---------------------------------------------------------------------
+  // Errors, scrubbing and disabled ways
+
+  always_comb begin
+    decide_err = '0;
+    if (is_lookup && decide_report) begin
+      decide_err.valid = 1'b1;
+      decide_err.kind  = decide_report_kind;
+      case (decide_report_kind)
+        ERR_TAG_UE: decide_err.addr = look_d.tag_ue_addr;
+        ERR_TAG_CE: decide_err.addr = look_d.tag_ce_addr;
+        ERR_DIR_UE: decide_err.addr = look_d.dir_ue_addr;
+        default:    decide_err.addr = op_d.req.addr;
+      endcase
+    end else if (is_lookup && (|look_d.dir_ce)) begin
+      decide_err.valid = 1'b1;
+      decide_err.kind  = ERR_DIR_CE;
+      decide_err.addr  = look_d.dir_ce_addr;
+    end
+
+    data_err      = '0;
+    data_err.addr = stage_e2.addr;
+    if (stage_e2.valid && stage_e2.read && data.read_uncorrected) begin
+      data_err.valid = 1'b1;
+      data_err.kind  = ERR_DATA_UE;
+    end else if (stage_e2.valid && stage_e2.read && data.read_corrected) begin
+      data_err.valid = 1'b1;
+      data_err.kind  = ERR_DATA_CE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      scrub_valid   <= 1'b0;
+      disabled_ways <= '0;
+    end else begin
+      if (scrub_take) begin
+        scrub_valid <= 1'b0;
+      end else if (is_lookup && decide_scrub && !scrub_valid) begin
+        scrub_valid <= 1'b1;
+      end
+      disabled_ways <= disabled_ways | decide_disable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (is_lookup && decide_scrub && !scrub_valid) begin
+      scrub_addr <= op_d.addr;
+      scrub_way  <= look_d.tag_ce_way;
+      scrub_word <= look_d.tag_ce_word;
+    end
+  end
+
+  assign busy = op_r.valid || op_c.valid || op_d.valid || stage_e1.valid || stage_e2.valid ||
+      scrub_valid;
+
+endmodule

@@ -1,0 +1,182 @@
+// Cache bank checker
+
+module sp_bank_checker
+  import sp_pkg::*;
+  import sp_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic init_done,
+
+    input logic [NUM_CORES-1:0] req_ready,
+
+    input logic      rsp_valid,
+    input logic      rsp_ready,
+    input rsp_item_t rsp_item,
+
+    input logic       home_req_valid,
+    input logic       home_req_ready,
+    input msg_hdr_t   home_req_hdr,
+    input logic       home_rsp_valid,
+    input logic       home_rsp_ready,
+    input msg_hdr_t   home_rsp_hdr,
+    input line_data_t home_rsp_data,
+
+    input logic                             engine_valid,
+    input logic                             engine_ready,
+    input logic       [ENGINE_TAG_BITS-1:0] engine_tag,
+    input line_addr_t                       engine_addr,
+    input core_mask_t                       engine_cores,
+
+    input logic       push_valid,
+    input logic       push_ready,
+    input line_addr_t push_addr,
+    input line_data_t push_data,
+
+    input logic      err_valid,
+    input err_kind_e err_kind,
+
+    // Conflict queue waits and what they wait on
+    input cq_mask_t                                  queue_valid,
+    input logic           [     CQ_ENTRIES-1:0][1:0] queue_state,
+    input wait_e          [     CQ_ENTRIES-1:0]      queue_wait,
+    input tracker_index_t [     CQ_ENTRIES-1:0]      queue_tracker,
+    input core_req_t      [     CQ_ENTRIES-1:0]      queue_req,
+    input tracker_mask_t                             tracker_busy,
+    input logic           [FULL_WB_ENTRIES-1:0]      wb_entry_valid,
+    input line_addr_t     [FULL_WB_ENTRIES-1:0]      wb_entry_addr,
+    input logic           [                1:0]      victim_hold_valid,
+    input line_addr_t     [                1:0]      victim_hold_addr,
+    input logic                                      wb_done_valid,
+    input line_addr_t                                wb_done_addr
+);
+
+  localparam logic [1:0] ENTRY_WAIT = 2'd0;
+
+  // Outputs hold until taken
+  rsp_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp_item
+  ))
+  else $error("bank response changed before it was taken");
+
+  home_req_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      home_req_valid && !home_req_ready |=> home_req_valid && $stable(
+      home_req_hdr
+  ))
+  else $error("home request changed before it was taken");
+
+  engine_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      engine_valid && !engine_ready |=> engine_valid && $stable(
+      {engine_tag, engine_addr, engine_cores}
+  ))
+  else $error("engine request changed before it was taken");
+
+  push_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      push_valid && !push_ready |=> push_valid && $stable(
+      {push_addr, push_data}
+  ))
+  else $error("writeback push changed before it was taken");
+
+  // The bank holds Data at its input, so the source must keep it
+  home_rsp_held :
+  assert property (@(posedge clk) disable iff (rst)
+      home_rsp_valid && !home_rsp_ready |=> home_rsp_valid && $stable(
+      {home_rsp_hdr, home_rsp_data}
+  ))
+  else $error("home answer changed before the bank took it");
+
+  // No request is taken before the walker has cleared the tags
+  closed_until_init :
+  assert property (@(posedge clk) !init_done |-> req_ready == '0)
+  else $error("request taken before the tags were initialized");
+
+  init_stays :
+  assert property (@(posedge clk) disable iff (rst) init_done |=> init_done)
+  else $error("initialization done dropped without reset");
+
+  err_has_kind :
+  assert property (@(posedge clk) disable iff (rst) err_valid |-> err_kind != ERR_NONE)
+  else $error("error report without a kind");
+
+  // Every waiting entry has something left that will wake it
+  for (genvar e = 0; e < CQ_ENTRIES; e++) begin : gen_entry
+    logic writeback_held;
+
+    always_comb begin
+      writeback_held = wb_done_valid && (wb_done_addr == queue_req[e].addr);
+      for (int w = 0; w < FULL_WB_ENTRIES; w++) begin
+        if (wb_entry_valid[w] && (wb_entry_addr[w] == queue_req[e].addr)) begin
+          writeback_held = 1'b1;
+        end
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (victim_hold_valid[h] && (victim_hold_addr[h] == queue_req[e].addr)) begin
+          writeback_held = 1'b1;
+        end
+      end
+    end
+
+    no_lost_wake :
+    assert property (@(posedge clk) disable iff (rst)
+        queue_valid[e] && (queue_state[e] == ENTRY_WAIT) |->
+        ((queue_wait[e] == WAIT_TRACKER) && tracker_busy[queue_tracker[e]]) ||
+        ((queue_wait[e] == WAIT_ANY) && (|tracker_busy)) ||
+        ((queue_wait[e] == WAIT_WB) && writeback_held))
+    else
+      $error(
+          "conflict queue entry %0d waits on nothing (%s, tracker %0d, line %h)",
+          e,
+          queue_wait[e].name(),
+          queue_tracker[e],
+          queue_req[e].addr
+      );
+  end
+
+endmodule
+
+`ifndef SYNTHESIS
+bind sp_bank sp_bank_checker u_sp_bank_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .init_done        (init_done),
+    .req_ready        (req.ready),
+    .rsp_valid        (rsp.valid),
+    .rsp_ready        (rsp.ready),
+    .rsp_item         ({rsp.core, rsp.txn, rsp.kind, rsp.state, rsp.error, rsp.poison, rsp.data}),
+    .home_req_valid   (home_req.valid),
+    .home_req_ready   (home_req.ready),
+    .home_req_hdr     (home_req.hdr),
+    .home_rsp_valid   (home_rsp.valid),
+    .home_rsp_ready   (home_rsp.ready),
+    .home_rsp_hdr     (home_rsp.hdr),
+    .home_rsp_data    (home_rsp.data),
+    .engine_valid     (engine.request_valid),
+    .engine_ready     (engine.request_ready),
+    .engine_tag       (engine.request_tag),
+    .engine_addr      (engine.request_addr),
+    .engine_cores     (engine.request_cores),
+    .push_valid       (wb.push_valid),
+    .push_ready       (wb.push_ready),
+    .push_addr        (wb.push_addr),
+    .push_data        (wb.push_data),
+    .err_valid        (err.valid),
+    .err_kind         (err.kind),
+    .queue_valid      (queue_valid),
+    .queue_state      (u_queue.entry_state),
+    .queue_wait       (u_queue.entry_wait),
+    .queue_tracker    (u_queue.entry_tracker),
+    .queue_req        (queue_req),
+    .tracker_busy     (tracker_busy),
+    .wb_entry_valid   (wb.entry_valid),
+    .wb_entry_addr    (wb.entry_addr),
+    .victim_hold_valid(victim_hold_valid),
+    .victim_hold_addr (victim_hold_addr),
+    .wb_done_valid    (wb.done_valid),
+    .wb_done_addr     (wb.done_addr)
+);
+`endif
