@@ -1,5 +1,8 @@
 // Cache side: core ports, banks, data arrays, writeback buffer and cache agent
 rtl/cache/sp_bank_pkg.sv
+rtl/cache/sp_engine_entry.sv
+rtl/cache/sp_engine_issue.sv
+rtl/cache/sp_coherence_engine.sv
 rtl/cache/sp_bank.sv
 rtl/cache/sp_bank_conflict_queue.sv
 rtl/cache/sp_bank_engine_port.sv
@@ -42,3 +45,4 @@ rtl/sva/sp_rsp_buffer_checker.sv
 rtl/sva/sp_rsp_xbar_checker.sv
 rtl/sva/sp_tag_pipe_checker.sv
 rtl/sva/sp_wb_buffer_checker.sv
+rtl/sva/sp_coherence_engine_checker.sv
