@@ -23,10 +23,6 @@ interface sp_mem_if;
   byte_mask_t             write_mask;
   poison_t                write_poison;
 
-  // Write errors, reported for logging only
-  logic                   write_error;
-  line_addr_t             write_error_addr;
-
   modport home(
       output read_valid,
       output read_addr,
@@ -42,9 +38,7 @@ interface sp_mem_if;
       output write_data,
       output write_mask,
       output write_poison,
-      input write_ready,
-      input write_error,
-      input write_error_addr
+      input write_ready
   );
 
   modport port(
@@ -62,8 +56,6 @@ interface sp_mem_if;
       input write_data,
       input write_mask,
       input write_poison,
-      output write_ready,
-      output write_error,
-      output write_error_addr
+      output write_ready
   );
 endinterface

@@ -1,0 +1,206 @@
+Design review
+=============
+
+The architecture was checked against concrete failing cases before any RTL
+was written: operations that meet on the same state, full queues, errors and
+mode changes in mid-operation, and the budgets recomputed. Each row below is a
+fault that could be shown with a case, the change made to the design, and the
+test or run that covers it. Tests run under ``make test`` unless the row says
+otherwise, and protocol model runs under ``make model``, with counterexamples
+numbered as in the protocol specification. A test marked "not written yet" is
+still owed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Nodes 1 and 2 hold a line in S and node 3's I/O port writes part of it.
+       A masked memory write with no snoop leaves both nodes reading the old
+       bytes.
+     - serious
+     - WrPtl sends SnpInv to every holder, like WrFull, and the masked write
+       follows the responses.
+     - ``make model`` (partial write merge check), ``top_io_partial_shared``
+       (not written yet)
+   * - R2
+     - A retry count kept per requester is cleared whenever another request of
+       that requester is accepted, so a node starved on a hot line never
+       reaches the limit, while two other nodes take turns at the line.
+     - serious
+     - Each request carries its own retry count. The home keeps one
+       reservation per requester agent and grants the reservations of a line
+       in the order taken.
+     - ``make model`` (reservation order assertion), ``top_retry_starvation``
+       with the bound checker (not written yet)
+   * - R3
+     - Clean lines leave silently, so warm caches fill every filter set with
+       stale entries and nearly every miss evicts one with SnpInv, about four
+       ring messages per remote miss. A 16-way filter indexed at random also
+       overflowed with live lines.
+     - serious
+     - The filter is indexed by the cache set bits that are not home bits,
+       with 64 ways, so it covers the four caches exactly. Clean victims are
+       reported in request headers. Eviction remains as a fallback.
+     - ``top_random_footprint``, reporting ring messages per remote miss and
+       filter evictions (not written yet)
+   * - R4
+     - A node evicts a modified line and reads it again, and the read reaches
+       the home ahead of the WB. The home waits for the WB, which finds the
+       line busy, so it either deadlocks or writes memory after the read.
+     - serious
+     - A WB for a line whose tracker waits on that node's writeback count
+       merges into the tracker.
+     - ``make model``, ``home_wb_overtaken`` (not written yet)
+   * - R5
+     - A core evicts a modified line while a snoop for it is in flight. The
+       WbDirty beats hold the core's write data channel and the snoop data
+       that the coherence engine waits for sits behind them.
+     - serious
+     - Snoop data uses room reserved when the snoop is sent, apart from the
+       writeback credits.
+     - ``top_core_wb_snoop`` with write data credits used up (not written
+       yet)
+   * - R6
+     - A double-bit error in the directory word of a line held M by one core
+       turns the lookup into a miss. The home does not snoop the requester,
+       so another core reads stale memory. A filter error read as "present,
+       no owner" does the same across nodes.
+     - serious
+     - A tag error is fatal and disables the way. A directory error makes the
+       node collect the line and write it back (row R20). A filter error
+       snoops every other node as a possible owner and applies the writeback
+       wait.
+     - ``make model`` (filter error), ``top_error_injection`` with the
+       reference model checking every read (not written yet)
+   * - R7
+     - A poisoned dirty line written to memory over AXI4 returns clean to the
+       next reader.
+     - serious
+     - Poison per beat travels on the ring, on WUSER and RUSER, and as a fixed
+       uncorrectable pattern in the data array.
+     - ``top_poison_writeback`` (not written yet)
+   * - R8
+     - A node reset alone loses passing messages and doubles its neighbour's
+       credits. Cache off resets the writeback numbers. Cores keep credits
+       across a cache-domain reset.
+     - serious
+     - The complex resets together, each link has a ready handshake that
+       clears credits, writeback numbers are always-on, and each core port
+       has an active output.
+     - ``ring_reset_skew``, ``top_cache_off_traffic``,
+       ``top_core_first_cycle`` (not written yet)
+   * - R9
+     - Two banks finish lines for one core in the same cycle. With no output
+       buffering, the second line and the hits behind it for other cores
+       wait, and streaming hits reach about 67% of the bandwidth.
+     - serious
+     - Each bank output holds four lines and sends any of them, and each core
+       port buffers four lines.
+     - ``top_stream_hits`` (not written yet)
+   * - R10
+     - Node state in the single-port tag array costs a stored line three
+       lookups and a read line two, so a bank reaches 1/3 to 1/2 line per
+       cycle.
+     - serious
+     - Node state moves to the directory word with its own write port, and
+       EvictClean becomes a hint that is dropped when no slot is free.
+     - ``top_stream_hits`` reporting tag slots per line, ``top_stream_stores``
+       (not written yet)
+   * - R11
+     - The ring budget left out writebacks, which add 3d flits per remote
+       miss, so links saturate at a dirty fraction of 0.24.
+     - minor
+     - The budget states it.
+     - ``top_random_four_node`` reporting link utilization (not written yet)
+   * - R12
+     - A tracker held past the miss latency covers less than 27 bytes per
+       cycle.
+     - minor
+     - The request leaves at allocation, in parallel with victim handling.
+     - ``top_miss_bandwidth`` reporting tracker hold time (not written yet)
+   * - R13
+     - Credit slots were sized for the three classes together, but the
+       response class carries three quarters of the flits.
+     - minor
+     - Slots are sized per class.
+     - ``ring_response_heavy`` at 12 cycles of link delay (not written yet)
+   * - R14
+     - A SoC power request and a software write of the hold bit in the same
+       cycle, with the deny check using the old value.
+     - minor
+     - SoC requests and power register writes pass through one arbiter.
+     - ``top_power_request_race`` (not written yet)
+   * - R15
+     - Node A holds V in S and core 3 holds it too. A miss picks V as a clean
+       victim and reports it in its request while core 3 is still being
+       back-invalidated. The home clears A, node B gets V in M with no snoop
+       and writes it, and core 3 reads the old value.
+     - serious
+     - A request carries a victim only if no core-valid bit is set. Otherwise
+       the address is queued after every core has acknowledged and the tag is
+       invalid.
+     - ``make model`` (counterexample C1), ``top_clean_victim_core``
+       (not written yet)
+   * - R16
+     - Standalone build: the home's writeback wait depends on the filter's
+       owner field, which this build does not have. A WB waits behind a full
+       memory write queue, a later RdShared from the same cache passes it, and
+       the home reads stale memory.
+     - serious
+     - Without a filter the home treats the cache as a possible owner of every
+       line. Cache requests always wait for the writeback count, and I/O
+       requests always snoop the cache.
+     - ``make model`` standalone run (counterexample C2),
+       ``top_standalone_wb_reread`` (not written yet)
+   * - R17
+     - A device writes D and then a flag F with the same AXI ID. Comp for D is
+       sent before node 1 has dropped its S copy of D, so a core reads the new
+       F and then the old D.
+     - serious
+     - Comp is sent only after every snoop response of the write has arrived
+       and the memory write is queued, and the I/O port issues a write only
+       after the Comp of the earlier one with the same ID.
+     - ``make model`` (counterexample C3), ``top_io_posted_order`` (not
+       written yet)
+   * - R18
+     - Cache off keeps ``core_active`` high during the flush, because cores
+       must answer back-invalidations. Cores can still send requests, and
+       those are lost when the cache domain resets.
+     - serious
+     - The core port first quiesces (no new requests taken, outstanding ones
+       completed, snoops still answered). Then the flush runs, the miss
+       trackers, snoop handler and writeback buffer drain, snoops pass to the
+       responder, and only then does ``core_active`` drop. The core port and
+       power manager carry most of this change.
+     - ``top_cache_off_traffic`` with core requests during the flush (not
+       written yet)
+   * - R19
+     - In a full filter set, a miss whose victim's WB or clean address has not
+       arrived yet finds no free way and evicts a live line with SnpInv. With
+       warm caches every set is full, so this happens on ordinary dirty
+       evictions.
+     - minor
+     - Each filter bank has a 16-entry overflow buffer, searched with the set,
+       for new entries whose set is full. Eviction happens only when it is
+       full.
+     - ``top_random_footprint`` reporting filter evictions,
+       ``home_filter_overflow`` (not written yet)
+   * - R20
+     - After a directory double-bit error the node marks the line M with every
+       core bit and the owner flag, so a later RdUnique from a core is granted
+       locally while another node holds the line in S.
+     - serious
+     - The line is treated as possibly dirty but not writable. The node
+       collects core copies, writes the line back and invalidates it before
+       serving any request, and the home drops WB data from a node that is
+       not the owner. Because that WB can be overtaken by the node's next
+       request, the home waits for the writeback count whenever the
+       requester's presence bit is set, not only for the owner.
+     - ``make model`` (counterexamples C4 and C5), ``top_dir_error_shared``
+       and ``home_dir_error_wb_overtaken`` (not written yet)

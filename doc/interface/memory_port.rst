@@ -1,0 +1,123 @@
+Memory port
+===========
+
+The memory port (``sp_mem_port``) turns the home agent's line reads and writes
+into AXI4 transactions on the node's memory master. Every transaction is one
+beat of 512 bits, a whole line. The port keeps reads and writes to one line in
+the order the home issued them, which the home relies on when it serializes a
+line.
+
+Home side
+---------
+
+The home side is ``sp_mem_if.port``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal group
+     - Rule
+   * - ``read_valid``, ``read_addr``, ``read_id``, ``read_ready``
+     - A line read. ``read_id`` is the home tracker index, and the home never
+       has two reads outstanding with one ID. At most 8 reads wait in the read
+       queue, and ``read_ready`` is low while it is full.
+   * - ``read_data_*``
+     - One cycle per read, in the cycle after RDATA is taken, with the read's
+       ID. There is no ready: the home takes it in any cycle.
+       ``read_data_poison`` is RUSER and ``read_data_error`` is set when RRESP
+       is SLVERR or DECERR.
+   * - ``write_valid``, ``write_addr``, ``write_data``, ``write_mask``,
+       ``write_poison``, ``write_ready``
+     - A line write of the bytes in ``write_mask``. The port holds up to 8
+       writes from acceptance until their write response, and ``write_ready``
+       is low while all 8 are held.
+
+``read_ready`` and ``write_ready`` are low during ``rst``. A read and a write
+taken in the same cycle count as the read first.
+
+AXI4 master
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - AWLEN, ARLEN
+     - 0 (one beat)
+   * - AWSIZE, ARSIZE
+     - 6 (64 bytes)
+   * - AWBURST, ARBURST
+     - INCR
+   * - WSTRB
+     - ``write_mask``
+   * - WUSER, RUSER
+     - Poison of the low (bit 0) and high (bit 1) 256-bit half of the line
+   * - WLAST
+     - 1
+   * - AWID
+     - Write entry (0 to 7)
+   * - ARID
+     - ``read_id``
+   * - BREADY, RREADY
+     - 1 outside reset, except that BREADY is low while a write error waits
+       to be reported
+
+The channel address drops the home bits in the ring build, because the memory
+behind one home is dense. With PA the line's physical address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - AWADDR and ARADDR
+   * - Ring (``RING_EN`` = 1)
+     - {2'b00, PA[45:14], PA[11:0]}
+   * - Standalone (``RING_EN`` = 0)
+     - PA[45:0]
+
+PA[5:0] is always zero.
+
+Ordering
+--------
+
+Reads are issued to AR in the order taken. Writes are issued in the order taken,
+each with AW and W in any order between the two. A read waits until every
+write to its line taken before it has its write response, so it returns the
+written data. A write waits until every read of its line taken before it has
+returned its data, and until every earlier write to its line has its
+response. Accesses to different lines are not ordered, and read data returns in
+any order across IDs. A read that waits holds the reads behind it.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``err.kind``
+     - ``err.addr``
+   * - RRESP SLVERR or DECERR
+     - ``ERR_MEM_READ``
+     - Line of the read
+   * - BRESP SLVERR or DECERR
+     - ``ERR_MEM_WRITE``
+     - Line of the write
+
+A read error is reported in the same cycle as its ``read_data_valid``. A write
+error is reported at the earliest in the second cycle after its response, in a
+cycle with no read error to report. The home does not see write errors. Data with a read error is still delivered, with ``read_data_error`` set.
+
+Verification
+------------
+
+``make memport_order`` and ``make memport_errors`` drive random reads and writes
+to four lines through the port in both builds against an AXI4 memory model with
+random latency, random ready on every channel, out-of-order read data across IDs
+and out-of-order write responses. The model applies a write when it sends the
+response and samples a read when it sends the data, so a read or write let
+through out of order returns stale data. The order test checks every read
+against a line store updated in acceptance order. The error test injects SLVERR
+and DECERR on a tenth of the responses and checks that every one is delivered
+and reported once.

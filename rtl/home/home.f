@@ -1,0 +1,14 @@
+// Home agent, snoop filter and memory port with their checkers
+rtl/home/sp_home_pkg.sv
+rtl/home/sp_snoop_filter.sv
+rtl/home/sp_snoop_filter_overflow.sv
+rtl/home/sp_home_ingress.sv
+rtl/home/sp_home_decide.sv
+rtl/home/sp_home_resv.sv
+rtl/home/sp_home_tracker_entry.sv
+rtl/home/sp_home_trackers.sv
+rtl/home/sp_home_wb_slots.sv
+rtl/home/sp_home_agent.sv
+rtl/home/sp_mem_port.sv
+rtl/sva/sp_home_agent_checker.sv
+rtl/sva/sp_mem_port_checker.sv

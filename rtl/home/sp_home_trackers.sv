@@ -1,0 +1,380 @@
+// Home tracker file
+
+module sp_home_trackers
+  import sp_pkg::*;
+  import sp_home_pkg::*;
+#(
+    parameter int TRACKERS = 64
+) (
+    input logic     clk,
+    input logic     rst,
+    input logic     test_enable,
+    input node_id_t node_id,
+
+    // Allocation by the decision stage
+    input logic           alloc_valid,
+    input tracker_index_t alloc_index,
+    input tracker_alloc_t alloc,
+    input line_data_t     alloc_data,
+    input logic           evict_valid,
+    input tracker_index_t evict_index,
+    input tracker_alloc_t evict,
+
+    output logic           [TRACKER_BITS:0] free_count,
+    output tracker_index_t                  free_first,
+    output tracker_index_t                  free_second,
+
+    // Line matches
+    input  line_addr_t     match_addr,
+    output logic           match_busy,
+    input  line_addr_t     candidate_addr,
+    output logic           candidate_busy,
+    input  line_addr_t     wb_addr,
+    output logic           wb_hit,
+    output tracker_index_t wb_index,
+
+    // Snoop response or merged writeback
+    input logic           rsp_valid,
+    input tracker_index_t rsp_index,
+    input logic           rsp_wb,
+    input node_id_t       rsp_node,
+    input logic           rsp_shared,
+    input logic           rsp_has_data,
+    input line_data_t     rsp_data,
+    input poison_t        rsp_poison,
+
+    input wb_count_t [NUM_NODES-1:0] wb_received,
+
+    // Snoop out
+    output logic     snoop_valid,
+    output msg_hdr_t snoop_hdr,
+    input  logic     snoop_take,
+
+    // Memory read
+    output logic           read_valid,
+    output line_addr_t     read_addr,
+    output tracker_index_t read_index,
+    input  logic           read_take,
+    input  logic           read_data_valid,
+    input  tracker_index_t read_data_index,
+    input  line_data_t     read_data,
+    input  poison_t        read_poison,
+    input  logic           read_error,
+
+    // Completion write
+    output logic           complete_valid,
+    output tracker_index_t complete_index,
+    output line_addr_t     complete_addr,
+    input  logic           complete_take,
+    input  logic           complete_done,
+    input  tracker_index_t complete_done_index,
+    input  state_e         complete_grant,
+    input  tracker_index_t complete_view_index,
+    output tracker_t       complete_view,
+    output logic           rsp_expected,
+
+    // Memory write
+    output logic           write_valid,
+    output line_addr_t     write_addr,
+    output line_data_t     write_data,
+    output byte_mask_t     write_mask,
+    output poison_t        write_poison,
+    output tracker_index_t write_index,
+    input  logic           write_take,
+    input  logic           write_done,
+    input  tracker_index_t write_done_index,
+
+    // Answer to the requester
+    output logic       answer_valid,
+    output msg_hdr_t   answer_hdr,
+    output line_data_t answer_data,
+    input  logic       answer_take,
+
+    output logic gate_enable
+);
+
+  tracker_t   [TRACKERS-1:0] trackers;
+  line_data_t [TRACKERS-1:0] lines;
+  logic       [TRACKERS-1:0] valid;
+  logic       [TRACKERS-1:0] want_snoop;
+  logic       [TRACKERS-1:0] want_read;
+  logic       [TRACKERS-1:0] want_complete;
+  logic       [TRACKERS-1:0] want_write;
+  logic       [TRACKERS-1:0] want_answer;
+  logic       [TRACKERS-1:0] entry_gate;
+  logic       [TRACKERS-1:0] snoop_grant;
+  logic       [TRACKERS-1:0] read_grant;
+  logic       [TRACKERS-1:0] complete_grant_mask;
+  logic       [TRACKERS-1:0] write_grant;
+  logic       [TRACKERS-1:0] answer_grant;
+  node_mask_t                snoop_node;
+
+  for (genvar i = 0; i < TRACKERS; i++) begin : gen_entry
+    sp_home_tracker_entry u_entry (
+        .clk(clk),
+        .rst(rst),
+        .test_enable(test_enable),
+        .alloc_valid    ((alloc_valid && alloc_index == TRACKER_BITS'(i)) ||
+                         (evict_valid && evict_index == TRACKER_BITS'(i))),
+        .alloc((evict_valid && evict_index == TRACKER_BITS'(i)) ? evict : alloc),
+        .alloc_data(alloc_data),
+        .snoop_sent(snoop_take && snoop_grant[i]),
+        .snoop_node(snoop_node),
+        .rsp_valid(rsp_valid && rsp_index == TRACKER_BITS'(i)),
+        .rsp_wb(rsp_wb),
+        .rsp_node(rsp_node),
+        .rsp_shared(rsp_shared),
+        .rsp_has_data(rsp_has_data),
+        .rsp_data(rsp_data),
+        .rsp_poison(rsp_poison),
+        .wb_received(wb_received),
+        .read_issued(read_take && read_grant[i]),
+        .read_data_valid(read_data_valid && read_data_index == TRACKER_BITS'(i)),
+        .read_data(read_data),
+        .read_poison(read_poison),
+        .read_error(read_error),
+        .complete_sent(complete_take && complete_grant_mask[i]),
+        .complete_done(complete_done && complete_done_index == TRACKER_BITS'(i)),
+        .complete_grant(complete_grant),
+        .write_loaded(write_take && write_grant[i]),
+        .write_done(write_done && write_done_index == TRACKER_BITS'(i)),
+        .answer_taken(answer_take && answer_grant[i]),
+        .tracker(trackers[i]),
+        .data(lines[i]),
+        .want_snoop(want_snoop[i]),
+        .want_read(want_read[i]),
+        .want_complete(want_complete[i]),
+        .want_write(want_write[i]),
+        .want_answer(want_answer[i]),
+        .gate_enable(entry_gate[i])
+    );
+
+    assign valid[i] = trackers[i].valid;
+  end
+
+  assign gate_enable = |entry_gate;
+
+  // Free trackers
+  always_comb begin
+    free_count  = '0;
+    free_first  = '0;
+    free_second = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      free_count = free_count + (TRACKER_BITS + 1)'(!valid[i]);
+    end
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (!valid[i]) begin
+        free_first = TRACKER_BITS'(i);
+      end
+    end
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (!valid[i]) begin
+        free_second = TRACKER_BITS'(i);
+      end
+    end
+  end
+
+  // Line matches
+  always_comb begin
+    match_busy = 1'b0;
+    candidate_busy = 1'b0;
+    wb_hit = 1'b0;
+    wb_index = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (valid[i] && trackers[i].addr == match_addr) begin
+        match_busy = 1'b1;
+      end
+      if (valid[i] && trackers[i].addr == candidate_addr) begin
+        candidate_busy = 1'b1;
+      end
+      if (valid[i] && trackers[i].addr == wb_addr) begin
+        wb_hit   = 1'b1;
+        wb_index = TRACKER_BITS'(i);
+      end
+    end
+  end
+
+  // Snoops, one node at a time
+  sp_rr_arb #(
+      .N(TRACKERS)
+  ) u_snoop_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(want_snoop),
+      .accept (snoop_take),
+      .grant  (snoop_grant)
+  );
+
+  // Only some fields of the chosen tracker form the message
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    tracker_t chosen;
+    chosen = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (snoop_grant[i]) begin
+        chosen = trackers[i];
+      end
+    end
+    snoop_node = chosen.todo & (~chosen.todo + 1'b1);
+    snoop_valid = |want_snoop;
+    snoop_hdr = '0;
+    snoop_hdr.msg_type = chosen.snoop_inv ? MSG_SNP_INV : MSG_SNP_SHARED;
+    snoop_hdr.src_node = node_id;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (snoop_node[n]) begin
+        snoop_hdr.dst_node = node_id_t'(n);
+      end
+    end
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (snoop_grant[i]) begin
+        snoop_hdr.home_txn = txn_t'(i);
+      end
+    end
+    snoop_hdr.addr = chosen.addr;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Memory reads
+  sp_rr_arb #(
+      .N(TRACKERS)
+  ) u_read_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(want_read),
+      .accept (read_take),
+      .grant  (read_grant)
+  );
+
+  always_comb begin
+    read_valid = |want_read;
+    read_addr  = '0;
+    read_index = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (read_grant[i]) begin
+        read_addr  = trackers[i].addr;
+        read_index = TRACKER_BITS'(i);
+      end
+    end
+  end
+
+  // Completion writes
+  sp_rr_arb #(
+      .N(TRACKERS)
+  ) u_complete_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(want_complete),
+      .accept (complete_take),
+      .grant  (complete_grant_mask)
+  );
+
+  always_comb begin
+    complete_valid = |want_complete;
+    complete_index = '0;
+    complete_addr  = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (complete_grant_mask[i]) begin
+        complete_index = TRACKER_BITS'(i);
+        complete_addr  = trackers[i].addr;
+      end
+    end
+  end
+
+  assign complete_view = trackers[complete_view_index];
+  assign rsp_expected = (int'(rsp_index) < TRACKERS) && trackers[rsp_index].valid &&
+      trackers[rsp_index].pending[rsp_node];
+
+  // Memory writes
+  sp_rr_arb #(
+      .N(TRACKERS)
+  ) u_write_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(want_write),
+      .accept (write_take),
+      .grant  (write_grant)
+  );
+
+  // Only some fields of the chosen tracker form the message
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    tracker_t chosen;
+    chosen = '0;
+    write_data = '0;
+    write_index = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (write_grant[i]) begin
+        chosen = trackers[i];
+        write_data = lines[i];
+        write_index = TRACKER_BITS'(i);
+      end
+    end
+    write_valid  = |want_write;
+    write_addr   = chosen.addr;
+    write_poison = chosen.poison;
+    write_mask   = (chosen.kind == TRK_WR_PTL && !chosen.dirty) ? chosen.mask : '1;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Answers
+  sp_rr_arb #(
+      .N(TRACKERS)
+  ) u_answer_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(want_answer),
+      .accept (answer_take),
+      .grant  (answer_grant)
+  );
+
+  // Only some fields of the chosen tracker form the message
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    tracker_t chosen;
+    chosen = '0;
+    answer_data = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (answer_grant[i]) begin
+        chosen = trackers[i];
+        answer_data = lines[i];
+      end
+    end
+    answer_valid = |want_answer;
+    answer_hdr = '0;
+    answer_hdr.src_node = node_id;
+    answer_hdr.dst_node = chosen.requester.node;
+    answer_hdr.requester = chosen.requester;
+    answer_hdr.txn = chosen.txn;
+    answer_hdr.addr = chosen.addr;
+    case (chosen.kind)
+      TRK_RD_SHARED: begin
+        answer_hdr.msg_type = MSG_DATA;
+        answer_hdr.state = chosen.grant;
+      end
+      TRK_RD_UNIQUE: begin
+        answer_hdr.msg_type = MSG_DATA;
+        answer_hdr.state = chosen.dirty ? STATE_M : STATE_E;
+      end
+      TRK_UPGRADE: begin
+        answer_hdr.msg_type = MSG_GRANT_E;
+        answer_hdr.state = STATE_E;
+      end
+      TRK_RD_ONCE: begin
+        answer_hdr.msg_type = MSG_DATA;
+        answer_hdr.state = STATE_I;
+      end
+      default: begin
+        answer_hdr.msg_type = MSG_COMP;
+      end
+    endcase
+    if (answer_hdr.msg_type == MSG_DATA) begin
+      answer_hdr.has_data = 1'b1;
+      answer_hdr.poison = chosen.poison;
+      answer_hdr.error = chosen.error;
+    end else begin
+      answer_data = '0;
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,395 @@
+// Memory port, AXI4 master
+
+module sp_mem_port
+  import sp_pkg::*;
+#(
+    parameter bit RING_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst,
+
+    sp_mem_if.port mem,
+
+    // Write address
+    output logic [MEM_ID_BITS-1:0] m_axi_awid,
+    output logic [    PA_BITS-1:0] m_axi_awaddr,
+    output logic [            7:0] m_axi_awlen,
+    output logic [            2:0] m_axi_awsize,
+    output logic [            1:0] m_axi_awburst,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+
+    // Write data
+    output logic [  MEM_DATA_BITS-1:0] m_axi_wdata,
+    output logic [MEM_DATA_BITS/8-1:0] m_axi_wstrb,
+    output logic                       m_axi_wlast,
+    output logic [  MEM_USER_BITS-1:0] m_axi_wuser,
+    output logic                       m_axi_wvalid,
+    input  logic                       m_axi_wready,
+
+    // Write response, whose ID is a write entry in the low bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [MEM_ID_BITS-1:0] m_axi_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [            1:0] m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+
+    // Read address
+    output logic [MEM_ID_BITS-1:0] m_axi_arid,
+    output logic [    PA_BITS-1:0] m_axi_araddr,
+    output logic [            7:0] m_axi_arlen,
+    output logic [            2:0] m_axi_arsize,
+    output logic [            1:0] m_axi_arburst,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready,
+
+    // Read data
+    input  logic [  MEM_ID_BITS-1:0] m_axi_rid,
+    input  logic [MEM_DATA_BITS-1:0] m_axi_rdata,
+    input  logic [              1:0] m_axi_rresp,
+    input  logic                     m_axi_rlast,
+    input  logic [MEM_USER_BITS-1:0] m_axi_ruser,
+    input  logic                     m_axi_rvalid,
+    output logic                     m_axi_rready,
+
+    output err_report_t err
+);
+
+  localparam int WRITES = 8;
+  localparam int WRITE_BITS = $clog2(WRITES);
+  localparam int READ_QUEUE = 8;
+  localparam int READ_QUEUE_BITS = $clog2(READ_QUEUE);
+  localparam int READ_IDS = MEM_READ_IDS;
+  localparam logic [2:0] AXI_SIZE_LINE = 3'($clog2(LINE_BYTES));
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+
+  // Memory behind one home is dense, so the ring build drops the home bits
+  function automatic logic [PA_BITS-1:0] channel_addr(line_addr_t addr);
+    if (RING_EN) begin
+      return {
+        {NODE_BITS{1'b0}},
+        addr[LINE_ADDR_BITS-1:HOME_LSB+NODE_BITS],
+        addr[HOME_LSB-1:0],
+        {LINE_OFFSET_BITS{1'b0}}
+      };
+    end
+    return {addr, {LINE_OFFSET_BITS{1'b0}}};
+  endfunction
+
+  typedef logic [WRITES-1:0] write_mask_t;
+  typedef logic [READ_IDS-1:0] read_mask_t;
+
+  typedef struct packed {
+    line_addr_t addr;
+    byte_mask_t mask;
+    poison_t    poison;
+  } write_entry_t;
+
+  typedef struct packed {
+    line_addr_t             addr;
+    logic [MEM_ID_BITS-1:0] id;
+  } read_entry_t;
+
+  // Writes live in a buffer from acceptance until their response
+  write_entry_t [         WRITES-1:0]                 writes;
+  line_data_t   [         WRITES-1:0]                 write_lines;
+  write_mask_t                                        write_valid;
+  read_mask_t   [         WRITES-1:0]                 write_wait_reads;
+  write_mask_t  [         WRITES-1:0]                 write_wait_writes;
+  logic         [         WRITES-1:0][WRITE_BITS-1:0] write_order;
+  logic         [       WRITE_BITS:0]                 write_order_count;
+
+  // Reads wait in order, then are tracked by ID until their data
+  read_entry_t  [     READ_QUEUE-1:0]                 read_queue;
+  write_mask_t  [     READ_QUEUE-1:0]                 read_wait_writes;
+  logic         [READ_QUEUE_BITS-1:0]                 read_head;
+  logic         [READ_QUEUE_BITS-1:0]                 read_tail;
+  logic         [  READ_QUEUE_BITS:0]                 read_count;
+  read_mask_t                                         read_queued;
+  read_mask_t                                         read_outstanding;
+  line_addr_t   [       READ_IDS-1:0]                 read_addr;
+
+  // Free write entry
+  logic                                               write_free_valid;
+  logic         [     WRITE_BITS-1:0]                 write_free;
+
+  always_comb begin
+    write_free_valid = 1'b0;
+    write_free = '0;
+    for (int i = WRITES - 1; i >= 0; i--) begin
+      if (!write_valid[i]) begin
+        write_free_valid = 1'b1;
+        write_free = WRITE_BITS'(i);
+      end
+    end
+  end
+
+  assign mem.write_ready = !rst && write_free_valid;
+  assign mem.read_ready  = !rst && (read_count != (READ_QUEUE_BITS + 1)'(READ_QUEUE));
+
+  logic write_accept;
+  logic read_accept;
+
+  assign write_accept = mem.write_valid && mem.write_ready;
+  assign read_accept  = mem.read_valid && mem.read_ready;
+
+  // Entries that end this cycle
+  write_mask_t write_ending;
+  read_mask_t  read_ending;
+
+  // Same-line entries that a new write or read must wait for. A wait bit is cleared when
+  // its entry ends, because the entry can be taken again by a younger access.
+  read_mask_t  new_write_reads;
+  write_mask_t new_write_writes;
+  write_mask_t new_read_writes;
+
+  always_comb begin
+    new_write_reads  = '0;
+    new_write_writes = '0;
+    new_read_writes  = '0;
+    for (int id = 0; id < READ_IDS; id++) begin
+      if ((read_queued[id] || read_outstanding[id]) && !read_ending[id] &&
+          read_addr[id] == mem.write_addr) begin
+        new_write_reads[id] = 1'b1;
+      end
+    end
+    if (read_accept && mem.read_addr == mem.write_addr) begin
+      new_write_reads[mem.read_id[$clog2(READ_IDS)-1:0]] = 1'b1;
+    end
+    for (int i = 0; i < WRITES; i++) begin
+      if (write_valid[i] && !write_ending[i] && writes[i].addr == mem.write_addr) begin
+        new_write_writes[i] = 1'b1;
+      end
+      if (write_valid[i] && !write_ending[i] && writes[i].addr == mem.read_addr) begin
+        new_read_writes[i] = 1'b1;
+      end
+    end
+  end
+
+  // Write issue in acceptance order, AW and W each handshaken once
+  logic                  write_head_valid;
+  logic [WRITE_BITS-1:0] write_head;
+  logic                  write_head_ready;
+  logic                  aw_done;
+  logic                  w_done;
+  logic                  write_issued;
+  logic                  b_accept;
+  logic [WRITE_BITS-1:0] b_index;
+
+  assign write_head_valid = write_order_count != '0;
+  assign write_head = write_order[0];
+  assign write_head_ready = write_head_valid && !(|write_wait_reads[write_head]) &&
+      !(|write_wait_writes[write_head]);
+
+  assign m_axi_awvalid = write_head_ready && !aw_done;
+  assign m_axi_awid = MEM_ID_BITS'(write_head);
+  assign m_axi_awaddr = channel_addr(writes[write_head].addr);
+  assign m_axi_awlen = '0;
+  assign m_axi_awsize = AXI_SIZE_LINE;
+  assign m_axi_awburst = AXI_BURST_INCR;
+
+  assign m_axi_wvalid = write_head_ready && !w_done;
+  assign m_axi_wdata = write_lines[write_head];
+  assign m_axi_wstrb = writes[write_head].mask;
+  assign m_axi_wlast = 1'b1;
+  assign m_axi_wuser = writes[write_head].poison;
+
+  assign write_issued = write_head_ready && (aw_done || (m_axi_awvalid && m_axi_awready)) &&
+      (w_done || (m_axi_wvalid && m_axi_wready));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_done <= 1'b0;
+      w_done  <= 1'b0;
+    end else if (write_issued) begin
+      aw_done <= 1'b0;
+      w_done  <= 1'b0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_done <= 1'b1;
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_done <= 1'b1;
+      end
+    end
+  end
+
+  // Write responses, held back while a write error waits to be reported
+  logic       write_error_pending;
+  line_addr_t write_error_addr;
+  logic       read_error_now;
+
+  assign m_axi_bready = !rst && !write_error_pending;
+  assign b_accept = m_axi_bvalid && m_axi_bready;
+  assign b_index = WRITE_BITS'(m_axi_bid);
+  assign write_ending = b_accept ? (write_mask_t'(1) << b_index) : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_valid <= '0;
+      write_order_count <= '0;
+    end else begin
+      if (write_accept) begin
+        write_valid[write_free] <= 1'b1;
+      end
+      if (b_accept) begin
+        write_valid[b_index] <= 1'b0;
+      end
+
+      // Issue order: shift out the head, append the new entry
+      if (write_issued) begin
+        for (int i = 0; i < WRITES - 1; i++) begin
+          write_order[i] <= write_order[i+1];
+        end
+        if (write_accept) begin
+          write_order[write_order_count-1] <= write_free;
+        end else begin
+          write_order_count <= write_order_count - 1'b1;
+        end
+      end else if (write_accept) begin
+        write_order[write_order_count[WRITE_BITS-1:0]] <= write_free;
+        write_order_count <= write_order_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_accept) begin
+      writes[write_free].addr   <= mem.write_addr;
+      writes[write_free].mask   <= mem.write_mask;
+      writes[write_free].poison <= mem.write_poison;
+      write_lines[write_free]   <= mem.write_data;
+    end
+  end
+
+  // Wait masks lose each entry as it ends
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_wait_reads  <= '0;
+      write_wait_writes <= '0;
+      read_wait_writes  <= '0;
+    end else begin
+      for (int i = 0; i < WRITES; i++) begin
+        write_wait_reads[i]  <= write_wait_reads[i] & ~read_ending;
+        write_wait_writes[i] <= write_wait_writes[i] & ~write_ending;
+      end
+      for (int i = 0; i < READ_QUEUE; i++) begin
+        read_wait_writes[i] <= read_wait_writes[i] & ~write_ending;
+      end
+      if (write_accept) begin
+        write_wait_reads[write_free]  <= new_write_reads;
+        write_wait_writes[write_free] <= new_write_writes;
+      end
+      if (read_accept) begin
+        read_wait_writes[read_tail] <= new_read_writes;
+      end
+    end
+  end
+
+  // Read issue in order, after every older write to the line has its response
+  read_entry_t read_head_entry;
+  logic        read_head_ready;
+  logic        read_issued;
+
+  assign read_head_entry = read_queue[read_head];
+  assign read_head_ready = (read_count != '0) && !(|read_wait_writes[read_head]);
+  assign m_axi_arvalid = read_head_ready;
+  assign m_axi_arid = read_head_entry.id;
+  assign m_axi_araddr = channel_addr(read_head_entry.addr);
+  assign m_axi_arlen = '0;
+  assign m_axi_arsize = AXI_SIZE_LINE;
+  assign m_axi_arburst = AXI_BURST_INCR;
+  assign read_issued = m_axi_arvalid && m_axi_arready;
+
+  // Read data needs no ready at the home
+  logic r_accept;
+
+  assign m_axi_rready = !rst;
+  assign r_accept = m_axi_rvalid && m_axi_rready;
+  assign read_ending = r_accept ? (read_mask_t'(1) << m_axi_rid[$clog2(READ_IDS)-1:0]) : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_head <= '0;
+      read_tail <= '0;
+      read_count <= '0;
+      read_queued <= '0;
+      read_outstanding <= '0;
+    end else begin
+      if (read_accept) begin
+        read_tail <= read_tail + 1'b1;
+        read_queued[mem.read_id[$clog2(READ_IDS)-1:0]] <= 1'b1;
+      end
+      if (read_issued) begin
+        read_head <= read_head + 1'b1;
+        read_queued[read_head_entry.id[$clog2(READ_IDS)-1:0]] <= 1'b0;
+        read_outstanding[read_head_entry.id[$clog2(READ_IDS)-1:0]] <= 1'b1;
+      end
+      if (r_accept) begin
+        read_outstanding[m_axi_rid[$clog2(READ_IDS)-1:0]] <= 1'b0;
+      end
+      read_count <= read_count + (READ_QUEUE_BITS + 1)'(read_accept) -
+          (READ_QUEUE_BITS + 1)'(read_issued);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_accept) begin
+      read_queue[read_tail].addr <= mem.read_addr;
+      read_queue[read_tail].id <= mem.read_id;
+      read_addr[mem.read_id[$clog2(READ_IDS)-1:0]] <= mem.read_addr;
+    end
+  end
+
+  // Read data to the home, poison per half line on RUSER
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mem.read_data_valid <= 1'b0;
+    end else begin
+      mem.read_data_valid <= r_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_accept) begin
+      mem.read_data_id <= m_axi_rid;
+      mem.read_data <= m_axi_rdata;
+      mem.read_data_poison <= m_axi_ruser;
+      mem.read_data_error <= m_axi_rresp != AXI_RESP_OKAY;
+    end
+  end
+
+  // Errors: a read error is reported at once, a write error in the next free cycle
+  assign read_error_now = r_accept && (m_axi_rresp != AXI_RESP_OKAY);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_error_pending <= 1'b0;
+      err <= '0;
+    end else begin
+      err <= '0;
+      if (b_accept && m_axi_bresp != AXI_RESP_OKAY) begin
+        write_error_pending <= 1'b1;
+        write_error_addr <= writes[b_index].addr;
+      end
+      if (read_error_now) begin
+        err.valid <= 1'b1;
+        err.kind  <= ERR_MEM_READ;
+        err.addr  <= read_addr[m_axi_rid[$clog2(READ_IDS)-1:0]];
+      end else if (write_error_pending) begin
+        write_error_pending <= 1'b0;
+        err.valid <= 1'b1;
+        err.kind <= ERR_MEM_WRITE;
+        err.addr <= write_error_addr;
+      end
+    end
+  end
+
+  // Ignored by design: the single beat always ends its burst
+  logic unused_rlast;
+
+  assign unused_rlast = m_axi_rlast;
+
+endmodule

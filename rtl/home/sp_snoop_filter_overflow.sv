@@ -1,0 +1,116 @@
+// Snoop filter overflow entries
+
+module sp_snoop_filter_overflow
+  import sp_pkg::*;
+  import sp_home_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    // Lookup for the op in the decision stage
+    input filter_set_t set,
+    input filter_tag_t tag,
+
+    output logic                              hit,
+    output logic          [OVERFLOW_BITS-1:0] hit_index,
+    output filter_entry_t                     hit_entry,
+    output logic                              oldest_valid,
+    output logic          [OVERFLOW_BITS-1:0] oldest_index,
+    output filter_entry_t                     oldest_entry,
+    output logic                              free_valid,
+    output logic          [OVERFLOW_BITS-1:0] free_index,
+
+    // One write per op, to the bank of the looked-up set
+    input logic                                write_valid,
+    input logic            [OVERFLOW_BITS-1:0] write_index,
+    input logic                                write_new,
+    input overflow_entry_t                     write_entry
+);
+
+  logic          [FILTER_BANK_BITS-1:0]                    bank;
+
+  // Per-bank lookup results
+  logic          [    FILTER_BANKS-1:0]                    bank_hit;
+  logic          [    FILTER_BANKS-1:0][OVERFLOW_BITS-1:0] bank_hit_index;
+  filter_entry_t [    FILTER_BANKS-1:0]                    bank_hit_entry;
+  logic          [    FILTER_BANKS-1:0]                    bank_oldest_valid;
+  logic          [    FILTER_BANKS-1:0][OVERFLOW_BITS-1:0] bank_oldest_index;
+  filter_entry_t [    FILTER_BANKS-1:0]                    bank_oldest_entry;
+  logic          [    FILTER_BANKS-1:0]                    bank_free;
+  logic          [    FILTER_BANKS-1:0][OVERFLOW_BITS-1:0] bank_free_index;
+
+  assign bank = filter_bank(set);
+
+  for (genvar b = 0; b < FILTER_BANKS; b++) begin : gen_bank
+    overflow_entry_t [OVERFLOW_ENTRIES-1:0] entries;
+    logic            [OVERFLOW_ENTRIES-1:0] same_set;
+    logic            [OVERFLOW_ENTRIES-1:0] insert;
+    logic            [OVERFLOW_ENTRIES-1:0] oldest;
+    logic                                   bank_write;
+
+    assign bank_write = write_valid && (bank == FILTER_BANK_BITS'(b));
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        for (int i = 0; i < OVERFLOW_ENTRIES; i++) begin
+          entries[i].valid <= 1'b0;
+        end
+      end else if (bank_write) begin
+        entries[write_index] <= write_entry;
+      end
+    end
+
+    for (genvar i = 0; i < OVERFLOW_ENTRIES; i++) begin : gen_entry
+      assign same_set[i] = entries[i].valid && (entries[i].set == set);
+      assign insert[i]   = bank_write && write_new && (write_index == OVERFLOW_BITS'(i));
+    end
+
+    // Age order for moving the oldest entry of a set into a freed way
+    sp_age_matrix #(
+        .N(OVERFLOW_ENTRIES)
+    ) u_age (
+        .clk    (clk),
+        .rst    (rst),
+        .insert (insert),
+        .request(same_set),
+        .oldest (oldest)
+    );
+
+    // Lookup in this bank
+    always_comb begin
+      bank_hit[b] = 1'b0;
+      bank_hit_index[b] = '0;
+      bank_free[b] = 1'b0;
+      bank_free_index[b] = '0;
+      bank_oldest_index[b] = '0;
+      for (int i = OVERFLOW_ENTRIES - 1; i >= 0; i--) begin
+        if (same_set[i] && (entries[i].entry.tag == tag)) begin
+          bank_hit[b] = 1'b1;
+          bank_hit_index[b] = OVERFLOW_BITS'(i);
+        end
+        if (!entries[i].valid) begin
+          bank_free[b] = 1'b1;
+          bank_free_index[b] = OVERFLOW_BITS'(i);
+        end
+        if (oldest[i]) begin
+          bank_oldest_index[b] = OVERFLOW_BITS'(i);
+        end
+      end
+    end
+
+    assign bank_hit_entry[b] = entries[bank_hit_index[b]].entry;
+    assign bank_oldest_entry[b] = entries[bank_oldest_index[b]].entry;
+    assign bank_oldest_valid[b] = |same_set;
+  end
+
+  // Results for the looked-up bank
+  assign hit = bank_hit[bank];
+  assign hit_index = bank_hit_index[bank];
+  assign hit_entry = bank_hit_entry[bank];
+  assign oldest_valid = bank_oldest_valid[bank];
+  assign oldest_index = bank_oldest_index[bank];
+  assign oldest_entry = bank_oldest_entry[bank];
+  assign free_valid = bank_free[bank];
+  assign free_index = bank_free_index[bank];
+
+endmodule

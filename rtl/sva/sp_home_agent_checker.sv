@@ -1,0 +1,335 @@
+// Home agent checker
+
+module sp_home_agent_checker
+  import sp_pkg::*;
+  import sp_home_pkg::*;
+#(
+    parameter bit RING_EN  = 1'b1,
+    parameter int TRACKERS = 64,
+    parameter int SLOTS    = 8
+) (
+    input logic clk,
+    input logic rst,
+    input logic ready,
+
+    // Ports and state, of which only some fields matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                         req_valid,
+    input logic                         req_ready,
+    input msg_hdr_t                     req_hdr,
+    input logic                         rsp_valid,
+    input logic                         rsp_ready,
+    input msg_hdr_t                     rsp_hdr,
+    input logic                         snp_valid,
+    input logic                         snp_ready,
+    input msg_hdr_t                     snp_hdr,
+    input logic                         out_valid,
+    input logic                         out_ready,
+    input msg_hdr_t                     out_hdr,
+    input line_data_t                   out_data,
+    input logic                         read_valid,
+    input logic                         read_ready,
+    input line_addr_t                   read_addr,
+    input logic       [MEM_ID_BITS-1:0] read_id,
+    input logic                         read_data_valid,
+    input logic       [MEM_ID_BITS-1:0] read_data_id,
+    input logic                         write_valid,
+    input logic                         write_ready,
+    input line_addr_t                   write_addr,
+
+    // Internal state
+    input logic                          answer_push,
+    input logic                          answer_in_ready,
+    input logic                          alloc_valid,
+    input tracker_alloc_t                alloc,
+    input logic                          evict_valid,
+    input tracker_alloc_t                evict,
+    input tracker_t       [TRACKERS-1:0] trackers,
+    input wb_slot_t       [   SLOTS-1:0] slots,
+    input logic                          slot_alloc,
+    input line_addr_t                    slot_addr,
+    input home_op_t                      decide_op,
+    input logic                          decide_busy,
+    input logic                          decide_unknown,
+    input filter_entry_t                 decide_entry,
+    input err_report_t                   err
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Ports stay closed until the filter is initialized
+  closed_until_ready :
+  assert property (@(posedge clk) rst || !ready |-> !req_ready && !rsp_ready)
+  else $error("home takes a message before it is ready");
+
+  // Outputs hold until taken
+  snoop_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      snp_valid && !snp_ready |=> snp_valid && $stable(
+      snp_hdr
+  ))
+  else $error("snoop changed before it was taken");
+
+  answer_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_hdr
+  ) && $stable(
+      out_data
+  ))
+  else $error("response changed before it was taken");
+
+  read_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      read_valid && !read_ready |=> read_valid && $stable(
+      read_addr
+  ) && $stable(
+      read_id
+  ))
+  else $error("memory read changed before it was taken");
+
+  write_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      write_valid && !write_ready |=> write_valid && $stable(
+      write_addr
+  ))
+  else $error("memory write changed before it was taken");
+
+  // A line is never read while a write to it waits for the memory port
+  read_behind_write :
+  assert property (@(posedge clk) disable iff (rst)
+      read_valid && write_valid |-> read_addr != write_addr)
+  else $error("memory read of %h passes a waiting write", read_addr);
+
+  // Ingress credits keep a place for every Retry
+  answer_room :
+  assert property (@(posedge clk) disable iff (rst) answer_push |-> answer_in_ready)
+  else $error("Retry queue overflow");
+
+  // One transaction per line: a new tracker or slot takes an idle line
+  function automatic logic line_busy(line_addr_t addr);
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (trackers[i].valid && trackers[i].addr == addr) return 1'b1;
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      if (slots[i].valid && slots[i].addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  tracker_on_idle_line :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> !line_busy(alloc.addr))
+  else $error("tracker allocated for busy line %h", alloc.addr);
+
+  eviction_on_idle_line :
+  assert property (@(posedge clk) disable iff (rst) evict_valid |-> !line_busy(evict.addr))
+  else $error("eviction of busy line %h", evict.addr);
+
+  slot_on_idle_line :
+  assert property (@(posedge clk) disable iff (rst) slot_alloc |-> !line_busy(slot_addr))
+  else $error("writeback slot for busy line %h", slot_addr);
+
+  // Memory read IDs are unique while outstanding
+  logic [MEM_READ_IDS-1:0] reading;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reading <= '0;
+    end else begin
+      if (read_valid && read_ready) begin
+        read_id_free :
+        assert (!reading[read_id[5:0]])
+        else $error("memory read ID %0d reused", read_id);
+        reading[read_id[5:0]] <= 1'b1;
+      end
+      if (read_data_valid) begin
+        read_id_known :
+        assert (reading[read_data_id[5:0]] || (read_valid && read_ready && read_id == read_data_id))
+        else $error("memory data for idle ID %0d", read_data_id);
+        reading[read_data_id[5:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // Holders as far as the home can see: grants add a node, snoop responses, writebacks and
+  // clean-victim reports remove it. A grant of E or M finds no other holder, a grant of S no
+  // owner, and a write completes with no holder left.
+  typedef logic [NUM_NODES-1:0] mask_t;
+
+  mask_t    holders[line_addr_t];
+  logic     owned  [line_addr_t];
+  node_id_t owner  [line_addr_t];
+
+  function automatic void drop(line_addr_t addr, node_id_t node);
+    if (holders.exists(addr)) begin
+      holders[addr][node] = 1'b0;
+      if (owned[addr] && owner[addr] == node) owned[addr] = 1'b0;
+    end
+  endfunction
+
+  function automatic void ensure(line_addr_t addr);
+    if (!holders.exists(addr)) begin
+      holders[addr] = '0;
+      owned[addr]   = 1'b0;
+      owner[addr]   = '0;
+    end
+  endfunction
+
+  // Grants of a line to other agents while one agent holds a reservation for it
+  logic       resv_valid [NUM_AGENTS];
+  line_addr_t resv_addr  [NUM_AGENTS];
+  int         resv_grants[NUM_AGENTS];
+
+  // The shadow changes in message order within a cycle, so it uses blocking assignments
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rst) begin
+      holders.delete();
+      owned.delete();
+      owner.delete();
+      for (int i = 0; i < NUM_AGENTS; i++) resv_valid[i] = 1'b0;
+    end else begin
+      if (req_valid && req_ready && !req_hdr.requester.io && RING_EN) begin
+        if (req_hdr.victim0.valid) drop(req_hdr.victim0.addr, req_hdr.src_node);
+        if (req_hdr.victim1.valid) drop(req_hdr.victim1.addr, req_hdr.src_node);
+      end
+      if (rsp_valid && rsp_ready) begin
+        if (rsp_hdr.msg_type == MSG_WB) begin
+          drop(rsp_hdr.addr, rsp_hdr.src_node);
+        end else if (rsp_hdr.msg_type == MSG_SNP_RSP) begin
+          if (rsp_hdr.state == STATE_I) begin
+            drop(rsp_hdr.addr, rsp_hdr.src_node);
+          end else if (holders.exists(
+                  rsp_hdr.addr
+              ) && owned[rsp_hdr.addr] && owner[rsp_hdr.addr] == rsp_hdr.src_node) begin
+            owned[rsp_hdr.addr] = 1'b0;
+          end
+        end
+      end
+      if (out_valid && out_ready) begin
+        line_addr_t addr;
+        node_id_t   node;
+        int         agent;
+        addr  = out_hdr.addr;
+        node  = out_hdr.dst_node;
+        agent = int'(out_hdr.requester);
+        ensure(addr);
+        if ((out_hdr.msg_type == MSG_DATA || out_hdr.msg_type == MSG_GRANT_E) &&
+            !out_hdr.requester.io) begin
+          if (out_hdr.state == STATE_S) begin
+            shared_without_owner :
+            assert (!owned[addr] || owner[addr] == node)
+            else $error("S granted for %h while node %0d owns it", addr, owner[addr]);
+            holders[addr][node] = 1'b1;
+            owned[addr] = 1'b0;
+          end else begin
+            exclusive_alone :
+            assert ((holders[addr] & ~(mask_t'(1) << node)) == '0)
+            else $error("E or M granted for %h while others hold it", addr);
+            holders[addr] = mask_t'(1) << node;
+            owned[addr]   = 1'b1;
+            owner[addr]   = node;
+          end
+        end else if (out_hdr.msg_type == MSG_DATA) begin
+          read_once_without_owner :
+          assert (!owned[addr])
+          else $error("RdOnce of %h answered while node %0d owns it", addr, owner[addr]);
+        end else if (out_hdr.msg_type == MSG_COMP && !out_hdr.error) begin
+          write_without_holders :
+          assert (holders[addr] == '0)
+          else $error("write of %h completed while nodes hold it", addr);
+        end
+
+        // Reservation bound, counted in answers for the line
+        if (out_hdr.msg_type == MSG_RETRY && out_hdr.reserved && !resv_valid[agent]) begin
+          resv_valid[agent]  = 1'b1;
+          resv_addr[agent]   = addr;
+          resv_grants[agent] = 0;
+        end else if (out_hdr.msg_type != MSG_RETRY) begin
+          for (int i = 0; i < NUM_AGENTS; i++) begin
+            if (resv_valid[i] && resv_addr[i] == addr) begin
+              if (i == agent) begin
+                resv_valid[i] = 1'b0;
+              end else begin
+                resv_grants[i]++;
+                reservation_bound :
+                assert (resv_grants[i] <= NUM_AGENTS)
+                else
+                  $error("reserved request of agent %0d passed over %0d times", i, resv_grants[i]);
+              end
+            end
+          end
+        end
+      end
+
+      // The filter read for an idle line covers every holder and the owner
+      if (RING_EN && decide_op.valid && decide_op.kind == OP_REQUEST && !decide_busy &&
+          !decide_unknown && holders.exists(
+              decide_op.addr
+          )) begin
+        filter_superset :
+        assert ((holders[decide_op.addr] & ~decide_entry.present) == '0)
+        else $error("filter misses a holder of %h", decide_op.addr);
+        filter_owner :
+        assert (!owned[decide_op.addr] ||
+                (decide_entry.owned && decide_entry.owner == owner[decide_op.addr]))
+        else $error("filter misses the owner of %h", decide_op.addr);
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  one_report :
+  assert property (@(posedge clk) disable iff (rst)
+      err.valid |-> err.kind inside {ERR_FILTER_CE, ERR_FILTER_UE, ERR_PROTOCOL})
+  else $error("home reported kind %0d", err.kind);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind sp_home_agent sp_home_agent_checker #(
+    .RING_EN (RING_EN),
+    .TRACKERS(TRACKERS),
+    .SLOTS   (SLOTS)
+) u_sp_home_agent_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .ready          (ready),
+    .req_valid      (req_in.valid),
+    .req_ready      (req_in.ready),
+    .req_hdr        (req_in.hdr),
+    .rsp_valid      (rsp_in.valid),
+    .rsp_ready      (rsp_in.ready),
+    .rsp_hdr        (rsp_in.hdr),
+    .snp_valid      (snp_out.valid),
+    .snp_ready      (snp_out.ready),
+    .snp_hdr        (snp_out.hdr),
+    .out_valid      (rsp_out.valid),
+    .out_ready      (rsp_out.ready),
+    .out_hdr        (rsp_out.hdr),
+    .out_data       (rsp_out.data),
+    .read_valid     (mem.read_valid),
+    .read_ready     (mem.read_ready),
+    .read_addr      (mem.read_addr),
+    .read_id        (mem.read_id),
+    .read_data_valid(mem.read_data_valid),
+    .read_data_id   (mem.read_data_id),
+    .write_valid    (mem.write_valid),
+    .write_ready    (mem.write_ready),
+    .write_addr     (mem.write_addr),
+    .answer_push    (answer_push),
+    .answer_in_ready(answer_in_ready),
+    .alloc_valid    (alloc_valid),
+    .alloc          (alloc),
+    .evict_valid    (evict_valid),
+    .evict          (evict),
+    .trackers       (u_trackers.trackers),
+    .slots          (u_slots.slots),
+    .slot_alloc     (rsp_accept && wb_take_slot),
+    .slot_addr      (rsp_hdr.addr),
+    .decide_op      (s3),
+    .decide_busy    (s3_busy),
+    .decide_unknown (u_decide.unknown),
+    .decide_entry   (u_decide.entry),
+    .err            (err)
+);
+`endif
