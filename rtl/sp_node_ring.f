@@ -13,5 +13,10 @@ rtl/if/sp_wb_if.sv
 // Library wrappers and their checkers
 -f rtl/lib.f
 
+// Units
+-f rtl/ring/ring.f
+-f rtl/cache/cache.f
+-f rtl/home/home.f
+
 // Top
 rtl/top/sp_node.sv

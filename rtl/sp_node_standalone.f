@@ -13,5 +13,11 @@ rtl/if/sp_wb_if.sv
 // Library wrappers and their checkers
 -f rtl/lib.f
 
+// Units
+rtl/ring/sp_msg_router.sv
+rtl/sva/sp_msg_router_checker.sv
+-f rtl/cache/cache.f
+-f rtl/home/home.f
+
 // Top
 rtl/top/sp_node.sv

@@ -191,59 +191,373 @@ module sp_node
     output logic irq
 );
 
-  // Drive idle outputs until the units behind them are wired in
-  assign core_req_credit = '0;
-  assign core_wdata_credit = '0;
-  assign core_rsp_credit = '0;
-  assign core_snp_valid = '0;
-  assign core_snp_op = '{default: CORE_SNP_SHARED};
-  assign core_snp_id = '0;
-  assign core_snp_addr = '0;
-  assign core_fill_valid = '0;
-  assign core_fill_kind = '{default: CORE_FILL_DATA};
-  assign core_fill_txn = '0;
-  assign core_fill_beat = '0;
-  assign core_fill_state = '{default: STATE_I};
-  assign core_fill_error = '0;
-  assign core_fill_poison = '0;
-  assign core_fill_data = '0;
-  assign core_active = '0;
+  localparam int BANKS = cfg_banks(SIZE);
 
-  assign east_out_flit = '0;
-  assign east_out_valid = 1'b0;
-  assign east_out_class = CLASS_REQ;
-  assign east_out_last = 1'b0;
-  assign east_out_credit = '0;
-  assign east_out_wake = 1'b0;
-  assign east_out_ready = 1'b0;
-  assign west_out_flit = '0;
-  assign west_out_valid = 1'b0;
-  assign west_out_class = CLASS_REQ;
-  assign west_out_last = 1'b0;
-  assign west_out_credit = '0;
-  assign west_out_wake = 1'b0;
-  assign west_out_ready = 1'b0;
+  // Settings until the register block is wired in
+  cfg_t cfg;
+  assign cfg = CFG_DEFAULT;
 
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wuser = '0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b0;
+  // Cache domain reset, held by the power manager while the cache is off
+  logic rst_cache;
+  assign rst_cache = rst;
 
+  // Core ports and banks
+  sp_bank_req_if bank_req[BANKS] ();
+  sp_bank_rsp_if bank_rsp[BANKS] ();
+  sp_msg_if bank_home_req[BANKS] ();
+  sp_msg_if bank_home_rsp[BANKS] ();
+  sp_wb_if bank_wb[BANKS] ();
+  sp_engine_if bank_engine[BANKS] ();
+  sp_core_snoop_if core_snoop ();
+
+  logic        [MAX_BANKS-1:0] clean_victim_valid;
+  line_addr_t  [MAX_BANKS-1:0] clean_victim_addr;
+  err_report_t [    BANKS-1:0] bank_err;
+  logic        [    BANKS-1:0] bank_gate_enable;
+  logic        [    BANKS-1:0] bank_init_done;
+  err_report_t                 core_err;
+
+  sp_core_ports #(
+      .SIZE(SIZE)
+  ) u_core_ports (
+      .clk              (clk),
+      .rst              (rst_cache),
+      .init_done        (&bank_init_done),
+      .quiesce          (1'b0),
+      .core_req_valid   (core_req_valid),
+      .core_req_op      (core_req_op),
+      .core_req_txn     (core_req_txn),
+      .core_req_addr    (core_req_addr),
+      .core_req_credit  (core_req_credit),
+      .core_wdata_valid (core_wdata_valid),
+      .core_wdata_kind  (core_wdata_kind),
+      .core_wdata_txn   (core_wdata_txn),
+      .core_wdata_beat  (core_wdata_beat),
+      .core_wdata_data  (core_wdata_data),
+      .core_wdata_credit(core_wdata_credit),
+      .core_rsp_valid   (core_rsp_valid),
+      .core_rsp_op      (core_rsp_op),
+      .core_rsp_txn     (core_rsp_txn),
+      .core_rsp_state   (core_rsp_state),
+      .core_rsp_has_data(core_rsp_has_data),
+      .core_rsp_credit  (core_rsp_credit),
+      .core_snp_valid   (core_snp_valid),
+      .core_snp_op      (core_snp_op),
+      .core_snp_id      (core_snp_id),
+      .core_snp_addr    (core_snp_addr),
+      .core_snp_credit  (core_snp_credit),
+      .core_fill_valid  (core_fill_valid),
+      .core_fill_kind   (core_fill_kind),
+      .core_fill_txn    (core_fill_txn),
+      .core_fill_beat   (core_fill_beat),
+      .core_fill_state  (core_fill_state),
+      .core_fill_error  (core_fill_error),
+      .core_fill_poison (core_fill_poison),
+      .core_fill_data   (core_fill_data),
+      .core_active      (core_active),
+      .bank_req         (bank_req),
+      .bank_rsp         (bank_rsp),
+      .snoop            (core_snoop),
+      .err              (core_err)
+  );
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    sp_bank #(
+        .SIZE   (SIZE),
+        .BANK   (bank),
+        .RING_EN(RING_EN)
+    ) u_bank (
+        .clk               (clk),
+        .rst               (rst_cache),
+        .node_id           (node_id),
+        .test_enable       (test_enable),
+        .cfg               (cfg),
+        .req               (bank_req[bank]),
+        .rsp               (bank_rsp[bank]),
+        .home_req          (bank_home_req[bank]),
+        .home_rsp          (bank_home_rsp[bank]),
+        .wb                (bank_wb[bank]),
+        .engine            (bank_engine[bank]),
+        .clean_victim_valid(clean_victim_valid[bank]),
+        .clean_victim_addr (clean_victim_addr[bank]),
+        .err               (bank_err[bank]),
+        .gate_enable       (bank_gate_enable[bank]),
+        .init_done         (bank_init_done[bank])
+    );
+
+  end
+
+  for (genvar bank = BANKS; bank < MAX_BANKS; bank++) begin : g_no_bank
+    assign clean_victim_valid[bank] = 1'b0;
+    assign clean_victim_addr[bank]  = '0;
+  end
+
+  // Coherence engine
+  logic engine_gate_enable;
+
+  sp_coherence_engine #(
+      .SIZE(SIZE)
+  ) u_coherence_engine (
+      .clk        (clk),
+      .rst        (rst_cache),
+      .test_enable(test_enable),
+      .bank_engine(bank_engine),
+      .snoop      (core_snoop),
+      .gate_enable(engine_gate_enable)
+  );
+
+  // Writeback buffer and cache agent
+  sp_msg_if wb_msg ();
+  sp_msg_if snoop_rsp ();
+  sp_msg_if cache_req ();
+  sp_msg_if cache_rsp_out ();
+  sp_msg_if cache_rsp_in ();
+  sp_msg_if cache_snp_in ();
+
+  sp_wb_buffer #(
+      .SIZE(SIZE)
+  ) u_wb_buffer (
+      .clk        (clk),
+      .rst        (rst_cache),
+      .node_id    (node_id),
+      .ring_enable(RING_EN),
+      .bank_wb    (bank_wb),
+      .wb_out     (wb_msg)
+  );
+
+  sp_cache_agent #(
+      .SIZE(SIZE)
+  ) u_cache_agent (
+      .clk               (clk),
+      .rst               (rst_cache),
+      .rst_always_on     (rst),
+      .node_id           (node_id),
+      .ring_enable       (RING_EN),
+      .bank_req          (bank_home_req),
+      .bank_rsp          (bank_home_rsp),
+      .clean_victim_valid(clean_victim_valid),
+      .clean_victim_addr (clean_victim_addr),
+      .wb_in             (wb_msg),
+      .snoop_rsp_in      (snoop_rsp),
+      .req_out           (cache_req),
+      .rsp_in            (cache_rsp_in),
+      .rsp_out           (cache_rsp_out)
+  );
+
+  // Answer no snoops until the snoop handler is wired in
+  assign snoop_rsp.valid = 1'b0;
+  assign snoop_rsp.hdr = '0;
+  assign snoop_rsp.data = '0;
+  assign cache_snp_in.ready = 1'b0;
+
+  // I/O agent, idle until the I/O port is wired in
+  sp_msg_if io_req ();
+  sp_msg_if io_rsp ();
+
+  assign io_req.valid = 1'b0;
+  assign io_req.hdr = '0;
+  assign io_req.data = '0;
+  assign io_rsp.ready = 1'b1;
+
+  // Message router
+  sp_msg_if home_req ();
+  sp_msg_if home_rsp_in ();
+  sp_msg_if home_snp ();
+  sp_msg_if home_rsp_out ();
+  sp_msg_if ring_inject_req ();
+  sp_msg_if ring_inject_snp ();
+  sp_msg_if ring_inject_rsp ();
+  sp_msg_if ring_eject_req ();
+  sp_msg_if ring_eject_snp ();
+  sp_msg_if ring_eject_rsp ();
+
+  sp_msg_router #(
+      .RING_EN(RING_EN)
+  ) u_router (
+      .clk            (clk),
+      .rst            (rst),
+      .node_id        (node_id),
+      .ring_inject_req(ring_inject_req),
+      .ring_inject_snp(ring_inject_snp),
+      .ring_inject_rsp(ring_inject_rsp),
+      .ring_eject_req (ring_eject_req),
+      .ring_eject_snp (ring_eject_snp),
+      .ring_eject_rsp (ring_eject_rsp),
+      .cache_req_out  (cache_req),
+      .cache_rsp_out  (cache_rsp_out),
+      .cache_rsp_in   (cache_rsp_in),
+      .cache_snp_in   (cache_snp_in),
+      .io_req_out     (io_req),
+      .io_rsp_in      (io_rsp),
+      .home_req_in    (home_req),
+      .home_rsp_in    (home_rsp_in),
+      .home_snp_out   (home_snp),
+      .home_rsp_out   (home_rsp_out)
+  );
+
+  // Ring stop
+  logic ring_gate_enable;
+
+  if (RING_EN) begin : g_ring
+    sp_link_if east_out_link ();
+    sp_link_if east_in_link ();
+    sp_link_if west_out_link ();
+    sp_link_if west_in_link ();
+
+    sp_ring_stop u_ring_stop (
+        .clk        (clk),
+        .rst        (rst),
+        .node_id    (node_id),
+        .test_enable(test_enable),
+        .east_out   (east_out_link),
+        .west_out   (west_out_link),
+        .east_in    (east_in_link),
+        .west_in    (west_in_link),
+        .inject_req (ring_inject_req),
+        .inject_snp (ring_inject_snp),
+        .inject_rsp (ring_inject_rsp),
+        .eject_req  (ring_eject_req),
+        .eject_snp  (ring_eject_snp),
+        .eject_rsp  (ring_eject_rsp),
+        .gate_enable(ring_gate_enable)
+    );
+
+    // Link bundles to flat ports
+    assign east_out_flit = east_out_link.flit;
+    assign east_out_valid = east_out_link.valid;
+    assign east_out_class = east_out_link.flit_class;
+    assign east_out_last = east_out_link.last;
+    assign east_out_credit = east_out_link.credit;
+    assign east_out_wake = east_out_link.wake;
+    assign east_out_ready = east_out_link.ready;
+    assign west_out_flit = west_out_link.flit;
+    assign west_out_valid = west_out_link.valid;
+    assign west_out_class = west_out_link.flit_class;
+    assign west_out_last = west_out_link.last;
+    assign west_out_credit = west_out_link.credit;
+    assign west_out_wake = west_out_link.wake;
+    assign west_out_ready = west_out_link.ready;
+
+    assign east_in_link.flit = east_in_flit;
+    assign east_in_link.valid = east_in_valid;
+    assign east_in_link.flit_class = east_in_class;
+    assign east_in_link.last = east_in_last;
+    assign east_in_link.credit = east_in_credit;
+    assign east_in_link.wake = east_in_wake;
+    assign east_in_link.ready = east_in_ready;
+    assign west_in_link.flit = west_in_flit;
+    assign west_in_link.valid = west_in_valid;
+    assign west_in_link.flit_class = west_in_class;
+    assign west_in_link.last = west_in_last;
+    assign west_in_link.credit = west_in_credit;
+    assign west_in_link.wake = west_in_wake;
+    assign west_in_link.ready = west_in_ready;
+  end else begin : g_no_ring
+    logic unused_ring_inputs;
+
+    assign ring_gate_enable = 1'b0;
+    assign unused_ring_inputs = ^{east_in_flit, east_in_valid, east_in_class, east_in_last,
+        east_in_credit, east_in_wake, east_in_ready, west_in_flit, west_in_valid, west_in_class,
+        west_in_last, west_in_credit, west_in_wake, west_in_ready, ring_inject_req.valid,
+        ring_inject_req.hdr, ring_inject_req.data, ring_inject_snp.valid, ring_inject_snp.hdr,
+        ring_inject_snp.data, ring_inject_rsp.valid, ring_inject_rsp.hdr, ring_inject_rsp.data,
+        ring_eject_req.ready, ring_eject_snp.ready, ring_eject_rsp.ready};
+
+    // Tie the ring side of the router off
+    assign ring_inject_req.ready = 1'b0;
+    assign ring_inject_snp.ready = 1'b0;
+    assign ring_inject_rsp.ready = 1'b0;
+    assign ring_eject_req.valid = 1'b0;
+    assign ring_eject_req.hdr = '0;
+    assign ring_eject_req.data = '0;
+    assign ring_eject_snp.valid = 1'b0;
+    assign ring_eject_snp.hdr = '0;
+    assign ring_eject_snp.data = '0;
+    assign ring_eject_rsp.valid = 1'b0;
+    assign ring_eject_rsp.hdr = '0;
+    assign ring_eject_rsp.data = '0;
+
+    assign east_out_flit = '0;
+    assign east_out_valid = 1'b0;
+    assign east_out_class = CLASS_REQ;
+    assign east_out_last = 1'b0;
+    assign east_out_credit = '0;
+    assign east_out_wake = 1'b0;
+    assign east_out_ready = 1'b0;
+    assign west_out_flit = '0;
+    assign west_out_valid = 1'b0;
+    assign west_out_class = CLASS_REQ;
+    assign west_out_last = 1'b0;
+    assign west_out_credit = '0;
+    assign west_out_wake = 1'b0;
+    assign west_out_ready = 1'b0;
+  end
+
+  // Home agent and memory port
+  sp_mem_if mem ();
+  err_report_t home_err;
+  err_report_t mem_err;
+  logic home_gate_enable;
+
+  sp_home_agent #(
+      .RING_EN(RING_EN),
+      .SIZE   (SIZE)
+  ) u_home (
+      .clk        (clk),
+      .rst        (rst),
+      .node_id    (node_id),
+      .test_enable(test_enable),
+      .cfg        (cfg),
+      .req_in     (home_req),
+      .rsp_in     (home_rsp_in),
+      .snp_out    (home_snp),
+      .rsp_out    (home_rsp_out),
+      .mem        (mem),
+      .err        (home_err),
+      .gate_enable(home_gate_enable)
+  );
+
+  sp_mem_port #(
+      .RING_EN(RING_EN)
+  ) u_mem_port (
+      .clk          (clk),
+      .rst          (rst),
+      .mem          (mem),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wuser  (m_axi_wuser),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_ruser  (m_axi_ruser),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .err          (mem_err)
+  );
+
+  // Hold the I/O slave, registers and power handshake idle until their units are wired in
   assign s_axi_awready = 1'b0;
   assign s_axi_wready = 1'b0;
   assign s_axi_bid = '0;
@@ -263,19 +577,15 @@ module sp_node
   assign power_deny = 1'b0;
   assign irq = 1'b0;
 
-  // Collect inputs that no unit reads yet
+  // Collect what the missing units will read
   logic unused_inputs;
-  assign unused_inputs = ^{clk, rst, node_id, test_enable, core_req_valid, core_req_op, core_req_txn,
-      core_req_addr, core_wdata_valid, core_wdata_kind, core_wdata_txn, core_wdata_beat,
-      core_wdata_data, core_rsp_valid, core_rsp_op, core_rsp_txn, core_rsp_state,
-      core_rsp_has_data, core_snp_credit, east_in_flit, east_in_valid, east_in_class,
-      east_in_last, east_in_credit, east_in_wake, east_in_ready, west_in_flit, west_in_valid,
-      west_in_class, west_in_last, west_in_credit, west_in_wake, west_in_ready, m_axi_awready,
-      m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid, m_axi_arready, m_axi_rid, m_axi_rdata,
-      m_axi_rresp, m_axi_rlast, m_axi_ruser, m_axi_rvalid, s_axi_awid, s_axi_awaddr, s_axi_awlen,
-      s_axi_awsize, s_axi_awburst, s_axi_awlock, s_axi_awvalid, s_axi_wdata, s_axi_wstrb,
-      s_axi_wlast, s_axi_wvalid, s_axi_bready, s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize,
-      s_axi_arburst, s_axi_arlock, s_axi_arvalid, s_axi_rready, apb_psel, apb_penable, apb_pwrite,
-      apb_paddr, apb_pwdata, power_req_valid, power_req_on, RING_EN, SIZE};
+  assign unused_inputs = ^{s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst,
+      s_axi_awlock, s_axi_awvalid, s_axi_wdata, s_axi_wstrb, s_axi_wlast, s_axi_wvalid,
+      s_axi_bready, s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst,
+      s_axi_arlock, s_axi_arvalid, s_axi_rready, apb_psel, apb_penable, apb_pwrite, apb_paddr,
+      apb_pwdata, power_req_valid, power_req_on, bank_err, bank_gate_enable, core_err, home_err,
+      mem_err, home_gate_enable, ring_gate_enable, io_rsp.valid, io_rsp.hdr, io_rsp.data,
+      io_req.ready, snoop_rsp.ready, cache_snp_in.valid, cache_snp_in.hdr, cache_snp_in.data,
+      engine_gate_enable};
 
 endmodule
