@@ -686,12 +686,14 @@ Filter eviction
 ~~~~~~~~~~~~~~~
 
 A tracker that needs a new entry in a full set with a full overflow bank
-evicts an entry of that set whose line is idle and not reserved. One home
-tracker is kept for evictions. The eviction sends SnpInv to every present node
-of the evicted line, merges a WB that arrives for it, writes dirty data to
-memory, removes the entry and frees the line. The waiting tracker then takes
-the freed way. If every entry of the set is busy, it waits for a tracker or a
-writeback slot of the set to finish, which frees or releases an entry.
+evicts one entry of that set, chosen by a rotating pointer per filter bank.
+One home tracker is kept for evictions. The new entry takes the evicted way in
+the same decision, and the eviction runs on the kept tracker in parallel with
+the request. It sends SnpInv to every present node of the evicted line,
+merges a WB that arrives for it, writes dirty data to memory and then frees
+the line. The evicted line stays busy until the eviction ends, so no request
+for it sees the filter without its entry. If the chosen entry's line is busy
+or reserved, the request is retried and the pointer moves on to the next way.
 
 Requester tables
 ----------------
