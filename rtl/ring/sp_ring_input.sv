@@ -11,6 +11,7 @@ module sp_ring_input
     input logic gated_clk,
     input logic rst,
     input logic stop_ready,
+    input node_id_t node_id,
 
     sp_link_if.in link_in,
 
@@ -24,6 +25,9 @@ module sp_ring_input
     output msg_hdr_t   [NUM_CLASSES-1:0] head_hdr,
     output line_data_t [NUM_CLASSES-1:0] head_data,
     input  logic       [NUM_CLASSES-1:0] pop,
+
+    // Complete messages of each class that pass on, anywhere in the buffer
+    output logic [NUM_CLASSES-1:0] pass_waiting,
 
     // Slots handed back to the neighbour this cycle
     output logic [NUM_CLASSES-1:0] credit_return,
@@ -79,6 +83,7 @@ module sp_ring_input
   logic                          discarding;
   msg_class_e                    assembly_class;
   logic                          assembly_high;
+  logic                          assembly_passes;
 
   // Slot accounting
   slot_count_t [NUM_CLASSES-1:0] occupied;
@@ -99,12 +104,22 @@ module sp_ring_input
   assign data_flit     = flit_in && assembling;
   assign abort_partial = assembling && !link_up;
 
+  // Only the destination of the registered header is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  msg_hdr_t flit_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     header_passes;
+
+  assign flit_hdr      = flit_q[HDR_BITS-1:0];
+  assign header_passes = (flit_hdr.dst_node != node_id);
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      assembling     <= 1'b0;
-      discarding     <= 1'b0;
-      assembly_class <= CLASS_REQ;
-      assembly_high  <= 1'b0;
+      assembling      <= 1'b0;
+      discarding      <= 1'b0;
+      assembly_class  <= CLASS_REQ;
+      assembly_high   <= 1'b0;
+      assembly_passes <= 1'b0;
     end else if (!link_up) begin
       assembling <= 1'b0;
       discarding <= 1'b0;
@@ -115,9 +130,10 @@ module sp_ring_input
       end else if (discarding) begin
         discarding <= !flit_last_q;
       end else if (accept_header) begin
-        assembling     <= !flit_last_q;
-        assembly_class <= flit_class_q;
-        assembly_high  <= 1'b0;
+        assembling      <= !flit_last_q;
+        assembly_class  <= flit_class_q;
+        assembly_high   <= 1'b0;
+        assembly_passes <= header_passes;
       end else begin
         discarding <= !flit_last_q;
       end
@@ -135,6 +151,9 @@ module sp_ring_input
     slot_count_t occupied_sub;
     slot_count_t granted_add;
     slot_count_t granted_sub;
+    slot_count_t passing;
+    logic        commit_passes;
+    logic        pop_passes;
 
     assign header_here = accept_header && (flit_class_q == msg_class_e'(c));
     assign data_here   = data_flit && (assembly_class == msg_class_e'(c));
@@ -156,6 +175,20 @@ module sp_ring_input
         .head_hdr       (head_hdr[c]),
         .head_data      (head_data[c])
     );
+
+    // Count complete messages that pass on, so that an injection can wait
+    // for one queued behind a message for this node
+    assign commit_passes = commit && (header_here ? header_passes : assembly_passes);
+    assign pop_passes = pop[c] && (head_hdr[c].dst_node != node_id);
+    assign pass_waiting[c] = (passing != '0);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        passing <= '0;
+      end else begin
+        passing <= passing + slot_count_t'(commit_passes) - slot_count_t'(pop_passes);
+      end
+    end
 
     // Free slots not yet returned
     assign owed[c] = SLOTS - occupied[c] - granted[c];

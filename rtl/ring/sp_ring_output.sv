@@ -19,6 +19,7 @@ module sp_ring_output
     input  msg_hdr_t   [NUM_CLASSES-1:0] pass_hdr,
     input  line_data_t [NUM_CLASSES-1:0] pass_data,
     output logic       [NUM_CLASSES-1:0] pass_pop,
+    input  logic       [NUM_CLASSES-1:0] pass_waiting,
 
     // Messages injected for this direction
     input  logic       [NUM_CLASSES-1:0] inject_valid,
@@ -124,10 +125,12 @@ module sp_ring_output
   assign eligible_pass   = pass_valid & credit_one & ~urgent;
   assign eligible_inject = queue_valid & credit_two;
   assign urgent_inject   = eligible_inject & urgent;
-  assign inject_request  = (urgent_inject != '0) ? urgent_inject : eligible_inject;
+  // Hold an injection while a passing message of its class is queued, even
+  // behind a message for this node that hides it from pass_valid
+  assign inject_request  = (urgent_inject != '0) ? urgent_inject : eligible_inject & ~pass_waiting;
 
   assign pick_pass       = !sending && (urgent_inject == '0) && (eligible_pass != '0);
-  assign pick_inject     = !sending && !pick_pass && (eligible_inject != '0);
+  assign pick_inject     = !sending && !pick_pass && (inject_request != '0);
 
   sp_rr_arb #(
       .N(NUM_CLASSES)

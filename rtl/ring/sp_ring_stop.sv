@@ -118,6 +118,7 @@ module sp_ring_stop
   msg_hdr_t   [LINKS-1:0][NUM_CLASSES-1:0] head_hdr;
   line_data_t [LINKS-1:0][NUM_CLASSES-1:0] head_data;
   logic       [LINKS-1:0][NUM_CLASSES-1:0] head_pop;
+  logic       [LINKS-1:0][NUM_CLASSES-1:0] pass_waiting;
   logic       [LINKS-1:0][NUM_CLASSES-1:0] credit_return;
   logic       [LINKS-1:0]                  input_busy;
 
@@ -130,6 +131,7 @@ module sp_ring_stop
       .gated_clk    (gated_clk),
       .rst          (rst),
       .stop_ready   (stop_ready),
+      .node_id      (node_id),
       .link_in      (east_in),
       .link_up      (link_up[LINK_EAST]),
       .credit_in    (credit_in[LINK_EAST]),
@@ -138,6 +140,7 @@ module sp_ring_stop
       .head_hdr     (head_hdr[LINK_EAST]),
       .head_data    (head_data[LINK_EAST]),
       .pop          (head_pop[LINK_EAST]),
+      .pass_waiting (pass_waiting[LINK_EAST]),
       .credit_return(credit_return[LINK_EAST]),
       .busy         (input_busy[LINK_EAST])
   );
@@ -151,6 +154,7 @@ module sp_ring_stop
       .gated_clk    (gated_clk),
       .rst          (rst),
       .stop_ready   (stop_ready),
+      .node_id      (node_id),
       .link_in      (west_in),
       .link_up      (link_up[LINK_WEST]),
       .credit_in    (credit_in[LINK_WEST]),
@@ -159,6 +163,7 @@ module sp_ring_stop
       .head_hdr     (head_hdr[LINK_WEST]),
       .head_data    (head_data[LINK_WEST]),
       .pop          (head_pop[LINK_WEST]),
+      .pass_waiting (pass_waiting[LINK_WEST]),
       .credit_return(credit_return[LINK_WEST]),
       .busy         (input_busy[LINK_WEST])
   );
@@ -198,6 +203,7 @@ module sp_ring_stop
       .pass_hdr     (head_hdr[LINK_WEST]),
       .pass_data    (head_data[LINK_WEST]),
       .pass_pop     (pass_pop[LINK_WEST]),
+      .pass_waiting (pass_waiting[LINK_WEST]),
       .inject_valid (inject_valid & inject_east),
       .inject_ready (east_inject_ready),
       .inject_hdr   (inject_hdr),
@@ -222,6 +228,7 @@ module sp_ring_stop
       .pass_hdr     (head_hdr[LINK_EAST]),
       .pass_data    (head_data[LINK_EAST]),
       .pass_pop     (pass_pop[LINK_EAST]),
+      .pass_waiting (pass_waiting[LINK_EAST]),
       .inject_valid (inject_valid & ~inject_east),
       .inject_ready (west_inject_ready),
       .inject_hdr   (inject_hdr),

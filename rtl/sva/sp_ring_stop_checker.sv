@@ -52,6 +52,8 @@ module sp_ring_stop_checker
     input logic       [LINKS-1:0][NUM_CLASSES-1:0]                 inject_grant,
     input logic       [LINKS-1:0][NUM_CLASSES-1:0]                 urgent,
     input logic       [LINKS-1:0][NUM_CLASSES-1:0]                 queue_valid,
+    input logic       [LINKS-1:0][NUM_CLASSES-1:0]                 pass_valid,
+    input logic       [LINKS-1:0][NUM_CLASSES-1:0]                 pass_waiting,
     input logic       [LINKS-1:0][NUM_CLASSES-1:0][COUNT_BITS-1:0] occupied,
     input logic       [LINKS-1:0][NUM_CLASSES-1:0][COUNT_BITS-1:0] granted,
     input logic       [LINKS-1:0]                                  header_flit,
@@ -96,6 +98,19 @@ module sp_ring_stop_checker
       assert property (@(posedge clk) disable iff (rst)
           urgent[link][c] && queue_valid[link][c] |-> !(pick_pass[link] && pass_grant[link][c]))
       else $error("link %0d class %0d passes ahead of an urgent injection", link, c);
+
+      // Passing messages of a class go ahead of its injections, including
+      // those queued behind a message for this node
+      pass_counted :
+      assert property (@(posedge clk) disable iff (rst)
+          pass_valid[link][c] |-> pass_waiting[link][c])
+      else $error("link %0d class %0d passing message not counted", link, c);
+
+      pass_before_inject :
+      assert property (@(posedge clk) disable iff (rst)
+          pick_inject[link] && inject_grant[link][c] && !urgent[link][c] |->
+          !pass_waiting[link][c])
+      else $error("link %0d class %0d injects ahead of a passing message", link, c);
 
       urgent_goes :
       assert property (@(posedge clk) disable iff (rst || !link_up[link])
@@ -270,6 +285,8 @@ bind sp_ring_stop sp_ring_stop_checker #(
     .inject_grant({u_west_output.inject_grant, u_east_output.inject_grant}),
     .urgent      ({u_west_output.urgent, u_east_output.urgent}),
     .queue_valid ({u_west_output.queue_valid, u_east_output.queue_valid}),
+    .pass_valid  ({u_west_output.pass_valid, u_east_output.pass_valid}),
+    .pass_waiting({u_west_output.pass_waiting, u_east_output.pass_waiting}),
     .occupied    ({u_west_input.occupied, u_east_input.occupied}),
     .granted     ({u_west_input.granted, u_east_input.granted}),
     .header_flit ({u_west_input.header_flit, u_east_input.header_flit}),
