@@ -138,11 +138,14 @@ Reset and start-up
 ------------------
 
 After ``rst`` falls, the home writes every filter row empty, one row per bank
-per cycle. ``req_in.ready`` and ``rsp_in.ready`` stay low for the first 256
-cycles after reset at full size (32 at layout size) and may rise in the next
-one. The standalone build has no filter and keeps them low for the first cycle
-only. Trackers, slots, reservations, writeback counts, overflow
-entries and the unknown-set bits are cleared by ``rst``.
+per cycle, from the first clock edge that samples ``rst`` low. ``req_in.ready``
+and ``rsp_in.ready`` stay low while the walk runs, for 256 cycles at full size
+(32 at layout size), and rise in the next cycle. Counting that first edge as
+edge 0, a message held on ``req_in`` or ``rsp_in`` through reset is taken at
+edge 256 at full size and at edge 32 at layout size. The standalone build has
+no filter, keeps both inputs low for one cycle and takes such a message at
+edge 1. Trackers, slots, reservations, writeback counts, overflow entries and
+the unknown-set bits are cleared by ``rst``.
 
 Taking requests
 ---------------
