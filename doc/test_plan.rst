@@ -1,0 +1,402 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``sp_node`` through its ports alone. It puts
+four node copies with ``node_id`` 0 to 3 on one ring, or runs one node of the
+standalone build, and checks every core read against a transaction-level
+coherence model. It is written in module-based SystemVerilog with tasks, from
+the interface specification and the port list, without reference to the RTL.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Job
+   * - Top
+     - ``dv/top/sp_top_tb.sv``
+     - Node instances, ring links, clock, resets, ring monitor, interrupt
+       check and cycle watchdog
+   * - Tests
+     - ``dv/top/sp_top_tests.svh``
+     - Test tasks, selected with ``+test=<name>``
+   * - Core model
+     - ``dv/top/sp_top_core_bfm.sv``
+     - One per core port, with its own private MESI cache
+   * - I/O model
+     - ``dv/top/sp_top_io_bfm.sv``
+     - AXI4 master per node on the I/O port, one line per burst
+   * - Memory model
+     - ``dv/top/sp_top_mem_model.sv``
+     - AXI4 slave per node over a sparse line store
+   * - Link model
+     - ``dv/top/sp_top_link_model.sv``
+     - Die-to-die delay of 1 to 12 cycles per link direction
+   * - Package
+     - ``dv/top/sp_top_tb_pkg.sv``
+     - Shared controls, counters, address helpers and the reference model
+
+Core model
+~~~~~~~~~~
+
+Each core model follows the core port specification exactly. It clears its
+credits while ``core_active`` is low, counts credit pulses only while it is
+high, and returns between 1 and 8 snoop credits (drawn per core from the seed)
+after ``core_active`` rises. It keeps at most 16 requests outstanding and at
+most one per line, sends RdShared or RdUnique for lines it does not hold,
+Upgrade or EvictClean for lines in S, and WbDirty for lines in M. WbDirty beats
+follow the request under write data credits, and the data is kept until
+``CORE_FILL_WB_COMP``. Every data and grant fill is acknowledged. Snoops are
+answered in arrival order from the private state, never waiting for the
+core's own requests. A line in M is answered with data, and a line whose
+WbDirty is still outstanding is answered I with the kept data.
+
+A store writes one 64-bit word of a line held in E or M with a value unique to
+the run (a global store count with the node and core numbers), and moves the
+line to M. A load compares the private copy with the reference model.
+
+The model also checks the node side of the port. It flags more than four
+credits on any channel, a snoop without a snoop credit, a reused snoop id, more
+than four open snoops, a snoop for a line whose fill is not yet acknowledged, a
+second data beat that does not follow the first, a completion for a
+transaction that is not waiting, a completion kind or granted state that the
+request does not allow, and a grant to a core that no longer holds the line in
+S.
+
+Directed tests queue commands per core. Random tests let each core choose
+actions from its own address pool with weights per action.
+
+Memory model
+~~~~~~~~~~~~
+
+Each node has an AXI4 memory model. A line that was never written holds a
+function of its address (``initial_line()``), so any line can be checked. In
+the ring build the model puts the node's own home bits back into the channel
+address (PA[13:12]), since the memory port leaves them out. The model accepts
+line bursts (``AxSIZE`` of 64 bytes, INCR), returns reads after a random
+latency, out of order across IDs and in order within one, and gives write
+responses the same way. It takes the read data when it accepts the address,
+and applies a write when it offers the write response, because AXI4 orders
+nothing between the read and write channels. Poison is stored per beat from
+``WUSER`` and returned on ``RUSER``, and a read or write of an address in the
+test's error list answers SLVERR. The model flags an unaligned address, a size
+other than a line, a burst other than INCR, a wrong ``WLAST`` and more than 64
+reads outstanding.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The reference model keeps, for each line, the order of the values that the
+line takes (every store makes a new version) and the private state of every
+core of every node. It checks:
+
+- every data fill, load and snoop response with data against the newest value
+  of the line, beat by beat, skipping poisoned beats;
+- one writer or many readers over every core of every node, on every state
+  change, which covers every cycle;
+- every full-line memory write against the line's versions, which must hold the
+  value and never write an older version over a newer one.
+
+An I/O write becomes part of a line's order when a reader first sees its data
+or when its write response arrives, whichever comes first, and every older
+write of the same port and AXI ID is ordered ahead of it. An I/O read must
+return the value the line had when the read was issued or a later one.
+
+A failure prints the line's recent history. After a reset of the complex the
+model restarts from the memory contents.
+
+Stimulus controls
+~~~~~~~~~~~~~~~~~
+
+Backpressure is applied in three phases on every port that the testbench
+drives. In the random phase the memory models drop their ready signals about
+30% of the time and draw latencies from the test's range, and the core models
+delay acknowledgments, snoop answers and write data. In the hold phase the
+memory models stop accepting and answering, and the core models stop taking
+snoops and sending acknowledgments, while the cores go on sending requests
+until no core has sent one for 200 cycles. In the last phase everything drains
+at full rate.
+
+A test that makes no progress (no fill, snoop, memory handshake or ring flit)
+for 5,000 cycles while work is pending fails with the cycle count and a list
+of what is still open. Every interrupt is an error in tests that inject no
+fault. Flops and RAM models start from random values
+(``-x-initial unique``, ``+verilator+rand+reset+2``), assertions are on, and
+every test runs on a fixed seed that also draws the link delays.
+
+Running the tests
+-----------------
+
+Each build is compiled once, and each of its tests runs the same binary with
+``+test=<name> +seed=<n>``. ``make <test>`` builds and runs one test,
+``make test`` runs the whole suite and ``make perf`` the figures. Add
+``+verbose`` to the run arguments to print every request, fill, line event,
+memory access and ring message, or ``+trace_from=<cycle>`` to start that trace
+at a given cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Nodes
+     - ``RING_EN``
+     - Size
+     - Used by
+   * - ``top_ring``
+     - 4 on one ring
+     - 1
+     - ``SIZE_LAYOUT``
+     - ``top_*``
+   * - ``top_sa``
+     - 1
+     - 0
+     - ``SIZE_LAYOUT``
+     - ``top_sa_*``
+   * - ``perf_ring``
+     - 1, ring links idle
+     - 1
+     - ``SIZE_FULL``
+     - ``perf_hit_latency``, ``perf_stream``
+   * - ``perf_sa``
+     - 1
+     - 0
+     - ``SIZE_FULL``
+     - ``perf_sa_hit_latency``
+
+Tests
+-----
+
+Directed tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 24 16
+
+   * - Test
+     - What it checks
+     - Cover points
+     - Serves
+   * - ``top_remote_read``
+     - Nodes 0 and 3 read a line of each remote home. Each fill carries the
+       memory value, the home's memory is read once and no other, and the ring
+       carries exactly one request and one Data (counted per hop), with no
+       snoop.
+     - remote miss to a home 1 and 2 hops away, both ring directions
+     - first end-to-end path, low-power snoop filter goal
+   * - ``top_local_read``, ``top_sa_local_read``
+     - Each node reads a line of its own home. No ring message.
+     - local miss at every node
+     - local traffic stays off the ring
+   * - ``top_read_hit``, ``top_sa_read_hit``
+     - A second core reads a line that the first core dropped with
+       EvictClean or wrote back with WbDirty. No memory read, no ring
+       message, the stored value is returned.
+     - clean hit, dirty hit, local and remote home, first and last bank
+     - hit path, WbDirty into the cache
+   * - ``top_read_unique``, ``top_sa_read_unique``
+     - RdUnique misses to every home are granted E or M, then stored,
+       loaded and written back, and another core of the node reads the stored
+       value.
+     - RdUnique at each home, WbDirty completion
+     - store data path
+   * - ``top_bank_multi``, ``top_sa_bank_multi``
+     - All eight cores of a node read 32 different lines of bank 0 at once,
+       with 4 per core outstanding. Each line is read once from its home.
+     - eight cores on one bank, RdShared and RdUnique mixed
+     - bank input queues per core
+   * - ``top_illegal_opcode``
+     - Opcodes 5 to 7 complete with one ``CORE_FILL_ERROR`` each, with the
+       error flag, and the port then serves a normal miss.
+     - every illegal opcode
+     - core port opcode check
+   * - ``top_memory_errors``, ``top_sa_memory_errors``
+     - A line with poison on one ``RUSER`` beat fills with that beat poisoned
+       and no error, and a line whose read answers SLVERR fills with both
+       beats poisoned and the error flag.
+     - poison per beat, memory read error
+     - errors table, R7 (first half)
+   * - ``top_wb_reread``
+     - 24 lines of one cache set with a remote home are taken unique,
+       stored and written back, one at a time and twice over in random order,
+       so misses evict dirty lines. As soon as a WB leaves the node, its line
+       is taken unique again by another core. Every read and every memory
+       write is checked.
+     - WB overtaken by a request of the same node, merge into a home tracker
+     - R4
+   * - ``top_sa_wb_reread``
+     - The same in the standalone build, with the victim found by its memory
+       write, memory latencies of 100 to 300 cycles and random stalls.
+     - reread passing a queued WB
+     - R16
+   * - ``top_store_stream``, ``top_sa_store_stream``
+     - Every core of node 0 loops over 32 fresh lines of the local home for
+       3,000 cycles, each RdUnique, one store and WbDirty, and the next
+       RdUnique of a line follows its WB_COMP at once. Add
+       ``+stream_cores=<n> +stream_lines=<n>`` to narrow it.
+     - RdUnique after WbDirty of one line, store stream
+     - R10
+   * - ``top_reset``, ``top_sa_reset``
+     - Random traffic, then every node reset together and released up to 6
+       cycles apart. Each core has a read queued, which must leave in the
+       cycle after the first request credit, and that credit must come in the
+       cycle ``core_active`` rises. Random traffic then runs again.
+     - reset in mid-traffic, skewed release, first-cycle request
+     - R8, reset rules of the requirements
+
+Random tests
+~~~~~~~~~~~~
+
+``top_random`` (seed 1), ``top_random_seed2`` (seed 2) and ``top_sa_random``
+give each core of each node a pool of 24 lines that no other core or node
+uses, with homes on every node and lines spread over the banks. Each core
+sends RdShared, RdUnique, Upgrade, WbDirty and EvictClean and makes stores and
+loads (weights 30, 20, 15, 15, 10, 40, 40) under the three backpressure
+phases, and the reference model checks every fill, load and memory write.
+Each run also reports the flits per cycle on every link direction. Lines are
+not shared between cores or nodes, because the remote snoop handler is not yet
+part of the node. The pools also stay within
+one way per cache set, so no victim needs a back-invalidation.
+
+Figures
+~~~~~~~
+
+Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
+``make perf`` at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Measurement
+     - Target
+   * - ``perf_hit_latency``, ``perf_sa_hit_latency``
+     - One line per bank is read by core 1 and dropped with EvictClean, then
+       core 0 reads each one with nothing else running. The figure is the
+       worst count of cycles from the cycle the request is seen valid to the
+       first fill transfer.
+     - at most 14 cycles
+   * - ``perf_stream``
+     - 32 lines per core, spread evenly over the eight banks, are warmed.
+       Every core then keeps 16 RdShared in flight to random lines of its
+       pool for 20,000 cycles, dropping each line without EvictClean once its
+       fill is acknowledged, so a hit never waits for a hint. The figure is
+       fill beats over 8 beats per cycle. Beside it, ``perf_stream_store``
+       reports the RdUnique, store and WbDirty stream (fill and write data
+       beats) over 5,000 cycles.
+     - at least 80%
+
+Tests that snoop cores and nodes
+--------------------------------
+
+These tests share lines between cores or nodes. Those that snoop another node
+fail until the remote snoop handler is part of the node.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 16 18
+
+   * - Test
+     - What it checks
+     - Needs
+     - Serves
+   * - ``top_core_snoop``, ``top_sa_core_snoop``
+     - Cores of one node share a line, one upgrades and stores, another
+       reads it back.
+     - coherence engine
+     - core snoop table, Upgrade
+   * - ``top_sa_core_wb_snoop``
+     - A core sends WbDirty while its write data is held back, and another
+       core of the node asks for the line.
+     - coherence engine
+     - R5, core port race table
+   * - ``top_core_wb_snoop``
+     - The same in the ring build, with a core of another node also taking
+       the line unique.
+     - remote snoop handler
+     - R5
+   * - ``top_remote_dirty_read``
+     - A line stored at node 1 is read by node 3 (SnpShared of the owner),
+       taken unique by node 0 (SnpInv), and read back by node 1.
+     - remote snoop handler
+     - home rows H3, H7
+   * - ``top_upgrade_cross``
+     - Nodes 1 and 3 hold a line in S and upgrade it in the same cycle. One
+       gets GrantE, the other is retried and resent as RdUnique.
+     - remote snoop handler
+     - requirements corner case, meeting table
+   * - ``top_hot_lines``
+     - Every core of every node runs random traffic on two lines under the
+       three backpressure phases, so snoops meet fills, retries, reservations
+       and writebacks.
+     - remote snoop handler
+     - held snoops (snoop before fill), R2, R4
+   * - ``top_clean_victim_core``
+     - A line held in S by a core of node 0 and by node 2 is pushed out of
+       node 0's cache while node 2 upgrades and stores it. The core of node
+       0 must never load the old value.
+     - remote snoop handler
+     - R15 (counterexample C1)
+
+Tests that need the I/O port
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Serves
+   * - ``top_io_basic``, ``top_sa_io_basic``
+     - Full and partial I/O writes of lines that no core holds, read back by
+       the I/O port and by a core.
+     - home rows H10, H12, H13
+   * - ``top_io_partial_shared``
+     - Nodes 1 and 2 share a line and node 3's I/O port writes part of it.
+       Both nodes then read the new bytes. Also needs the remote snoop
+       handler.
+     - R1
+   * - ``top_io_posted_order``
+     - Node 3's I/O port writes a data line and then a flag line with one
+       AXI ID while node 1 holds the data line shared. Once node 1 sees the
+       new flag, its read of the data line must return the new data. Also
+       needs the remote snoop handler.
+     - R17 (counterexample C3)
+
+Tests not written yet
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - Needs
+     - Serves
+   * - ``top_retry_starvation``
+     - the remote snoop handler, with a bound on the reserved request
+     - R2
+   * - ``top_random_footprint``
+     - the remote snoop handler, shared lines and a footprint above the cache size,
+       reporting ring messages per remote miss and filter evictions
+     - R3, R11, R19
+   * - ``top_error_injection``
+     - a way to inject array errors from the ports
+     - R6, R20
+   * - ``top_poison_writeback``
+     - a poisoned dirty line leaving the cache
+     - R7
+   * - ``top_cache_off_traffic``
+     - the power manager and registers
+     - R8, R18
+   * - ``top_power_request_race``
+     - the power manager and registers
+     - R14
+   * - ``top_stream_stores`` as a separate target
+     - reported today beside ``perf_stream``
+     - R10

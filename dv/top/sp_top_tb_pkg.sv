@@ -1,0 +1,551 @@
+// Top-level testbench definitions
+
+package sp_top_tb_pkg;
+  import sp_pkg::*;
+
+  localparam int MAX_NODES = 4;
+  localparam int CORE_SLOTS = MAX_NODES * NUM_CORES;
+  localparam int WORD_BITS = 64;
+  localparam int WORDS_PER_LINE = LINE_BITS / WORD_BITS;
+  localparam int MAX_LINK_DELAY = 12;
+  localparam int HISTORY_DEPTH = 24;
+  localparam int CORE_CREDITS = 4;
+  localparam int MAX_SNOOPS_AT_CORE = 4;
+
+  // Backpressure phases
+  typedef enum int {
+    PHASE_FULL_RATE = 0,
+    PHASE_RANDOM    = 1,
+    PHASE_HOLD      = 2
+  } bp_phase_e;
+
+  // Core BFM commands
+  typedef enum int {
+    CMD_RD_SHARED,
+    CMD_RD_UNIQUE,
+    CMD_UPGRADE,
+    CMD_WB_DIRTY,
+    CMD_EVICT_CLEAN,
+    CMD_STORE,
+    CMD_LOAD,
+    CMD_DROP,
+    CMD_READ,
+    CMD_RAW
+  } cmd_kind_e;
+
+  typedef struct {
+    cmd_kind_e  kind;
+    line_addr_t addr;
+    logic [2:0] raw_op;
+  } cmd_t;
+
+  // Random traffic weights, one per action
+  typedef enum int {
+    ACT_RD_SHARED,
+    ACT_RD_UNIQUE,
+    ACT_UPGRADE,
+    ACT_WB_DIRTY,
+    ACT_EVICT_CLEAN,
+    ACT_STORE,
+    ACT_LOAD,
+    ACT_DROP,
+    NUM_ACTIONS
+  } action_e;
+
+  // One ring link bundle
+  typedef struct packed {
+    flit_t                  flit;
+    logic                   valid;
+    msg_class_e             flit_class;
+    logic                   last;
+    logic [NUM_CLASSES-1:0] credit;
+    logic                   wake;
+    logic                   ready;
+  } link_bundle_t;
+
+  // Run state shared by every model
+  longint unsigned cycle;
+  longint unsigned progress_cycle;
+  bp_phase_e bp_phase;
+  bit verbose;
+  bit ring_build;
+  size_e cache_size;
+  int errors;
+  string first_error;
+  longint unsigned store_counter;
+
+  // Core BFM controls and results, indexed by node * NUM_CORES + core
+  cmd_t cmd_q[CORE_SLOTS][$];
+  line_addr_t pool[CORE_SLOTS][$];
+  bit random_on[CORE_SLOTS];
+  int random_rate[CORE_SLOTS];
+  int weight[CORE_SLOTS][NUM_ACTIONS];
+  int snoop_credits[CORE_SLOTS];
+  int ack_delay_max[CORE_SLOTS];
+  int snoop_delay_max[CORE_SLOTS];
+  bit drop_after_fill[CORE_SLOTS];
+  bit store_after_fill[CORE_SLOTS];
+  bit wb_after_store[CORE_SLOTS];
+  int expected_errors[CORE_SLOTS];
+
+  int outstanding[CORE_SLOTS];
+  int snoops_open[CORE_SLOTS];
+  int requests_sent[CORE_SLOTS];
+  int fills_done[CORE_SLOTS];
+  int grants_done[CORE_SLOTS];
+  int wb_comps_done[CORE_SLOTS];
+  int error_fills[CORE_SLOTS];
+  int snoops_seen[CORE_SLOTS];
+  int stores_done[CORE_SLOTS];
+  int loads_done[CORE_SLOTS];
+  longint unsigned fill_beats[CORE_SLOTS];
+  longint unsigned wdata_beats[CORE_SLOTS];
+  state_e last_fill_state[CORE_SLOTS];
+  core_fill_kind_e last_fill_kind[CORE_SLOTS];
+  poison_t last_fill_poison[CORE_SLOTS];
+  logic last_fill_error[CORE_SLOTS];
+  int last_latency[CORE_SLOTS];
+  int latency_min[CORE_SLOTS];
+  int latency_max[CORE_SLOTS];
+  longint unsigned latency_sum[CORE_SLOTS];
+  int latency_count[CORE_SLOTS];
+  longint unsigned active_rise_cycle[CORE_SLOTS];
+  longint unsigned first_credit_cycle[CORE_SLOTS];
+  longint unsigned first_request_cycle[CORE_SLOTS];
+  bit core_active_seen[CORE_SLOTS];
+
+  // I/O master commands and results, indexed by node
+  typedef enum int {
+    IO_READ,
+    IO_WRITE
+  } io_kind_e;
+
+  typedef struct {
+    io_kind_e              kind;
+    logic [IO_ID_BITS-1:0] id;
+    line_addr_t            addr;
+    line_data_t            data;
+    byte_mask_t            mask;
+  } io_cmd_t;
+
+  io_cmd_t io_cmd_q[MAX_NODES][$];
+  int io_open[MAX_NODES];
+  int io_reads_done[MAX_NODES];
+  int io_writes_done[MAX_NODES];
+  line_data_t io_last_read[MAX_NODES];
+
+  // Memory model contents, controls and logs, indexed by node
+  line_data_t mem_data[MAX_NODES][line_addr_t];
+  poison_t mem_poison[MAX_NODES][line_addr_t];
+  bit mem_read_error[line_addr_t];
+  bit mem_write_error[line_addr_t];
+  int mem_latency_min;
+  int mem_latency_max;
+  int mem_reads[MAX_NODES];
+  int mem_writes[MAX_NODES];
+  int mem_reads_open[MAX_NODES];
+  int mem_writes_open[MAX_NODES];
+  line_addr_t mem_read_log[MAX_NODES][$];
+  line_addr_t mem_write_log[MAX_NODES][$];
+
+  // Ring monitor counts, indexed by link (node * 2 + direction)
+  int link_messages[2 * MAX_NODES];
+  int link_flits[2 * MAX_NODES];
+  int link_snoops[2 * MAX_NODES];
+  int link_retries[2 * MAX_NODES];
+  line_addr_t wb_lines_sent[$];
+
+  // Report a check that failed
+  function automatic void tb_error(string message);
+    errors++;
+    if (errors == 1) first_error = message;
+    if (errors <= 20) $display("[%0d] ERROR %s", cycle, message);
+  endfunction
+
+  function automatic int slot_of(int node, int core);
+    return node * NUM_CORES + core;
+  endfunction
+
+  // Home of a line in this build
+  function automatic int home_node(line_addr_t addr);
+    return ring_build ? int'(home_of(addr)) : 0;
+  endfunction
+
+  // Initial memory contents, a function of the address alone
+  function automatic line_data_t initial_line(line_addr_t addr);
+    line_data_t data;
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      data[w*WORD_BITS+:WORD_BITS] = {8'hC5, 8'(w), 8'h00, addr};
+    end
+    return data;
+  endfunction
+
+  // Value of one store, unique across the run
+  function automatic logic [WORD_BITS-1:0] store_word(int node, int core);
+    store_counter++;
+    return {8'h5D, 6'd0, 2'(node), 5'd0, 3'(core), 40'(store_counter)};
+  endfunction
+
+  // Current memory contents of a line at its home
+  function automatic line_data_t memory_line(line_addr_t addr);
+    int home = home_node(addr);
+    if (mem_data[home].exists(addr)) return mem_data[home][addr];
+    return initial_line(addr);
+  endfunction
+
+  // Compose a line address from its home, bank, free set bits and tag
+  function automatic line_addr_t make_line(int home, int bank, int set_free, int tag);
+    line_addr_t addr = '0;
+    int bank_bits = cfg_bank_bits(cache_size);
+    int set_bits = cfg_set_bits(cache_size);
+    int free_bit = 0;
+    for (int b = 0; b < bank_bits; b++) addr[b] = bank[b];
+    for (int b = bank_bits; b < bank_bits + set_bits; b++) begin
+      if (b == HOME_LSB || b == HOME_LSB + 1) continue;
+      addr[b] = set_free[free_bit];
+      free_bit++;
+    end
+    addr[HOME_LSB+:NODE_BITS] = home[NODE_BITS-1:0];
+    addr = addr | (line_addr_t'(tag) << (bank_bits + set_bits));
+    return addr;
+  endfunction
+
+  function automatic string state_name(state_e state);
+    case (state)
+      STATE_I: return "I";
+      STATE_S: return "S";
+      STATE_E: return "E";
+      default: return "M";
+    endcase
+  endfunction
+
+  // Pick one of two strings, since a conditional operator pads the shorter literal
+  function automatic string pick(bit choice, string if_set, string if_clear);
+    if (choice) return if_set;
+    return if_clear;
+  endfunction
+
+  function automatic string slot_name(int slot);
+    return $sformatf("node %0d core %0d", slot / NUM_CORES, slot % NUM_CORES);
+  endfunction
+
+  // Transaction-level coherence reference model
+  class sp_top_ref_model;
+    line_data_t latest[line_addr_t];
+    line_data_t versions[line_addr_t][$];
+    int memory_version[line_addr_t];
+    logic [2*CORE_SLOTS-1:0] holders[line_addr_t];
+    string history[line_addr_t][$];
+    int checked_fills;
+    int checked_loads;
+    int checked_snoop_data;
+    int checked_memory_writes;
+
+    // Newest value of a line in its serialization order
+    function line_data_t value(line_addr_t addr);
+      if (latest.exists(addr)) return latest[addr];
+      return memory_line(addr);
+    endfunction
+
+    function void note(line_addr_t addr, string text);
+      history[addr].push_back($sformatf("[%0d] %s", cycle, text));
+      if (history[addr].size() > HISTORY_DEPTH) void'(history[addr].pop_front());
+      if (verbose) $display("[%0d] line %h: %s", cycle, addr, text);
+    endfunction
+
+    function void dump(line_addr_t addr);
+      $display("  history of line %h (newest last):", addr);
+      foreach (history[addr][i]) $display("    %s", history[addr][i]);
+    endfunction
+
+    function void fail(line_addr_t addr, string message);
+      tb_error($sformatf("line %h: %s", addr, message));
+      if (errors <= 5) dump(addr);
+    endfunction
+
+    function state_e state_of(line_addr_t addr, int slot);
+      if (!holders.exists(addr)) return STATE_I;
+      return state_e'(holders[addr][2*slot+:2]);
+    endfunction
+
+    // Check one writer or many readers over every core of every node
+    function void check_single_writer(line_addr_t addr);
+      int readers = 0;
+      int writers = 0;
+      for (int slot = 0; slot < CORE_SLOTS; slot++) begin
+        state_e state = state_of(addr, slot);
+        if (state == STATE_S) readers++;
+        if (state == STATE_E || state == STATE_M) writers++;
+      end
+      if (writers > 1 || (writers == 1 && readers > 0))
+        fail(addr, $sformatf(
+             "%0d cores hold it writable while %0d more hold it shared", writers, readers));
+    endfunction
+
+    function void set_state(line_addr_t addr, int slot, state_e state);
+      if (!holders.exists(addr)) holders[addr] = '0;
+      holders[addr][2*slot+:2] = state;
+      check_single_writer(addr);
+    endfunction
+
+    function string version_name(line_addr_t addr, line_data_t data);
+      if (versions.exists(addr)) begin
+        for (int i = versions[addr].size() - 1; i >= 0; i--)
+        if (versions[addr][i] == data) return $sformatf("version %0d", i);
+      end
+      if (data == initial_line(addr)) return "the initial value";
+      return "a value the line never held";
+    endfunction
+
+    function void add_version(line_addr_t addr, line_data_t data);
+      if (!versions.exists(addr)) versions[addr].push_back(value(addr));
+      versions[addr].push_back(data);
+      latest[addr] = data;
+    endfunction
+
+    // Compare data seen by a core with the newest value, beat by beat
+    function bit agrees(line_addr_t addr, line_data_t data, poison_t poison, string what);
+      line_data_t expected = value(addr);
+      if (io_write_seen(addr, data, poison)) return 1;
+      for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+        if (poison[beat]) continue;
+        if (data[beat*BEAT_BITS+:BEAT_BITS] != expected[beat*BEAT_BITS+:BEAT_BITS]) begin
+          fail(addr, $sformatf(
+               "%s beat %0d holds %s, expected %s",
+               what,
+               beat,
+               version_name(
+                   addr, data
+               ),
+               version_name(
+                   addr, expected
+               )
+               ));
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    // Data or grant fill seen by a core
+    function void fill(int slot, line_addr_t addr, core_fill_kind_e kind, state_e state,
+                       line_data_t data, poison_t poison);
+      note(addr, $sformatf(
+           "%s %s fill %s",
+           slot_name(
+               slot
+           ),
+           pick(
+               kind == CORE_FILL_GRANT, "grant", "data"
+           ),
+           state_name(
+               state
+           )
+           ));
+      if (kind == CORE_FILL_DATA) begin
+        void'(agrees(addr, data, poison, $sformatf("data fill to %s", slot_name(slot))));
+        checked_fills++;
+      end else if (state_of(addr, slot) != STATE_S) begin
+        fail(addr, $sformatf(
+             "grant to %s, which holds it in %s", slot_name(slot), state_name(state_of(addr, slot))
+             ));
+      end
+      set_state(addr, slot, state);
+    endfunction
+
+    // Store of one word by a core holding the line writable
+    function void store(int slot, line_addr_t addr, int word, logic [WORD_BITS-1:0] data);
+      line_data_t line = value(addr);
+      state_e state = state_of(addr, slot);
+      if (state != STATE_E && state != STATE_M)
+        fail(addr, $sformatf("store by %s in %s", slot_name(slot), state_name(state)));
+      line[word*WORD_BITS+:WORD_BITS] = data;
+      add_version(addr, line);
+      note(addr, $sformatf(
+           "%s store word %0d, version %0d", slot_name(slot), word, versions[addr].size() - 1));
+      set_state(addr, slot, STATE_M);
+    endfunction
+
+    function void load(int slot, line_addr_t addr, line_data_t data);
+      if (state_of(addr, slot) == STATE_I)
+        fail(addr, $sformatf("load by %s, which does not hold it", slot_name(slot)));
+      void'(agrees(addr, data, '0, $sformatf("load by %s", slot_name(slot))));
+      checked_loads++;
+    endfunction
+
+    // Snoop answer, with the dirty line when the core had one
+    function void snoop_answer(int slot, line_addr_t addr, core_snp_op_e op, state_e state,
+                               bit has_data, line_data_t data);
+      note(addr, $sformatf(
+           "%s answers %s with %s%s",
+           slot_name(
+               slot
+           ),
+           pick(
+               op == CORE_SNP_INV, "SnpInv", "SnpShared"
+           ),
+           state_name(
+               state
+           ),
+           pick(
+               has_data, " and data", ""
+           )
+           ));
+      if (has_data) begin
+        void'(agrees(addr, data, '0, $sformatf("snoop data from %s", slot_name(slot))));
+        checked_snoop_data++;
+      end
+      set_state(addr, slot, state);
+    endfunction
+
+    function void drop(int slot, line_addr_t addr, string why);
+      note(addr, $sformatf("%s drops it (%s)", slot_name(slot), why));
+      set_state(addr, slot, STATE_I);
+    endfunction
+
+    function void writeback(int slot, line_addr_t addr, line_data_t data);
+      if (state_of(addr, slot) != STATE_M)
+        fail(addr, $sformatf(
+             "WbDirty from %s in %s", slot_name(slot), state_name(state_of(addr, slot))));
+      void'(agrees(addr, data, '0, $sformatf("WbDirty data from %s", slot_name(slot))));
+      drop(slot, addr, "WbDirty");
+    endfunction
+
+    // Memory write at the home, which must be a value in the line's order, never an older one
+    function void memory_write(int node, line_addr_t addr, line_data_t data, byte_mask_t mask,
+                               poison_t poison);
+      int index = -1;
+      note(addr, $sformatf("memory write at node %0d, mask %h", node, mask));
+      checked_memory_writes++;
+      if (poison != '0 || mask != '1) return;
+      if (!versions.exists(addr)) versions[addr].push_back(value(addr));
+      for (int i = versions[addr].size() - 1; i >= 0; i--) begin
+        if (versions[addr][i] == data) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0 && io_write_seen(addr, data, '0)) index = versions[addr].size() - 1;
+      if (index < 0) begin
+        fail(addr, "memory written with a value the line never held");
+        return;
+      end
+      if (memory_version.exists(addr) && index < memory_version[addr])
+        fail(addr, $sformatf(
+             "memory version %0d written over version %0d", index, memory_version[addr]));
+      memory_version[addr] = index;
+    endfunction
+
+    // I/O writes accepted at a port and not yet known to be ordered at the home, oldest first
+    typedef struct {
+      int                    node;
+      logic [IO_ID_BITS-1:0] id;
+      line_addr_t            addr;
+      line_data_t            data;
+      byte_mask_t            mask;
+    } io_write_t;
+
+    io_write_t io_pending[$];
+    int checked_io_reads;
+
+    function line_data_t merged(line_addr_t addr, line_data_t data, byte_mask_t mask);
+      line_data_t line = value(addr);
+      for (int b = 0; b < LINE_BYTES; b++) if (mask[b]) line[b*8+:8] = data[b*8+:8];
+      return line;
+    endfunction
+
+    function void io_write_start(int node, logic [IO_ID_BITS-1:0] id, line_addr_t addr,
+                                 line_data_t data, byte_mask_t mask);
+      io_pending.push_back('{node: node, id: id, addr: addr, data: data, mask: mask});
+      note(addr, $sformatf("I/O write from node %0d ID %0d accepted, mask %h", node, id, mask));
+    endfunction
+
+    function int io_pending_for(line_addr_t addr);
+      int count = 0;
+      foreach (io_pending[i]) if (io_pending[i].addr == addr) count++;
+      return count;
+    endfunction
+
+    function void apply_io_write(io_write_t write, string why);
+      add_version(write.addr, merged(write.addr, write.data, write.mask));
+      note(write.addr, $sformatf(
+           "I/O write ordered (%s), version %0d", why, versions[write.addr].size() - 1));
+    endfunction
+
+    // Order a pending I/O write, and before it every older write with the same port and ID
+    function void io_write_commit(int index, string why);
+      io_write_t write = io_pending[index];
+      for (int i = 0; i < index; i++) begin
+        if (io_pending[i].node == write.node && io_pending[i].id == write.id) begin
+          apply_io_write(io_pending[i], "ahead of a younger write with its ID");
+          io_pending.delete(i);
+          index--;
+          i--;
+        end
+      end
+      io_pending.delete(index);
+      apply_io_write(write, why);
+    endfunction
+
+    // A reader that sees the oldest pending I/O write of a line orders it
+    function bit io_write_seen(line_addr_t addr, line_data_t data, poison_t poison);
+      foreach (io_pending[i]) begin
+        line_data_t candidate;
+        if (io_pending[i].addr != addr) continue;
+        candidate = merged(addr, io_pending[i].data, io_pending[i].mask);
+        for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          if (poison[beat]) continue;
+          if (data[beat*BEAT_BITS+:BEAT_BITS] != candidate[beat*BEAT_BITS+:BEAT_BITS]) return 0;
+        end
+        io_write_commit(i, "seen by a reader");
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // The write response orders the port's oldest pending write with that ID
+    function void io_write_response(int node, logic [IO_ID_BITS-1:0] id, line_addr_t addr);
+      foreach (io_pending[i]) begin
+        if (io_pending[i].node == node && io_pending[i].id == id) begin
+          if (io_pending[i].addr != addr)
+            fail(addr, $sformatf("I/O write response for ID %0d out of order", id));
+          io_write_commit(i, "write response");
+          return;
+        end
+      end
+    endfunction
+
+    // Number of values a line has taken, so a read can be checked against those since its start
+    function int version_count(line_addr_t addr);
+      return versions.exists(addr) ? versions[addr].size() : 1;
+    endfunction
+
+    function void io_read(int node, line_addr_t addr, line_data_t data, int first_version);
+      note(addr, $sformatf("I/O read at node %0d returns", node));
+      checked_io_reads++;
+      if (io_write_seen(addr, data, '0)) return;
+      if (versions.exists(addr)) begin
+        for (int i = versions[addr].size() - 1; i >= first_version - 1 && i >= 0; i--)
+        if (versions[addr][i] == data) return;
+      end else if (data == value(addr)) begin
+        return;
+      end
+      fail(addr, $sformatf(
+           "I/O read at node %0d returned %s, older than the read", node, version_name(addr, data)
+           ));
+    endfunction
+
+    // Restart from memory after a reset of the complex
+    function void reset();
+      io_pending.delete();
+      latest.delete();
+      versions.delete();
+      memory_version.delete();
+      holders.delete();
+      history.delete();
+    endfunction
+  endclass
+
+  sp_top_ref_model ref_model;
+
+endpackage

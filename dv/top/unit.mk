@@ -1,0 +1,85 @@
+# Top-level tests
+
+TOP_TB_FILES := dv/top/sp_top_tb.vlt dv/top/sp_top_tb_pkg.sv dv/top/sp_top_core_bfm.sv \
+	dv/top/sp_top_io_bfm.sv dv/top/sp_top_mem_model.sv dv/top/sp_top_link_model.sv dv/top/sp_top_tb.sv
+
+TOP_BUILDS := top_ring top_sa perf_ring perf_sa
+
+# The four-node C++ is large, so the test builds trade run speed for compile time
+TOP_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Four nodes on one ring, layout size
+top_ring_TOP := sp_top_tb
+top_ring_FILES := -f rtl/sp_node_ring.f $(TOP_TB_FILES)
+top_ring_FLAGS := -Idv/top -GNODES=4 -GRING_EN=1 -GLAYOUT=1 $(TOP_OPT)
+
+# One standalone node, layout size
+top_sa_TOP := sp_top_tb
+top_sa_FILES := -f rtl/sp_node_standalone.f $(TOP_TB_FILES)
+top_sa_FLAGS := -Idv/top -GNODES=1 -GRING_EN=0 -GLAYOUT=1 $(TOP_OPT)
+
+# Full size for the figures, one node of each build with its ring links idle
+perf_ring_TOP := sp_top_tb
+perf_ring_FILES := -f rtl/sp_node_ring.f $(TOP_TB_FILES)
+perf_ring_FLAGS := -Idv/top -GNODES=1 -GRING_EN=1 -GLAYOUT=0
+
+perf_sa_TOP := sp_top_tb
+perf_sa_FILES := -f rtl/sp_node_standalone.f $(TOP_TB_FILES)
+perf_sa_FLAGS := -Idv/top -GNODES=1 -GRING_EN=0 -GLAYOUT=0
+
+# Tests of the four-node ring
+TOP_RING_TESTS := top_remote_read top_local_read top_read_hit top_read_unique top_bank_multi \
+	top_random top_random_seed2 top_reset top_illegal_opcode top_memory_errors top_wb_reread \
+	top_remote_dirty_read top_core_snoop top_upgrade_cross top_hot_lines top_core_wb_snoop \
+	top_clean_victim_core top_io_basic top_io_partial_shared top_io_posted_order top_store_stream
+
+# Tests of the standalone node
+TOP_SA_TESTS := top_sa_local_read top_sa_read_hit top_sa_read_unique top_sa_bank_multi \
+	top_sa_random top_sa_reset top_sa_memory_errors top_sa_wb_reread top_sa_core_snoop \
+	top_sa_core_wb_snoop top_sa_io_basic top_sa_store_stream
+
+$(foreach t,$(TOP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
+$(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
+$(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+
+top_random_seed2_ARGS := +test=top_random_seed2 +seed=2 +verilator+seed+2
+
+# Figures
+perf_hit_latency_BUILD := perf_ring
+perf_sa_hit_latency_BUILD := perf_sa
+perf_stream_BUILD := perf_ring
+TOP_PERF_TESTS := perf_hit_latency perf_sa_hit_latency perf_stream
+$(foreach t,$(TOP_PERF_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+perf_stream_TIMEOUT := 1800
+
+# Each build is compiled once and its tests run that binary with +test and +seed, so a test
+# names its build in <test>_BUILD instead of listing sources of its own
+define top_build
+.PHONY: $(1)_build
+$(1)_build:
+	@mkdir -p $(BUILD_DIR)/test/$(1)
+	@echo "build $(1)"
+	@$(VERILATOR) $(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
+		-Mdir $(BUILD_DIR)/test/$(1)/obj -o sim $$($(1)_FILES) \
+		> $(BUILD_DIR)/test/$(1)/build.log 2>&1 || { \
+		grep -E "^%Error" $(BUILD_DIR)/test/$(1)/build.log | head -n 20; \
+		rm -f $(BUILD_DIR)/test/$(1)/obj/sim; }
+endef
+
+define top_test
+.PHONY: $(1)
+$(1): $$($(1)_BUILD)_build
+	@mkdir -p $(BUILD_DIR)/test/$(1)
+	@if [ -x $(BUILD_DIR)/test/$$($(1)_BUILD)/obj/sim ]; then \
+		scripts/run_test.sh $(1) $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) \
+			$(BUILD_DIR)/test/$$($(1)_BUILD)/obj/sim $(SIM_FLAGS) $$($(1)_ARGS); \
+	else \
+		echo "FAIL $(1): build error" | tee $(BUILD_DIR)/test/$(1)/result; exit 1; \
+	fi
+endef
+
+$(foreach b,$(TOP_BUILDS),$(eval $(call top_build,$(b))))
+$(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS) $(TOP_PERF_TESTS),$(eval $(call top_test,$(t))))
+
+TEST_TARGETS += $(TOP_RING_TESTS) $(TOP_SA_TESTS)
+PERF_TARGETS += $(TOP_PERF_TESTS)
