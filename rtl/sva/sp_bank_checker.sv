@@ -36,19 +36,23 @@ module sp_bank_checker
     input logic      err_valid,
     input err_kind_e err_kind,
 
+    input logic       clean_victim_valid,
+    input line_addr_t clean_victim_addr,
+
     // Conflict queue waits and what they wait on
-    input cq_mask_t                                  queue_valid,
-    input logic           [     CQ_ENTRIES-1:0][1:0] queue_state,
-    input wait_e          [     CQ_ENTRIES-1:0]      queue_wait,
-    input tracker_index_t [     CQ_ENTRIES-1:0]      queue_tracker,
-    input core_req_t      [     CQ_ENTRIES-1:0]      queue_req,
-    input tracker_mask_t                             tracker_busy,
-    input logic           [FULL_WB_ENTRIES-1:0]      wb_entry_valid,
-    input line_addr_t     [FULL_WB_ENTRIES-1:0]      wb_entry_addr,
-    input logic           [                1:0]      victim_hold_valid,
-    input line_addr_t     [                1:0]      victim_hold_addr,
-    input logic                                      wb_done_valid,
-    input line_addr_t                                wb_done_addr
+    input cq_mask_t                                    queue_valid,
+    input logic           [       CQ_ENTRIES-1:0][1:0] queue_state,
+    input wait_e          [       CQ_ENTRIES-1:0]      queue_wait,
+    input tracker_index_t [       CQ_ENTRIES-1:0]      queue_tracker,
+    input core_req_t      [       CQ_ENTRIES-1:0]      queue_req,
+    input tracker_mask_t                               tracker_busy,
+    input line_addr_t     [TRACKERS_PER_BANK-1:0]      tracker_addr,
+    input logic           [  FULL_WB_ENTRIES-1:0]      wb_entry_valid,
+    input line_addr_t     [  FULL_WB_ENTRIES-1:0]      wb_entry_addr,
+    input logic           [                  1:0]      victim_hold_valid,
+    input line_addr_t     [                  1:0]      victim_hold_addr,
+    input logic                                        wb_done_valid,
+    input line_addr_t                                  wb_done_addr
 );
 
   localparam logic [1:0] ENTRY_WAIT = 2'd0;
@@ -103,6 +107,33 @@ module sp_bank_checker
   assert property (@(posedge clk) disable iff (rst) err_valid |-> err_kind != ERR_NONE)
   else $error("error report without a kind");
 
+  // A clean victim leaves before any request for its line, so the home never
+  // clears the presence of a node that holds the line again.
+  logic report_tracked;
+  logic victim0_tracked;
+
+  always_comb begin
+    report_tracked  = 1'b0;
+    victim0_tracked = 1'b0;
+    for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+      if (tracker_busy[t] && (tracker_addr[t] == clean_victim_addr)) begin
+        report_tracked = 1'b1;
+      end
+      if (tracker_busy[t] && (tracker_addr[t] == home_req_hdr.victim0.addr)) begin
+        victim0_tracked = 1'b1;
+      end
+    end
+  end
+
+  clean_victim_first :
+  assert property (@(posedge clk) disable iff (rst) clean_victim_valid |-> !report_tracked)
+  else $error("clean victim %h reported while a tracker requests it", clean_victim_addr);
+
+  victim0_first :
+  assert property (@(posedge clk) disable iff (rst)
+      home_req_valid && home_req_hdr.victim0.valid |-> !victim0_tracked)
+  else $error("request carries victim %h while a tracker requests it", home_req_hdr.victim0.addr);
+
   // Every waiting entry has something left that will wake it
   for (genvar e = 0; e < CQ_ENTRIES; e++) begin : gen_entry
     logic writeback_held;
@@ -141,42 +172,45 @@ endmodule
 
 `ifndef SYNTHESIS
 bind sp_bank sp_bank_checker u_sp_bank_checker (
-    .clk              (clk),
-    .rst              (rst),
-    .init_done        (init_done),
-    .req_ready        (req.ready),
-    .rsp_valid        (rsp.valid),
-    .rsp_ready        (rsp.ready),
-    .rsp_item         ({rsp.core, rsp.txn, rsp.kind, rsp.state, rsp.error, rsp.poison, rsp.data}),
-    .home_req_valid   (home_req.valid),
-    .home_req_ready   (home_req.ready),
-    .home_req_hdr     (home_req.hdr),
-    .home_rsp_valid   (home_rsp.valid),
-    .home_rsp_ready   (home_rsp.ready),
-    .home_rsp_hdr     (home_rsp.hdr),
-    .home_rsp_data    (home_rsp.data),
-    .engine_valid     (engine.request_valid),
-    .engine_ready     (engine.request_ready),
-    .engine_tag       (engine.request_tag),
-    .engine_addr      (engine.request_addr),
-    .engine_cores     (engine.request_cores),
-    .push_valid       (wb.push_valid),
-    .push_ready       (wb.push_ready),
-    .push_addr        (wb.push_addr),
-    .push_data        (wb.push_data),
-    .err_valid        (err.valid),
-    .err_kind         (err.kind),
-    .queue_valid      (queue_valid),
-    .queue_state      (u_queue.entry_state),
-    .queue_wait       (u_queue.entry_wait),
-    .queue_tracker    (u_queue.entry_tracker),
-    .queue_req        (queue_req),
-    .tracker_busy     (tracker_busy),
-    .wb_entry_valid   (wb.entry_valid),
-    .wb_entry_addr    (wb.entry_addr),
-    .victim_hold_valid(victim_hold_valid),
-    .victim_hold_addr (victim_hold_addr),
-    .wb_done_valid    (wb.done_valid),
-    .wb_done_addr     (wb.done_addr)
+    .clk               (clk),
+    .rst               (rst),
+    .init_done         (init_done),
+    .req_ready         (req.ready),
+    .rsp_valid         (rsp.valid),
+    .rsp_ready         (rsp.ready),
+    .rsp_item          ({rsp.core, rsp.txn, rsp.kind, rsp.state, rsp.error, rsp.poison, rsp.data}),
+    .home_req_valid    (home_req.valid),
+    .home_req_ready    (home_req.ready),
+    .home_req_hdr      (home_req.hdr),
+    .home_rsp_valid    (home_rsp.valid),
+    .home_rsp_ready    (home_rsp.ready),
+    .home_rsp_hdr      (home_rsp.hdr),
+    .home_rsp_data     (home_rsp.data),
+    .engine_valid      (engine.request_valid),
+    .engine_ready      (engine.request_ready),
+    .engine_tag        (engine.request_tag),
+    .engine_addr       (engine.request_addr),
+    .engine_cores      (engine.request_cores),
+    .push_valid        (wb.push_valid),
+    .push_ready        (wb.push_ready),
+    .push_addr         (wb.push_addr),
+    .push_data         (wb.push_data),
+    .err_valid         (err.valid),
+    .err_kind          (err.kind),
+    .clean_victim_valid(clean_victim_valid),
+    .clean_victim_addr (clean_victim_addr),
+    .queue_valid       (queue_valid),
+    .queue_state       (u_queue.entry_state),
+    .queue_wait        (u_queue.entry_wait),
+    .queue_tracker     (u_queue.entry_tracker),
+    .queue_req         (queue_req),
+    .tracker_busy      (tracker_busy),
+    .tracker_addr      (tracker_addr),
+    .wb_entry_valid    (wb.entry_valid),
+    .wb_entry_addr     (wb.entry_addr),
+    .victim_hold_valid (victim_hold_valid),
+    .victim_hold_addr  (victim_hold_addr),
+    .wb_done_valid     (wb.done_valid),
+    .wb_done_addr      (wb.done_addr)
 );
 `endif
