@@ -7,8 +7,9 @@ mode changes in mid-operation, and the budgets recomputed. Each row below is a
 fault that could be shown with a case, the change made to the design, and the
 test or run that covers it. Tests run under ``make test`` unless the row says
 otherwise, and protocol model runs under ``make model``, with counterexamples
-numbered as in the protocol specification. A test marked "not written yet" is
-still owed.
+numbered as in the protocol specification. A test named as not written yet is
+still owed, and a test that is written but fails is listed in the README's
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +27,9 @@ still owed.
      - serious
      - WrPtl sends SnpInv to every holder, like WrFull, and the masked write
        follows the responses.
-     - ``make model`` (partial write merge check), ``top_io_partial_shared``
-       (not written yet)
+     - ``make model`` (partial write merge check), ``home_io``.
+       ``top_io_partial_shared`` is written and fails until the I/O port is
+       built
    * - R2
      - A retry count kept per requester is cleared whenever another request of
        that requester is accepted, so a node starved on a hot line never
@@ -36,8 +38,9 @@ still owed.
      - Each request carries its own retry count. The home keeps one
        reservation per requester agent and grants the reservations of a line
        in the order taken.
-     - ``make model`` (reservation order assertion), ``top_retry_starvation``
-       with the bound checker (not written yet)
+     - ``make model`` (reservation order assertion), ``home_reserve`` with the
+       home agent's reservation bound checker. ``top_retry_starvation`` is not
+       written yet
    * - R3
      - Clean lines leave silently, so warm caches fill every filter set with
        stale entries and nearly every miss evicts one with SnpInv, about four
@@ -47,8 +50,9 @@ still owed.
      - The filter is indexed by the cache set bits that are not home bits,
        with 64 ways, so it covers the four caches exactly. Clean victims are
        reported in request headers. Eviction remains as a fallback.
-     - ``top_random_footprint``, reporting ring messages per remote miss and
-       filter evictions (not written yet)
+     - ``home_filter`` (filter exact under clean-victim traffic, evictions
+       counted). ``top_random_footprint``, reporting ring messages per remote
+       miss, is not written yet
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -56,7 +60,7 @@ still owed.
      - serious
      - A WB for a line whose tracker waits on that node's writeback count
        merges into the tracker.
-     - ``make model``, ``home_wb_overtaken`` (not written yet)
+     - ``make model``, ``home_wb_merge``, ``top_wb_reread``
    * - R5
      - A core evicts a modified line while a snoop for it is in flight. The
        WbDirty beats hold the core's write data channel and the snoop data
@@ -64,8 +68,9 @@ still owed.
      - serious
      - Snoop data uses room reserved when the snoop is sent, apart from the
        writeback credits.
-     - ``top_core_wb_snoop`` with write data credits used up (not written
-       yet)
+     - ``coreport_snoop`` (snoop data sent with no write data credits),
+       ``top_sa_core_wb_snoop``. ``top_core_wb_snoop`` in the ring build is
+       written and fails until the remote snoop handler is built
    * - R6
      - A double-bit error in the directory word of a line held M by one core
        turns the lookup into a miss. The home does not snoop the requester,
@@ -76,15 +81,16 @@ still owed.
        node collect the line and write it back (row R20). A filter error
        snoops every other node as a possible owner and applies the writeback
        wait.
-     - ``make model`` (filter error), ``top_error_injection`` with the
-       reference model checking every read (not written yet)
+     - ``make model`` (filter error), ``bank_ecc`` (tag and directory
+       errors). ``top_error_injection`` is not written yet
    * - R7
      - A poisoned dirty line written to memory over AXI4 returns clean to the
        next reader.
      - serious
      - Poison per beat travels on the ring, on WUSER and RUSER, and as a fixed
        uncorrectable pattern in the data array.
-     - ``top_poison_writeback`` (not written yet)
+     - ``data_array_ecc`` (poisoned beats read back poisoned),
+       ``memport_errors``. ``top_poison_writeback`` is not written yet
    * - R8
      - A node reset alone loses passing messages and doubles its neighbour's
        credits. Cache off resets the writeback numbers. Cores keep credits
@@ -93,8 +99,10 @@ still owed.
      - The complex resets together, each link has a ready handshake that
        clears credits, writeback numbers are always-on, and each core port
        has an active output.
-     - ``ring_reset_skew``, ``top_cache_off_traffic``,
-       ``top_core_first_cycle`` (not written yet)
+     - ``ring_reset`` and ``ring_reset_seed4`` (skewed release),
+       ``top_reset`` (request in the first cycle after ``core_active``
+       rises), ``cache_agent_basic`` (writeback numbers kept across a
+       cache-domain reset). ``top_cache_off_traffic`` is not written yet
    * - R9
      - Two banks finish lines for one core in the same cycle. With no output
        buffering, the second line and the hits behind it for other cores
@@ -102,7 +110,7 @@ still owed.
      - serious
      - Each bank output holds four lines and sends any of them, and each core
        port buffers four lines.
-     - ``top_stream_hits`` (not written yet)
+     - ``perf_stream`` (``make perf``), ``coreport_crossbar``
    * - R10
      - Node state in the single-port tag array costs a stored line three
        lookups and a read line two, so a bank reaches 1/3 to 1/2 line per
@@ -110,32 +118,35 @@ still owed.
      - serious
      - Node state moves to the directory word with its own write port, and
        EvictClean becomes a hint that is dropped when no slot is free.
-     - ``top_stream_hits`` reporting tag slots per line, ``top_stream_stores``
-       (not written yet)
+     - ``perf_stream`` and ``bank_hits`` (one tag slot per hit). The store
+       stream hangs, so ``top_store_stream`` fails and is listed
    * - R11
      - The ring budget left out writebacks, which add 3d flits per remote
        miss, so links saturate at a dirty fraction of 0.24.
      - minor
      - The budget states it.
-     - ``top_random_four_node`` reporting link utilization (not written yet)
+     - ``ring_util`` reports link utilization at the ring stop.
+       ``top_random_four_node`` is not written yet
    * - R12
      - A tracker held past the miss latency covers less than 27 bytes per
        cycle.
      - minor
      - The request leaves at allocation, in parallel with victim handling.
-     - ``top_miss_bandwidth`` reporting tracker hold time (not written yet)
+     - ``top_miss_bandwidth`` reporting tracker hold time is not written yet
    * - R13
      - Credit slots were sized for the three classes together, but the
        response class carries three quarters of the flits.
      - minor
      - Slots are sized per class.
-     - ``ring_response_heavy`` at 12 cycles of link delay (not written yet)
+     - ``ring_util`` (three quarters of the flits in the response class, 12
+       cycles of link delay)
    * - R14
      - A SoC power request and a software write of the hold bit in the same
        cycle, with the deny check using the old value.
      - minor
      - SoC requests and power register writes pass through one arbiter.
-     - ``top_power_request_race`` (not written yet)
+     - ``top_power_request_race`` is not written yet, because the power
+       manager is not built
    * - R15
      - Node A holds V in S and core 3 holds it too. A miss picks V as a clean
        victim and reports it in its request while core 3 is still being
@@ -145,8 +156,10 @@ still owed.
      - A request carries a victim only if no core-valid bit is set. Otherwise
        the address is queued after every core has acknowledged and the tag is
        invalid.
-     - ``make model`` (counterexample C1), ``top_clean_victim_core``
-       (not written yet)
+     - ``make model`` (counterexample C1), the bank checker's
+       ``clean_victim_first`` assertion in every bank test.
+       ``top_clean_victim_core`` is written and fails until the remote snoop
+       handler is built
    * - R16
      - Standalone build: the home's writeback wait depends on the filter's
        owner field, which this build does not have. A WB waits behind a full
@@ -157,7 +170,7 @@ still owed.
        line. Cache requests always wait for the writeback count, and I/O
        requests always snoop the cache.
      - ``make model`` standalone run (counterexample C2),
-       ``top_standalone_wb_reread`` (not written yet)
+       ``home_counterexamples_standalone``, ``top_sa_wb_reread``
    * - R17
      - A device writes D and then a flag F with the same AXI ID. Comp for D is
        sent before node 1 has dropped its S copy of D, so a core reads the new
@@ -166,8 +179,9 @@ still owed.
      - Comp is sent only after every snoop response of the write has arrived
        and the memory write is queued, and the I/O port issues a write only
        after the Comp of the earlier one with the same ID.
-     - ``make model`` (counterexample C3), ``top_io_posted_order`` (not
-       written yet)
+     - ``make model`` (counterexample C3), ``home_io`` (Comp after every snoop
+       response). ``top_io_posted_order`` is written and fails until the I/O
+       port is built
    * - R18
      - Cache off keeps ``core_active`` high during the flush, because cores
        must answer back-invalidations. Cores can still send requests, and
@@ -178,8 +192,8 @@ still owed.
        trackers, snoop handler and writeback buffer drain, snoops pass to the
        responder, and only then does ``core_active`` drop. The core port and
        power manager carry most of this change.
-     - ``top_cache_off_traffic`` with core requests during the flush (not
-       written yet)
+     - ``coreport_basic`` (quiesce under traffic). ``top_cache_off_traffic``
+       is not written yet, because the power manager is not built
    * - R19
      - In a full filter set, a miss whose victim's WB or clean address has not
        arrived yet finds no free way and evicts a live line with SnpInv. With
@@ -189,8 +203,8 @@ still owed.
      - Each filter bank has a 16-entry overflow buffer, searched with the set,
        for new entries whose set is full. Eviction happens only when it is
        full.
-     - ``top_random_footprint`` reporting filter evictions,
-       ``home_filter_overflow`` (not written yet)
+     - ``home_filter`` (overflow and eviction phase). ``top_random_footprint``
+       is not written yet
    * - R20
      - After a directory double-bit error the node marks the line M with every
        core bit and the owner flag, so a later RdUnique from a core is granted
@@ -202,5 +216,5 @@ still owed.
        not the owner. Because that WB can be overtaken by the node's next
        request, the home waits for the writeback count whenever the
        requester's presence bit is set, not only for the owner.
-     - ``make model`` (counterexamples C4 and C5), ``top_dir_error_shared``
-       and ``home_dir_error_wb_overtaken`` (not written yet)
+     - ``make model`` (counterexamples C4 and C5), ``home_counterexamples``
+       (C5). ``top_dir_error_shared`` is not written yet

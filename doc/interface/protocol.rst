@@ -1183,14 +1183,15 @@ found by the model in the protocol as first written.
        still holds X, so a later writer is not made to snoop A.
      - A victim address is sent only after every core has dropped the line
        (``FIX_CLEAN_VICTIM``, ``cx_clean_victim``)
-     - ``top_clean_victim_core`` (not written yet)
+     - ``top_clean_victim_core`` (written, fails until the remote snoop
+       handler is built)
    * - C2
      - Standalone build. The cache agent writes X, evicts it and sends WB,
        then misses on X. The RdShared reaches the home ahead of the WB, the
        home reads memory at once and grants E with the old data.
      - Every cache request waits for the writeback count
        (``FIX_STANDALONE_WAIT``, ``cx_standalone_wait``)
-     - ``top_standalone_wb_reread`` (not written yet)
+     - ``home_counterexamples_standalone``, ``top_sa_wb_reread``
    * - C3
      - Node A holds X in S. The home takes an I/O write to X (WrPtl or
        WrFull), writes memory and sends Comp at once, while its SnpInv to A is
@@ -1198,7 +1199,8 @@ found by the model in the protocol as first written.
        value.
      - Comp only after every snoop response and the queued memory write
        (``FIX_COMP``, ``cx_comp``)
-     - ``top_io_posted_order`` (not written yet)
+     - ``home_io``, ``top_io_posted_order`` (written, fails until the I/O
+       port is built)
    * - C4
      - Node A holds X in E. Node B's RdShared sends SnpShared to A, and A
        answers S. A directory error at A then marks X as M, and the home
@@ -1214,4 +1216,4 @@ found by the model in the protocol as first written.
        clears A's presence bit (H17) while A holds X.
      - The home waits for the writeback count whenever the requester's
        presence bit is set (``FIX_PRESENT_WAIT``, ``cx_present_wait``)
-     - ``home_dir_error_wb_overtaken`` (not written yet)
+     - ``home_counterexamples``
