@@ -400,3 +400,7 @@ Tests not written yet
    * - ``top_stream_stores`` as a separate target
      - reported today beside ``perf_stream``
      - R10
+   * - ``top_miss_bandwidth``
+     - misses from every core to every home, reporting how long each miss
+       tracker is held against the miss latency
+     - R12
