@@ -169,6 +169,24 @@ function automatic int lines_in_filter_set(line_addr_t line);
   return count;
 endfunction
 
+// A line without a valid entry in an unknown set may be held and owned by any node
+function automatic bit entry_unknown(line_c l);
+  /*verilator no_inline_task*/
+  if (!unknown_sets.exists(filter_set_of(l.addr, SIZE))) return 0;
+  return l.may == 0 || l.entry_lost;
+endfunction
+
+// The home found the line's entry uncorrectable and marked its set unknown
+function automatic void model_entry_lost(line_addr_t line);
+  /*verilator no_inline_task*/
+  line_c l;
+  l = line_of(line);
+  unknown_sets[filter_set_of(line, SIZE)] = 1;
+  l.entry_lost = 1;
+  l.may = NODE_MASK;
+  l.owners = NODE_MASK | (1 << OWNER_NONE);
+endfunction
+
 function automatic void model_snoop(msg_hdr_t h);
   /*verilator no_inline_task*/
   line_c l;
@@ -185,7 +203,7 @@ function automatic void model_snoop(msg_hdr_t h);
     fail($sformatf("snoop home_txn %0d out of range", h.home_txn));
   if (RING_EN) begin
     if (home_of(h.addr) != home) fail($sformatf("snoop for line %h of another home", h.addr));
-    if (!l.may[node])
+    if (!l.may[node] && !entry_unknown(l))
       fail($sformatf(
            "%s to node %0d for line %h, which the filter cannot show there",
            type_name(
@@ -601,6 +619,68 @@ function automatic string grant_problem(request_c r, msg_hdr_t h, int may, int c
   if (!RING_EN) return standalone_problem(r, h, s, wb_window, what);
   if (!io && s.nodes[node]) return $sformatf("%s snooped the requester's own node", what);
 
+  // Unknown set: every node but a cache requester's own is snooped as a possible owner
+  if (entry_unknown(line_of(r.line))) begin
+    bit shared_read;
+    shared_read = r.op == MSG_RD_SHARED || r.op == MSG_RD_ONCE;
+    if (s.nodes != others)
+      return $sformatf(
+          "%s in an unknown set snooped %s, expected %s",
+          what,
+          mask_name(
+              s.nodes
+          ),
+          mask_name(
+              others
+          )
+      );
+    if (shared_read ? s.inv != 0 : s.inv != s.nodes)
+      return $sformatf(
+          "%s in an unknown set sent %s to %s",
+          what,
+          shared_read ? "SnpInv" : "SnpShared",
+          mask_name(
+              shared_read ? s.inv : shr
+          )
+      );
+    if (h.msg_type != ((r.op == MSG_WR_FULL || r.op == MSG_WR_PTL) ? MSG_COMP : MSG_DATA))
+      return $sformatf("%s in an unknown set answered %s", what, type_name(h.msg_type));
+    case (r.op)
+      MSG_WR_FULL, MSG_WR_PTL: ;
+      MSG_RD_SHARED:
+      if (h.state != (s.answered_s != 0 ? STATE_S : STATE_E))
+        return $sformatf(
+            "%s in an unknown set granted %s after S answers from %s",
+            what,
+            state_name(
+                h.state
+            ),
+            mask_name(
+                s.answered_s
+            )
+        );
+      MSG_RD_ONCE:
+      if (h.state != STATE_I) return $sformatf("%s granted %s", what, state_name(h.state));
+      default:
+      if (!(h.state == STATE_E ||
+            (h.state == STATE_M && (s.answered_data != 0 || wb_window[node]))))
+        return $sformatf(
+            "%s in an unknown set granted %s (dirty answers %s, WB from %s)",
+            what,
+            state_name(
+                h.state
+            ),
+            mask_name(
+                s.answered_data
+            ),
+            mask_name(
+                wb_window
+            )
+        );
+    endcase
+    return "";
+  end
+
   case (r.op)
     MSG_RD_SHARED: begin
       if (s.inv != 0) return $sformatf("%s sent SnpInv", what);
@@ -894,6 +974,7 @@ function automatic void model_grant(request_c r, msg_hdr_t h, line_data_t data,
 
   // Filter view after the transaction
   if (RING_EN) begin
+    l.entry_lost = 0;
     if (exclusive) begin
       l.may = 1 << node;
       l.cert = 1 << node;

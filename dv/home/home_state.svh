@@ -12,6 +12,9 @@ bit trace;
 
 // Lines and the home's view of them
 line_c lines[line_addr_t];
+
+// Filter sets marked unknown by an uncorrectable entry, until reset
+bit unknown_sets[int];
 int requests_at_home[line_addr_t];
 int wb_on_way[line_addr_t];
 longint last_mem_write[line_addr_t];

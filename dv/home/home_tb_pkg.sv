@@ -238,6 +238,7 @@ package home_tb_pkg;
     longint read_error_cycle;
     int grants;
     int stale_snoops;
+    bit entry_lost;
 
     function new(line_addr_t line, line_data_t initial_data);
       version_c first;
@@ -249,6 +250,7 @@ package home_tb_pkg;
       last_grant = 0;
       busy_from = -1;
       read_error_cycle = -1;
+      entry_lost = 0;
       first = new();
       first.data = initial_data;
       first.poison = '0;

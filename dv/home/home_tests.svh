@@ -70,6 +70,7 @@ function automatic void clear_bench();
     held_snoops[node].delete();
   end
   raw_rsp_queue.delete();
+  unknown_sets.delete();
   req_current = null;
   rsp_current = null;
   requests_at_home.delete();
@@ -1190,6 +1191,473 @@ task automatic test_errors();
 endtask
 
 // ---------------------------------------------------------------------
+// home_filter_errors: corrected and uncorrectable filter entries
+
+// Copy a filter row into filter_row_seen, flipping one stored bit first unless bit_index is negative
+task automatic access_filter_row(int set, int bit_index);
+  /*verilator no_inline_task*/
+  filter_access_set = set;
+  filter_flip_bit   = bit_index;
+  filter_access_count++;
+  tick();
+endtask
+
+// Place a line in an empty filter set and find the bits its entry changed
+task automatic entry_bits(int set, string label, logic [FILTER_ROW_BITS-1:0] previous,
+                          output int low, output int high);
+  /*verilator no_inline_task*/
+  logic [FILTER_ROW_BITS-1:0] changed;
+  wait_quiet();
+  access_filter_row(set, -1);
+  changed = previous ^ filter_row_seen;
+  low = -1;
+  high = -1;
+  for (int i = 0; i < FILTER_ROW_BITS; i++) begin
+    if (changed[i]) begin
+      if (low < 0) low = i;
+      high = i;
+    end
+  end
+  if (low < 0) fail($sformatf("%s: no filter entry stored in set %0d", label, set));
+endtask
+
+// Width of one stored filter entry with its SECDED check bits
+function automatic int entry_code_bits();
+  /*verilator no_inline_task*/
+  int data_bits;
+  int check_bits;
+  data_bits  = (LAYOUT ? 31 : 28) + NUM_NODES + 1 + $clog2(NUM_NODES);
+  check_bits = 1;
+  while ((1 << check_bits) < data_bits + check_bits + 1) check_bits++;
+  return data_bits + check_bits + 1;
+endfunction
+
+task automatic test_filter_errors();
+  /*verilator no_inline_task*/
+  request_c r;
+  line_addr_t x;
+  line_addr_t y;
+  logic [FILTER_ROW_BITS-1:0] previous;
+  logic [FILTER_ROW_BITS-1:0] stored;
+  logic [FILTER_ROW_BITS-1:0] entry_mask;
+  int low;
+  int high;
+  int set;
+  if (!RING_EN) begin
+    fail("home_filter_errors needs the filter of the ring build");
+    return;
+  end
+  entry_mask = (FILTER_ROW_BITS'(1) << entry_code_bits()) - 1;
+
+  // Single-bit error at every bit of the first way's entry
+  for (int position = 0; position < entry_code_bits(); position++) begin
+    string label;
+    set = 8 + position;
+    x = line_at(1, set);
+    label = $sformatf("CE bit %0d", position);
+    access_filter_row(set, -1);
+    if (filter_row_seen != '0) fail($sformatf("%s: filter set %0d not empty", label, set));
+    previous = filter_row_seen;
+    read_line(0, x, r);
+    read_line(1, x, r);
+    expect_outcome($sformatf("%s: node 1 shares the line", label), r, MSG_DATA, STATE_S, 'b0001);
+    entry_bits(set, label, previous, low, high);
+    if (high >= entry_code_bits())
+      fail($sformatf("%s: entry bits %0d to %0d are not in the first way", label, low, high));
+    access_filter_row(set, position);
+    $display("[%0d] %s: flipped bit %0d of set %0d (entry changed bits %0d to %0d)", cycle, label,
+             position, set, low, high);
+    expect_error(ERR_FILTER_CE, x, 2000);
+    write_line(2, x, r);
+    expect_outcome($sformatf("%s: RdUnique from node 2 invalidates both sharers", label), r,
+                   MSG_DATA, STATE_E, 'b0011);
+    wait_quiet();
+    check_expected_errors(0);
+  end
+
+  // Single-bit error at every bit of the second way's entry, which shows a dirty owner
+  for (int position = 0; position < entry_code_bits(); position++) begin
+    string  label;
+    longint since;
+    set = 8 + position;
+    x = line_at(2, set);
+    label = $sformatf("CE owner bit %0d", position);
+    access_filter_row(set, -1);
+    previous = filter_row_seen;
+    write_line(0, x, r);
+    entry_bits(set, label, previous, low, high);
+    if (low < entry_code_bits() || high >= 2 * entry_code_bits())
+      fail($sformatf("%s: entry bits %0d to %0d are not in the second way", label, low, high));
+    access_filter_row(set, entry_code_bits() + position);
+    expect_error(ERR_FILTER_CE, x, 2000);
+    since = cycle;
+    read_line(3, x, r);
+    expect_outcome($sformatf("%s: RdShared from node 3 snoops the owner", label), r, MSG_DATA,
+                   STATE_S, 'b0001);
+    expect_wrote_memory(label, x, since);
+    wait_quiet();
+    check_expected_errors(0);
+  end
+
+  // Single-bit error found by a lookup of another line, and the row written back corrected
+  set = 80;
+  x   = line_at(1, set);
+  y   = line_at(2, set);
+  read_line(0, x, r);
+  read_line(1, x, r);
+  wait_quiet();
+  access_filter_row(set, -1);
+  stored = filter_row_seen;
+  access_filter_row(set, 20);
+  expect_error(ERR_FILTER_CE, y, 2000);
+  read_line(2, y, r);
+  expect_outcome("CE other line: RdShared from node 2", r, MSG_DATA, STATE_E, 0);
+  wait_quiet();
+  check_expected_errors(0);
+  access_filter_row(set, -1);
+  if (((filter_row_seen ^ stored) & entry_mask) != '0)
+    fail("CE other line: the corrected entry was not written back");
+  else $display("[%0d] CE other line: entry of line %h written back corrected", cycle, x);
+  write_line(3, x, r);
+  expect_outcome("CE other line: RdUnique from node 3, no further error", r, MSG_DATA, STATE_E,
+                 'b0011);
+
+  // Double-bit error in the entry of a dirty line, found by a lookup of another line
+  set = 100;
+  x   = line_at(1, set);
+  y   = line_at(2, set);
+  access_filter_row(set, -1);
+  previous = filter_row_seen;
+  write_line(0, x, r);
+  expect_outcome("UE: node 0 writes line x", r, MSG_DATA, STATE_E, 0);
+  entry_bits(set, "UE", previous, low, high);
+  access_filter_row(set, low);
+  access_filter_row(set, low + 1);
+  $display("[%0d] UE: flipped bits %0d and %0d of set %0d", cycle, low, low + 1, set);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, y, 2000);
+
+  // Node 3 holds back its snoop response, and the grant must wait for it
+  snoop_hold[3] = 1;
+  r = cache_write(2, y);
+  tick(300);
+  if (r == null || r.done) fail("UE: RdUnique granted before node 3 answered its snoop");
+  release_snoops(3);
+  wait_done(r);
+  expect_outcome("UE: RdUnique from node 2 for line y snoops every other node", r, MSG_DATA,
+                 STATE_E, 'b1011);
+  wait_quiet();
+  check_expected_errors(0);
+
+  // Line x lost its entry, and its dirty data must come from node 0
+  read_line(3, x, r);
+  expect_outcome("UE: RdShared from node 3 for line x snoops every other node", r, MSG_DATA,
+                 STATE_S, 'b0111);
+  read_line(1, x, r);
+  expect_outcome("UE: the new entry of line x is exact", r, MSG_DATA, STATE_S, 0);
+  y = line_at(3, set);
+  write_line(1, y, r);
+  expect_outcome("UE: RdUnique from node 1 for a third line of the set", r, MSG_DATA, STATE_E,
+                 'b1101);
+
+  // Double-bit error, then the owner's WB finds no entry and must reach memory
+  set = 102;
+  x   = line_at(1, set);
+  y   = line_at(2, set);
+  access_filter_row(set, -1);
+  previous = filter_row_seen;
+  write_line(0, x, r);
+  entry_bits(set, "UE WB", previous, low, high);
+  access_filter_row(set, low + 4);
+  access_filter_row(set, high - 2);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, y, 2000);
+  read_line(2, y, r);
+  expect_outcome("UE WB: RdShared from node 2 for line y snoops every other node", r, MSG_DATA,
+                 STATE_E, 'b1011);
+  begin
+    longint since;
+    since = cycle;
+    evict_now(0, x);
+    expect_wrote_memory("UE WB: WB of line x without an entry", x, since);
+  end
+  read_line(3, x, r);
+  expect_outcome("UE WB: RdShared from node 3 for line x reads the written value", r, MSG_DATA,
+                 STATE_E, 'b0111);
+
+  // Uncorrectable and correctable entries in one row report the uncorrectable one
+  set = 103;
+  x   = line_at(1, set);
+  y   = line_at(2, set);
+  read_line(0, x, r);
+  access_filter_row(set, -1);
+  previous = filter_row_seen;
+  read_line(1, y, r);
+  entry_bits(set, "UE and CE", previous, low, high);
+  access_filter_row(set, low + 1);
+  access_filter_row(set, 3);
+  access_filter_row(set, 5);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, y, 2000);
+  write_line(2, y, r);
+  expect_outcome("UE and CE: RdUnique from node 2 for line y", r, MSG_DATA, STATE_E, 'b0010);
+
+  // RdOnce in an unknown set snoops every node and keeps the sharers that answered S
+  set = 121;
+  x   = line_at(1, set);
+  read_line(0, x, r);
+  read_line(1, x, r);
+  wait_quiet();
+  access_filter_row(set, 9);
+  access_filter_row(set, 30);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, x, 2000);
+  read_once(2, x, r);
+  expect_outcome("UE RdOnce: RdOnce from node 2 snoops every node", r, MSG_DATA, STATE_I, 'b1111);
+  write_line(3, x, r);
+  expect_outcome("UE RdOnce: the sharers stay in the entry", r, MSG_DATA, STATE_E, 'b0011);
+
+  // RdOnce in an unknown set takes the dirty data of its owner
+  set = 122;
+  x   = line_at(1, set);
+  write_line(0, x, r);
+  wait_quiet();
+  access_filter_row(set, 12);
+  access_filter_row(set, 13);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, x, 2000);
+  read_once(3, x, r);
+  expect_outcome("UE RdOnce dirty: RdOnce from node 3 snoops every node", r, MSG_DATA, STATE_I,
+                 'b1111);
+  read_line(1, x, r);
+  expect_outcome("UE RdOnce dirty: node 0 stays a sharer", r, MSG_DATA, STATE_S, 0);
+
+  // WrPtl in an unknown set invalidates every node, and the line is left without an entry
+  set = 123;
+  x   = line_at(1, set);
+  write_line(0, x, r);
+  wait_quiet();
+  access_filter_row(set, 1);
+  access_filter_row(set, 40);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, x, 2000);
+  write_io(1, x, {{48{1'b0}}, {16{1'b1}}}, '0, r);
+  expect_outcome("UE WrPtl: WrPtl from node 1 invalidates every node", r, MSG_COMP, STATE_I,
+                 'b1111);
+  read_line(2, x, r);
+  expect_outcome("UE WrPtl: RdShared from node 2 snoops every other node", r, MSG_DATA, STATE_E,
+                 'b1011);
+
+  // Upgrade in an unknown set is served as RdUnique
+  set = 124;
+  x   = line_at(1, set);
+  read_line(0, x, r);
+  read_line(1, x, r);
+  wait_quiet();
+  access_filter_row(set, 17);
+  access_filter_row(set, 25);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, x, 2000);
+  write_line(1, x, r);
+  expect_outcome("UE Upgrade: Upgrade from node 1 snoops every other node", r, MSG_DATA, STATE_E,
+                 'b1101);
+
+  // A lookup right behind the one that found a corrected entry sees the corrected row
+  set = 125;
+  x   = line_at(1, set);
+  y   = line_at(2, set);
+  read_line(0, x, r);
+  read_line(1, x, r);
+  wait_quiet();
+  access_filter_row(set, 22);
+  expect_error(ERR_FILTER_CE, y, 2000);
+  back_to_back(2, y, 0, 3, x, 1, "CE back to back", 0, 'b0011);
+
+  // A lookup right behind the one that found an uncorrectable entry sees the unknown set
+  set = 126;
+  x   = line_at(1, set);
+  y   = line_at(2, set);
+  write_line(0, x, r);
+  wait_quiet();
+  access_filter_row(set, 6);
+  access_filter_row(set, 19);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, y, 2000);
+  back_to_back(2, y, 1, 3, x, 0, "UE back to back", 'b1011, 'b0111);
+
+  // The owner's WB finds the uncorrectable entry itself, and its data must reach memory
+  set = 127;
+  x   = line_at(1, set);
+  write_line(0, x, r);
+  wait_quiet();
+  access_filter_row(set, 10);
+  access_filter_row(set, 35);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, x, 2000);
+  begin
+    longint since;
+    since = cycle;
+    evict_now(0, x);
+    expect_wrote_memory("UE in WB lookup: WB of line x", x, since);
+  end
+  wait_quiet();
+  check_expected_errors(0);
+  read_line(2, x, r);
+  expect_outcome("UE in WB lookup: RdShared from node 2 snoops every other node", r, MSG_DATA,
+                 STATE_E, 'b1011);
+
+  // A clean victim finds the uncorrectable entry
+  set = 99;
+  x   = line_at(1, set);
+  read_line(0, x, r);
+  wait_quiet();
+  access_filter_row(set, 3);
+  access_filter_row(set, 4);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, x, 2000);
+  victim_mode[0] = VICTIM_REPORT;
+  cache_evict(0, x);
+  tick(20);
+  read_line(0, line_at(5, 98), r);
+  wait_quiet();
+  check_expected_errors(0);
+  read_line(3, x, r);
+  expect_outcome("UE in victim lookup: RdShared from node 3 snoops every other node", r, MSG_DATA,
+                 STATE_E, 'b0111);
+
+  // Single-bit error in higher ways of a full set
+  set = 60;
+  for (int way = 0; way < 64; way++) begin
+    x = line_at(1 + way, set);
+    access_filter_row(set, -1);
+    previous = filter_row_seen;
+    read_line(0, x, r);
+    read_line(1, x, r);
+    if (way % 21 == 0 || way == 63) begin
+      string label;
+      label = $sformatf("CE way %0d", way);
+      entry_bits(set, label, previous, low, high);
+      access_filter_row(set, (low + high) / 2);
+      $display("[%0d] %s: flipped bit %0d of set %0d", cycle, label, (low + high) / 2, set);
+      expect_error(ERR_FILTER_CE, x, 2000);
+      write_line(2, x, r);
+      expect_outcome($sformatf("%s: RdUnique from node 2 invalidates both sharers", label), r,
+                     MSG_DATA, STATE_E, 'b0011);
+      wait_quiet();
+      check_expected_errors(0);
+    end
+  end
+
+  // Double-bit errors at spread bit pairs, one set each
+  for (int round = 0; round < 16; round++) begin
+    string label;
+    int first;
+    int second;
+    set = 104 + round;
+    x = line_at(1, set);
+    first = (round * 7) % entry_code_bits();
+    second = (first + 1 + round * 3) % entry_code_bits();
+    label = $sformatf("UE bits %0d and %0d", first, second);
+    read_line(0, x, r);
+    wait_quiet();
+    access_filter_row(set, first);
+    access_filter_row(set, second);
+    model_entry_lost(x);
+    expect_error(ERR_FILTER_UE, x, 2000);
+    write_line(3, x, r);
+    expect_outcome($sformatf("%s: RdUnique from node 3 snoops every other node", label), r,
+                   MSG_DATA, STATE_E, 'b0111);
+    wait_quiet();
+    check_expected_errors(0);
+  end
+
+  // Double-bit error, then the owner's own request overtakes its WB
+  set = 101;
+  x   = line_at(1, set);
+  access_filter_row(set, -1);
+  previous = filter_row_seen;
+  write_line(1, x, r);
+  entry_bits(set, "UE own WB", previous, low, high);
+  access_filter_row(set, low);
+  access_filter_row(set, high);
+  model_entry_lost(x);
+  expect_error(ERR_FILTER_UE, x, 2000);
+  rsp_hold[1] = 1;
+  cache_evict(1, x);
+  tick(wb_delay_max + 2);
+  r = cache_write(1, x);
+  tick(300);
+  if (r == null || r.done) fail("UE own WB: RdUnique granted before its WB arrived");
+  rsp_hold[1] = 0;
+  wait_done(r);
+  expect_outcome("UE own WB: RdUnique from node 1 waits for its WB", r, MSG_DATA, STATE_M, 'b1101);
+  wait_quiet();
+  check_expected_errors(0);
+
+  // Only the sets that met an uncorrectable entry are unknown
+  check_unknown_sets("unknown sets", 90);
+
+  // Reset clears the unknown sets
+  flush_nodes();
+  apply_reset(10);
+  tick(5);
+  $display("[%0d] reset", cycle);
+  check_unknown_sets("after reset", 91);
+endtask
+
+// A second request is taken as soon as the first one has reached the home
+task automatic back_to_back(int first_node, line_addr_t first_line, bit first_unique,
+                            int second_node, line_addr_t second_line, bit second_unique,
+                            string label, int first_snooped, int second_snooped);
+  /*verilator no_inline_task*/
+  request_c first;
+  request_c second;
+  int waited;
+  first  = first_unique ? cache_write(first_node, first_line) : cache_read(first_node, first_line);
+  waited = 0;
+  while (first != null && !first.in_home && !first.done && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  second = second_unique ? cache_write(second_node, second_line) :
+      cache_read(second_node, second_line);
+  wait_done(first);
+  wait_done(second);
+  expect_outcome($sformatf("%s: first request", label), first, MSG_DATA,
+                 first_snooped != 0 && !first_unique ? STATE_S : STATE_E, first_snooped);
+  if (second != null && first != null)
+    $display(
+        "[%0d] %s: second request sent %0d cycles after the first",
+        cycle,
+        label,
+        second.sent - first.sent
+    );
+  expect_outcome($sformatf("%s: second request", label), second, MSG_DATA,
+                 second_snooped != 0 && !second_unique ? STATE_S : STATE_E, second_snooped);
+  wait_quiet();
+  check_expected_errors(0);
+endtask
+
+// A line without an entry is read in every set, and only unknown sets snoop the other nodes
+task automatic check_unknown_sets(string label, int tag);
+  /*verilator no_inline_task*/
+  request_c r;
+  int unknown;
+  unknown = 0;
+  for (int set = 0; set < cfg_filter_sets(SIZE); set++) begin
+    read_line(0, line_at(tag, set), r);
+    if (unknown_sets.exists(set)) unknown++;
+    if (r == null || !r.done || r.result != MSG_DATA || r.snooped != (unknown_sets.exists(
+            set
+        ) ? 'b1110 : 0))
+      expect_outcome($sformatf("%s: set %0d", label, set), r, MSG_DATA, STATE_E,
+                     unknown_sets.exists(set) ? 'b1110 : 0);
+  end
+  $display("[%0d] %s: %0d sets snoop every other node for a line without an entry, %0d do not",
+           cycle, label, unknown, cfg_filter_sets(SIZE) - unknown);
+endtask
+
+// ---------------------------------------------------------------------
 // home_reset: reset in mid-traffic, then a request in the first cycle after it
 
 task automatic test_reset();
@@ -1314,6 +1782,7 @@ initial begin
     "home_wb_merge": test_wb_merge();
     "home_io": test_io();
     "home_errors": test_errors();
+    "home_filter_errors": test_filter_errors();
     "home_reset": test_reset();
     "home_standalone": test_standalone();
     default: begin

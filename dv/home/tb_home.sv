@@ -197,6 +197,13 @@ module tb_home;
   // Testbench functions stay out of line, because inlining them into the test sequence makes
   // the generated code too large to compile
   `include "home_state.svh"
+  // Filter row access for error injection
+  localparam int FILTER_ROW_BITS = 4096;
+  int                         filter_access_count;
+  int                         filter_access_set;
+  int                         filter_flip_bit;
+  logic [FILTER_ROW_BITS-1:0] filter_row_seen;
+
   `include "home_model.svh"
   `include "home_nodes.svh"
   `include "home_ports.svh"
@@ -241,6 +248,36 @@ module tb_home;
       if (reset_cycles > 0) release_cycle = cycle;
       reset_cycles = 0;
       step();
+    end
+  end
+
+  // Copy a filter row out of its RAM, flipping one stored bit first when asked
+  if (RING_EN) begin : gen_filter_access
+    always @(filter_access_count) begin
+      int row;
+      row = filter_access_set / FILTER_BANKS;
+      case (filter_access_set % FILTER_BANKS)
+        0: begin
+          if (filter_flip_bit >= 0)
+            u_home.gen_filter.u_filter.gen_bank[0].u_ram.gen_array.mem[row][filter_flip_bit] ^= 1'b1;
+          filter_row_seen = FILTER_ROW_BITS'(u_home.gen_filter.u_filter.gen_bank[0].u_ram.gen_array.mem[row]);
+        end
+        1: begin
+          if (filter_flip_bit >= 0)
+            u_home.gen_filter.u_filter.gen_bank[1].u_ram.gen_array.mem[row][filter_flip_bit] ^= 1'b1;
+          filter_row_seen = FILTER_ROW_BITS'(u_home.gen_filter.u_filter.gen_bank[1].u_ram.gen_array.mem[row]);
+        end
+        2: begin
+          if (filter_flip_bit >= 0)
+            u_home.gen_filter.u_filter.gen_bank[2].u_ram.gen_array.mem[row][filter_flip_bit] ^= 1'b1;
+          filter_row_seen = FILTER_ROW_BITS'(u_home.gen_filter.u_filter.gen_bank[2].u_ram.gen_array.mem[row]);
+        end
+        default: begin
+          if (filter_flip_bit >= 0)
+            u_home.gen_filter.u_filter.gen_bank[3].u_ram.gen_array.mem[row][filter_flip_bit] ^= 1'b1;
+          filter_row_seen = FILTER_ROW_BITS'(u_home.gen_filter.u_filter.gen_bank[3].u_ram.gen_array.mem[row]);
+        end
+      endcase
     end
   end
 

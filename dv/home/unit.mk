@@ -27,13 +27,14 @@ home_filter_RUN := ring +test=home_filter +seed=1
 home_wb_merge_RUN := ring +test=home_wb_merge +seed=1
 home_io_RUN := ring +test=home_io +seed=1
 home_errors_RUN := ring +test=home_errors +seed=1
+home_filter_errors_RUN := ring +test=home_filter_errors +seed=1
 home_reset_RUN := ring +test=home_reset +seed=1
 home_standalone_RUN := standalone +test=home_standalone +seed=1
 home_reset_standalone_RUN := standalone +test=home_reset +seed=2
 
 HOME_TESTS := home_table home_counterexamples home_counterexamples_standalone home_random \
 	home_random_seed2 home_random_seed3 home_random_full home_random_stress home_reserve \
-	home_filter home_wb_merge home_io home_errors home_reset home_reset_standalone home_standalone
+	home_filter home_wb_merge home_io home_errors home_filter_errors home_reset home_reset_standalone home_standalone
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define home_build
