@@ -102,7 +102,7 @@ Weaknesses found and not yet fixed:
 - A tag double-bit error disables the way in every set of the bank, not only in the set that failed.
 - Reads leave the memory port in order, so one waiting read holds up the reads behind it.
 - The top-level four-node build compiles at `-O0` to keep CI short, so it simulates slowly.
-- CI (`.ci/run`) misses its aim of ten minutes. On this machine, with other builds running beside it, lint, elab and test took about 32 minutes and the mutant table about 20 more. The four-node Verilator build, the full-size Yosys elaboration and one rebuild per mutant take most of it.
+- CI (`.ci/run`) misses its aim of ten minutes. On this machine, with other builds running beside it, lint, elab and test took about 32 minutes, and the mutant table, which rebuilds one test per row, comes on top of that. The four-node Verilator build, the full-size Yosys elaboration and one rebuild per mutant take most of it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 - The mutant table holds 24 of the 30 planned faults, drawn for the units whose own tests pass. 22 are killed by their tests and two are waived as equivalent (`dv/mutants/mutants.tsv` gives the reasons). The shares of the snoop handler, the I/O port and the power manager are drawn when those units are built.
 
