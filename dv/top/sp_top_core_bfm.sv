@@ -121,6 +121,7 @@ module sp_top_core_bfm
   longint edge_count;
   bit was_active;
   bit first_request_done;
+  bit request_sent;
 
   logic req_valid_q;
   logic wdata_valid_q;
@@ -528,9 +529,11 @@ module sp_top_core_bfm
     wdata_data <= beat.data;
   endfunction
 
-  // Send one request on the channel
+  // Send one request on the channel, which carries one request a cycle
   function automatic void send_request(core_op_e op, line_addr_t addr, logic [2:0] raw_op);
     int txn = 0;
+    if (request_sent) bfm_error($sformatf("second request in one cycle, line %h", addr));
+    request_sent = 1;
     if (op != CORE_EVICT_CLEAN) begin
       txn = free_txn();
       txn_busy[txn] = 1;
@@ -587,7 +590,7 @@ module sp_top_core_bfm
 
   // Whether a request can leave now
   function automatic bit can_send(core_op_e op, line_addr_t addr);
-    if (req_credits == 0 || line_busy(addr)) return 0;
+    if (request_sent || req_credits == 0 || line_busy(addr)) return 0;
     if (op != CORE_EVICT_CLEAN && free_txn() < 0) return 0;
     return 1;
   endfunction
@@ -756,6 +759,7 @@ module sp_top_core_bfm
 
   always @(posedge clk) begin
     edge_count++;
+    request_sent = 0;
     req_valid_q <= 1'b0;
     wdata_valid_q <= 1'b0;
     rsp_valid_q <= 1'b0;
