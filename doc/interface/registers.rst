@@ -1,0 +1,550 @@
+Registers
+=========
+
+The register block (``sp_regs``) sits in the always-on domain and is reset by
+``rst`` alone, so it keeps its contents while the cache domain is held in
+reset. It holds the run-time settings that the banks and the home agent read,
+the identification and status registers, the error counters and logs, the
+interrupt and the power controls. Software reaches it through the APB port of
+``sp_node``. The C header ``include/sp_node_regs.h`` gives every offset, field
+position, field mask and reset value below under the prefix ``SP_NODE_``.
+
+APB port
+--------
+
+The port is an APB3 completer with a 12-bit address and 32-bit data. Every
+transfer has exactly one wait state, so it takes three cycles: the setup
+cycle, a first access cycle with ``apb_pready`` low and a second access cycle
+with ``apb_pready`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Behaviour
+   * - Write to a mapped address
+     - The register is updated at the end of the first access cycle, and the
+       new value acts from the next cycle on.
+   * - Read of a mapped address
+     - ``apb_prdata`` holds, with ``apb_pready``, the value that the register
+       had during the first access cycle.
+   * - Access to an unmapped address
+     - ``apb_pslverr`` is high with ``apb_pready``. A write has no effect and a
+       read returns 0.
+   * - Write to a read-only register or field
+     - Ignored, with no error.
+
+``apb_paddr[1:0]`` is ignored. Reserved bits read 0 and ignore writes.
+``apb_pready`` and ``apb_pslverr`` are low outside the second access cycle,
+and ``apb_prdata`` is 0 there. ``apb_pready`` is low while ``rst`` is high,
+and a transfer that is in its access phase when ``rst`` falls completes with
+the first cycle after reset as its first access cycle.
+
+Access types
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Meaning
+   * - RO
+     - Read only
+   * - RW
+     - Read and write
+   * - W1C
+     - Set by hardware, cleared where 1 is written
+   * - WC
+     - Counted by hardware, cleared by a write of any value
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5350_0100
+     - Block identification
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - from the build
+     - Build and strap values
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0x0000_0000
+     - Cache initialization state
+   * - 0x00C
+     - ``SCRATCH``
+     - RW
+     - 0x0000_0000
+     - Free for software
+   * - 0x010
+     - ``RETRY``
+     - RW
+     - 0x0000_0804
+     - Home retry limit and requester backoff
+   * - 0x014
+     - ``GATE``
+     - RW
+     - 0x0100_0008
+     - Bank clock-gate and SRAM sleep idle counts
+   * - 0x020
+     - ``WAY_ENABLE``
+     - RW
+     - 0x0000_000F
+     - Way groups open for allocation
+   * - 0x024
+     - ``POWER_CTRL``
+     - RW
+     - 0x0000_0000
+     - Cache-off request and software hold
+   * - 0x028
+     - ``POWER_STATUS``
+     - RO
+     - 0x0000_00F0
+     - Cache power state
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0000_0000
+     - Uncorrected error seen, per category
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0000_0000
+     - Interrupt enable, per category
+   * - 0x040
+     - ``UE_LOG``
+     - W1C, RO
+     - 0x0000_0000
+     - First uncorrected error: flags, kind and source
+   * - 0x044
+     - ``UE_ADDR_LO``
+     - RO
+     - 0x0000_0000
+     - First uncorrected error: PA[31:6]
+   * - 0x048
+     - ``UE_ADDR_HI``
+     - RO
+     - 0x0000_0000
+     - First uncorrected error: PA[45:32]
+   * - 0x050
+     - ``CE_LOG``
+     - W1C, RO
+     - 0x0000_0000
+     - First corrected error: flags, kind and source
+   * - 0x054
+     - ``CE_ADDR_LO``
+     - RO
+     - 0x0000_0000
+     - First corrected error: PA[31:6]
+   * - 0x058
+     - ``CE_ADDR_HI``
+     - RO
+     - 0x0000_0000
+     - First corrected error: PA[45:32]
+   * - 0x060
+     - ``ERR_COUNT_TAG``
+     - WC
+     - 0x0000_0000
+     - Tag error counts
+   * - 0x064
+     - ``ERR_COUNT_DIR``
+     - WC
+     - 0x0000_0000
+     - Directory error counts
+   * - 0x068
+     - ``ERR_COUNT_DATA``
+     - WC
+     - 0x0000_0000
+     - Data array error counts
+   * - 0x06C
+     - ``ERR_COUNT_FILTER``
+     - WC
+     - 0x0000_0000
+     - Snoop filter error counts
+   * - 0x070
+     - ``ERR_COUNT_MEM``
+     - WC
+     - 0x0000_0000
+     - Memory read and write error counts
+   * - 0x074
+     - ``ERR_COUNT_PROTOCOL``
+     - WC
+     - 0x0000_0000
+     - Protocol and illegal opcode error counts
+   * - 0x078
+     - ``ERR_COUNT_IO``
+     - WC
+     - 0x0000_0000
+     - I/O port error counts
+
+Every other address up to 0xFFC is unmapped.
+
+Identification and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``ID``
+     - 31:16
+     - ``PART``
+     - 0x5350
+   * - ``ID``
+     - 15:8
+     - ``MAJOR``
+     - 1
+   * - ``ID``
+     - 7:0
+     - ``MINOR``
+     - 0
+   * - ``CONFIG``
+     - 0
+     - ``RING_EN``
+     - 1 in the ring build, 0 in the standalone build
+   * - ``CONFIG``
+     - 1
+     - ``LAYOUT``
+     - 1 at ``SIZE_LAYOUT``, 0 at ``SIZE_FULL``
+   * - ``CONFIG``
+     - 7:4
+     - ``BANKS``
+     - Number of banks (8 or 2)
+   * - ``CONFIG``
+     - 9:8
+     - ``NODE_ID``
+     - The ``node_id`` strap
+   * - ``STATUS``
+     - 0
+     - ``INIT_DONE``
+     - Every bank has written its tags invalid after reset
+   * - ``SCRATCH``
+     - 31:0
+     - ``VALUE``
+     - No effect
+
+Settings
+~~~~~~~~
+
+Each field drives one member of ``cfg_t`` and its reset value is the member's
+value in ``CFG_DEFAULT``. A new value acts from the cycle after the write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``RETRY``
+     - 3:0
+     - ``LIMIT``
+     - 4
+     - Retry count at which the home reserves a tracker (``cfg.retry_limit``)
+   * - ``RETRY``
+     - 15:8
+     - ``BACKOFF``
+     - 8
+     - Cycles a miss tracker waits before resending a retried request
+       (``cfg.retry_backoff``)
+   * - ``GATE``
+     - 7:0
+     - ``GATE_IDLE``
+     - 8
+     - Idle cycles before a bank clock gate closes (``cfg.gate_idle``)
+   * - ``GATE``
+     - 27:16
+     - ``SLEEP_IDLE``
+     - 256
+     - Idle cycles before a bank's RAMs sleep (``cfg.sleep_idle``)
+
+Power
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``WAY_ENABLE``
+     - 3:0
+     - ``GROUP``
+     - 0xF
+     - Bit ``g`` opens ways 4g to 4g+3 of every bank for allocation
+       (``cfg.way_group_enable``)
+   * - ``POWER_CTRL``
+     - 0
+     - ``CACHE_OFF``
+     - 0
+     - Software request to turn the cache off
+   * - ``POWER_CTRL``
+     - 1
+     - ``HOLD_ON``
+     - 0
+     - Software holds the cache on, and the SoC's requests to turn it off
+       are denied
+   * - ``POWER_STATUS``
+     - 1:0
+     - ``CACHE_STATE``
+     - 0
+     - 0 on, 1 flushing, 2 off, 3 waking
+   * - ``POWER_STATUS``
+     - 2
+     - ``BUSY``
+     - 0
+     - A way shutdown or a cache transition is running
+   * - ``POWER_STATUS``
+     - 7:4
+     - ``GROUP_ACTIVE``
+     - 0xF
+     - Way groups in use
+
+A write of 0 to ``WAY_ENABLE.GROUP`` is ignored, so at least one group always
+stays open for allocation. A cleared bit stops allocation into its group in
+every bank from the cycle after the write, and a set bit opens it again.
+Lines already held in a closed group stay valid and keep hitting.
+
+What acts today
+~~~~~~~~~~~~~~~
+
+The power manager's sequences are not built yet. The registers are in the
+map, and the following is what they do in this release:
+
+- ``WAY_ENABLE`` acts on allocation as described above. The group is not
+  flushed and its RAMs do not sleep.
+- ``POWER_CTRL`` can be written and read back, but neither field has an
+  effect.
+- ``POWER_STATUS`` reads ``CACHE_STATE`` = 0 and ``BUSY`` = 0, and
+  ``GROUP_ACTIVE`` reads the value of ``WAY_ENABLE.GROUP``.
+- The SoC handshake answers as the table below gives, without the shared
+  arbiter between SoC requests and ``POWER_CTRL`` writes, because no request
+  can change the cache state yet.
+
+Not built: the flush walker and way shutdown, the cache-off and cache-on
+sequences with the cache domain reset and the snoop responder, the hold
+check, and the arbiter that orders a SoC request against a power register
+write in the same cycle.
+
+SoC handshake
+~~~~~~~~~~~~~
+
+The SoC power controller raises ``power_req_valid`` with ``power_req_on`` set
+to ask for the cache on, or clear to ask for it off, and holds both until the
+node answers. The node answers with a one-cycle pulse on ``power_accept`` or
+``power_deny`` in the cycle after it first sees the request. The controller
+must lower ``power_req_valid`` in the cycle after the answer, because a
+request that is still valid then counts as a new one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Answer in this release
+   * - On (``power_req_on`` = 1)
+     - ``power_accept``, because the cache is on
+   * - Off (``power_req_on`` = 0)
+     - ``power_deny``, because cache off is not built
+
+Both answers are low while ``rst`` is high.
+
+Errors
+------
+
+Every unit sends at most one error report a cycle on its ``err_report_t``
+output: each bank, the core ports, the home agent, the memory port and the
+I/O port. The register block takes every source's report in every cycle. Each
+report is counted once, in a category and a class given by its kind and
+source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Kind
+     - Category
+     - Class
+   * - bank, core ports, home agent or memory port
+     - ``ERR_TAG_CE``, ``ERR_TAG_UE``
+     - tags
+     - corrected, uncorrected
+   * - same
+     - ``ERR_DIR_CE``, ``ERR_DIR_UE``
+     - directory
+     - corrected, uncorrected
+   * - same
+     - ``ERR_DATA_CE``, ``ERR_DATA_UE``
+     - data
+     - corrected, uncorrected
+   * - same
+     - ``ERR_FILTER_CE``, ``ERR_FILTER_UE``
+     - filter
+     - corrected, uncorrected
+   * - same
+     - ``ERR_MEM_READ``, ``ERR_MEM_WRITE``
+     - memory
+     - uncorrected
+   * - same
+     - ``ERR_PROTOCOL``, ``ERR_CORE_OPCODE`` and any other kind
+     - protocol
+     - uncorrected
+   * - I/O port
+     - any corrected kind (``ERR_*_CE``)
+     - I/O
+     - corrected
+   * - I/O port
+     - any other kind
+     - I/O
+     - uncorrected
+
+The source number in the logs is the bank number (0 to 7) for a bank, 8 for
+the core ports, 9 for the home agent, 10 for the memory port and 11 for the
+I/O port. Until the I/O port is built its report input is held idle.
+
+A report that a unit presents in cycle ``t`` is registered at the end of
+``t`` and applied to the counters, logs and ``IRQ_STATUS`` at the end of
+``t + 1``. A read whose first access cycle is ``t + 2`` or later sees it.
+
+Counters
+~~~~~~~~
+
+Each ``ERR_COUNT_*`` register holds the corrected count in bits 15:0 and the
+uncorrected count in bits 31:16. Each count adds the number of reports of its
+category and class applied in a cycle, so reports from several sources in
+one cycle are all counted, and it stops at 0xFFFF. A write of any value
+clears both counts of the register.
+
+Logs
+~~~~
+
+``UE_LOG`` with ``UE_ADDR_LO`` and ``UE_ADDR_HI`` keeps the first uncorrected
+error, and ``CE_LOG`` with ``CE_ADDR_LO`` and ``CE_ADDR_HI`` keeps the first
+corrected one. The two logs work alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Meaning
+   * - ``UE_LOG``, ``CE_LOG``
+     - 0
+     - ``VALID``
+     - W1C
+     - The log holds an error
+   * - ``UE_LOG``, ``CE_LOG``
+     - 1
+     - ``OVERFLOW``
+     - W1C
+     - A further error of the log's class arrived while the log was held, or
+       in the cycle that filled it
+   * - ``UE_LOG``, ``CE_LOG``
+     - 7:4
+     - ``KIND``
+     - RO
+     - The report's ``err_kind_e`` value
+   * - ``UE_LOG``, ``CE_LOG``
+     - 11:8
+     - ``SOURCE``
+     - RO
+     - Source number
+   * - ``UE_ADDR_LO``, ``CE_ADDR_LO``
+     - 31:6
+     - ``ADDR``
+     - RO
+     - PA[31:6] of the reported line
+   * - ``UE_ADDR_HI``, ``CE_ADDR_HI``
+     - 13:0
+     - ``ADDR``
+     - RO
+     - PA[45:32] of the reported line
+
+While ``VALID`` is clear, the first report of the log's class fills the log
+and sets ``VALID``. When several arrive in that cycle, the one with the lowest
+source number is kept and ``OVERFLOW`` is set. While ``VALID`` is set, every
+further report of the class sets ``OVERFLOW`` and leaves the rest of the log
+unchanged. Clearing ``VALID`` leaves ``KIND``, ``SOURCE`` and the address as
+they were until the next report fills the log.
+
+Interrupt
+---------
+
+``IRQ_STATUS`` bit ``c`` is set by every uncorrected report of category
+``c``, and ``IRQ_ENABLE`` bit ``c`` enables it. Corrected errors raise no
+interrupt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Category
+   * - 0
+     - tags
+   * - 1
+     - directory
+   * - 2
+     - data
+   * - 3
+     - filter
+   * - 4
+     - memory
+   * - 5
+     - protocol
+   * - 6
+     - I/O
+
+``irq`` is a registered output. In every cycle outside reset it is high
+exactly when ``IRQ_STATUS & IRQ_ENABLE`` as read in that cycle is not zero,
+and it is low during ``rst``.
+
+Register writes that meet hardware updates
+------------------------------------------
+
+A write and a hardware update can reach the same register at the end of one
+cycle. The write is applied first, and the hardware update is then applied to
+the result:
+
+- A W1C write to ``IRQ_STATUS`` that clears a bit in the cycle in which a new
+  uncorrected report of that category is applied leaves the bit set.
+- A write to an ``ERR_COUNT_*`` register in the cycle in which reports are
+  applied leaves each count at the number of reports of that cycle.
+- A write that clears ``VALID`` of a log in the cycle in which a report of its
+  class is applied leaves the log filled with that report, with ``OVERFLOW``
+  set only if several arrived in that cycle. A write that clears only
+  ``OVERFLOW`` while ``VALID`` stays set, in the cycle of a further report,
+  leaves ``OVERFLOW`` set.
+
+The settings and power registers have no hardware updates.
+
+Verification
+------------
+
+``make regs_unit`` runs the block alone against an APB master model. It reads
+the register offsets from the C header, checks every register's reset value
+and access type, PSLVERR on unmapped addresses, the first access after reset,
+reports from several sources in one cycle, each log's overflow, the
+same-cycle cases above, the counter limit, the interrupt raised and cleared,
+and the SoC handshake. ``make top_regs`` reaches the block through
+``sp_node`` in the four-node ring build. It reads the identification and
+settings registers, writes a setting, checks PSLVERR, and follows an illegal
+core opcode into the protocol count, the log and the interrupt.
