@@ -1,0 +1,236 @@
+// Register block and power controls
+
+module sp_regs
+  import sp_pkg::*;
+  import sp_regs_pkg::*;
+#(
+    parameter bit    RING_EN = 1'b1,
+    parameter size_e SIZE    = SIZE_FULL
+) (
+    input logic     clk,
+    input logic     rst,
+    input node_id_t node_id,
+
+    input  logic      apb_psel,
+    input  logic      apb_penable,
+    input  logic      apb_pwrite,
+    // Registers are word aligned
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  reg_addr_t apb_paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  reg_data_t apb_pwdata,
+    output logic      apb_pready,
+    output reg_data_t apb_prdata,
+    output logic      apb_pslverr,
+
+    input logic                              init_done,
+    input err_report_t [cfg_banks(SIZE)-1:0] bank_err,
+    input err_report_t                       core_err,
+    input err_report_t                       home_err,
+    input err_report_t                       mem_err,
+    input err_report_t                       io_err,
+
+    input  logic power_req_valid,
+    input  logic power_req_on,
+    output logic power_accept,
+    output logic power_deny,
+
+    output cfg_t cfg,
+    output logic irq
+);
+
+  localparam int BANKS = cfg_banks(SIZE);
+
+  // APB access phase, first cycle
+  logic      access;
+  logic      write;
+  reg_addr_t offset;
+
+  assign access = apb_psel && apb_penable && !apb_pready;
+  assign write  = access && apb_pwrite;
+  assign offset = {apb_paddr[APB_ADDR_BITS-1:2], 2'b00};
+
+  // Writable state
+  reg_data_t                    scratch;
+  power_ctrl_t                  power_ctrl;
+  logic        [CATEGORIES-1:0] irq_status;
+  logic        [CATEGORIES-1:0] irq_enable;
+
+  // Error counters and logs
+  err_report_t [   SOURCES-1:0] report;
+  logic        [CATEGORIES-1:0] count_clear;
+  count_t      [CATEGORIES-1:0] ce_count;
+  count_t      [CATEGORIES-1:0] ue_count;
+  logic        [CATEGORIES-1:0] ue_seen;
+  err_log_t                     ue_log;
+  err_log_t                     ce_log;
+
+  always_comb begin
+    report = '0;
+    for (int b = 0; b < BANKS; b++) report[b] = bank_err[b];
+    report[SOURCE_CORE_PORTS] = core_err;
+    report[SOURCE_HOME]       = home_err;
+    report[SOURCE_MEMORY]     = mem_err;
+    report[SOURCE_IO]         = io_err;
+  end
+
+  for (genvar c = 0; c < CATEGORIES; c++) begin : g_count_clear
+    assign count_clear[c] = write && (offset == REG_ERR_COUNT + reg_addr_t'(4 * c));
+  end
+
+  sp_regs_errors u_errors (
+      .clk              (clk),
+      .rst              (rst),
+      .report           (report),
+      .count_clear      (count_clear),
+      .ue_clear_valid   (write && (offset == REG_UE_LOG) && apb_pwdata[0]),
+      .ue_clear_overflow(write && (offset == REG_UE_LOG) && apb_pwdata[1]),
+      .ce_clear_valid   (write && (offset == REG_CE_LOG) && apb_pwdata[0]),
+      .ce_clear_overflow(write && (offset == REG_CE_LOG) && apb_pwdata[1]),
+      .ce_count         (ce_count),
+      .ue_count         (ue_count),
+      .ue_seen          (ue_seen),
+      .ue_log           (ue_log),
+      .ce_log           (ce_log)
+  );
+
+  // Register writes
+  logic [CATEGORIES-1:0] irq_status_next;
+  logic [CATEGORIES-1:0] irq_enable_next;
+
+  always_comb begin
+    irq_status_next = irq_status;
+    irq_enable_next = irq_enable;
+    if (write && (offset == REG_IRQ_STATUS)) begin
+      irq_status_next = irq_status & ~apb_pwdata[CATEGORIES-1:0];
+    end
+    if (write && (offset == REG_IRQ_ENABLE)) begin
+      irq_enable_next = apb_pwdata[CATEGORIES-1:0];
+    end
+    irq_status_next = irq_status_next | ue_seen;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cfg        <= CFG_DEFAULT;
+      scratch    <= '0;
+      power_ctrl <= '0;
+      irq_status <= '0;
+      irq_enable <= '0;
+      irq        <= 1'b0;
+    end else begin
+      irq_status <= irq_status_next;
+      irq_enable <= irq_enable_next;
+      irq        <= |(irq_status_next & irq_enable_next);
+      if (write) begin
+        case (offset)
+          REG_SCRATCH: scratch <= apb_pwdata;
+          REG_RETRY: begin
+            cfg.retry_limit   <= apb_pwdata[0+:$bits(cfg.retry_limit)];
+            cfg.retry_backoff <= apb_pwdata[8+:$bits(cfg.retry_backoff)];
+          end
+          REG_GATE: begin
+            cfg.gate_idle  <= apb_pwdata[0+:$bits(cfg.gate_idle)];
+            cfg.sleep_idle <= apb_pwdata[16+:$bits(cfg.sleep_idle)];
+          end
+          REG_WAY_ENABLE: begin
+            // Keep one group open, because a miss with no way to allocate into would wait for ever
+            if (apb_pwdata[WAY_GROUPS-1:0] != '0) begin
+              cfg.way_group_enable <= apb_pwdata[WAY_GROUPS-1:0];
+            end
+          end
+          REG_POWER_CTRL: power_ctrl <= power_ctrl_t'(apb_pwdata[$bits(power_ctrl)-1:0]);
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Register reads
+  reg_data_t read_data;
+  logic      mapped;
+
+  function automatic reg_data_t log_info(logic valid, logic overflow, err_kind_e kind,
+                                         source_t source);
+    reg_data_t info;
+    info       = '0;
+    info[0]    = valid;
+    info[1]    = overflow;
+    info[7:4]  = kind;
+    info[11:8] = source;
+    return info;
+  endfunction
+
+  always_comb begin
+    read_data = '0;
+    mapped    = 1'b1;
+    case (offset)
+      REG_ID: read_data = {ID_PART, ID_MAJOR, ID_MINOR};
+      REG_CONFIG: begin
+        read_data[0]   = RING_EN;
+        read_data[1]   = (SIZE == SIZE_LAYOUT);
+        read_data[7:4] = 4'(BANKS);
+        read_data[9:8] = node_id;
+      end
+      REG_STATUS: read_data[0] = init_done;
+      REG_SCRATCH: read_data = scratch;
+      REG_RETRY: begin
+        read_data[0+:$bits(cfg.retry_limit)]   = cfg.retry_limit;
+        read_data[8+:$bits(cfg.retry_backoff)] = cfg.retry_backoff;
+      end
+      REG_GATE: begin
+        read_data[0+:$bits(cfg.gate_idle)]   = cfg.gate_idle;
+        read_data[16+:$bits(cfg.sleep_idle)] = cfg.sleep_idle;
+      end
+      REG_WAY_ENABLE: read_data[WAY_GROUPS-1:0] = cfg.way_group_enable;
+      REG_POWER_CTRL: read_data[$bits(power_ctrl)-1:0] = power_ctrl;
+      REG_POWER_STATUS: read_data[4+:WAY_GROUPS] = cfg.way_group_enable;
+      REG_IRQ_STATUS: read_data[CATEGORIES-1:0] = irq_status;
+      REG_IRQ_ENABLE: read_data[CATEGORIES-1:0] = irq_enable;
+      REG_UE_LOG: read_data = log_info(ue_log.valid, ue_log.overflow, ue_log.kind, ue_log.source);
+      REG_UE_ADDR_LO: read_data[31:6] = ue_log.addr[25:0];
+      REG_UE_ADDR_HI: read_data[LINE_ADDR_BITS-27:0] = ue_log.addr[LINE_ADDR_BITS-1:26];
+      REG_CE_LOG: read_data = log_info(ce_log.valid, ce_log.overflow, ce_log.kind, ce_log.source);
+      REG_CE_ADDR_LO: read_data[31:6] = ce_log.addr[25:0];
+      REG_CE_ADDR_HI: read_data[LINE_ADDR_BITS-27:0] = ce_log.addr[LINE_ADDR_BITS-1:26];
+      default: begin
+        mapped = 1'b0;
+        for (int c = 0; c < CATEGORIES; c++) begin
+          if (offset == REG_ERR_COUNT + reg_addr_t'(4 * c)) begin
+            read_data = {ue_count[c], ce_count[c]};
+            mapped    = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  // Answer in the second access cycle
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      apb_pready  <= 1'b0;
+      apb_pslverr <= 1'b0;
+      apb_prdata  <= '0;
+    end else begin
+      apb_pready  <= access;
+      apb_pslverr <= access && !mapped;
+      apb_prdata  <= (access && !apb_pwrite) ? read_data : '0;
+    end
+  end
+
+  // SoC handshake: the cache is always on, so only requests to stay on are accepted
+  logic power_answered;
+
+  assign power_answered = power_accept || power_deny;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      power_accept <= 1'b0;
+      power_deny   <= 1'b0;
+    end else begin
+      power_accept <= power_req_valid && !power_answered && power_req_on;
+      power_deny   <= power_req_valid && !power_answered && !power_req_on;
+    end
+  end
+
+endmodule

@@ -1,0 +1,156 @@
+// Error counters and logs
+
+module sp_regs_errors
+  import sp_pkg::*;
+  import sp_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    input err_report_t [SOURCES-1:0] report,
+
+    // Register writes, applied ahead of the reports of the same cycle
+    input logic [CATEGORIES-1:0] count_clear,
+    input logic                  ue_clear_valid,
+    input logic                  ue_clear_overflow,
+    input logic                  ce_clear_valid,
+    input logic                  ce_clear_overflow,
+
+    output count_t   [CATEGORIES-1:0] ce_count,
+    output count_t   [CATEGORIES-1:0] ue_count,
+    output logic     [CATEGORIES-1:0] ue_seen,
+    output err_log_t                  ue_log,
+    output err_log_t                  ce_log
+);
+
+  localparam int ADD_BITS = $clog2(SOURCES + 1);
+
+  err_report_t [ SOURCES-1:0] held;
+  logic        [ SOURCES-1:0] held_ce;
+  logic        [ SOURCES-1:0] held_ue;
+  category_e   [ SOURCES-1:0] held_category;
+  logic        [ADD_BITS-1:0] ce_add        [CATEGORIES];
+  logic        [ADD_BITS-1:0] ue_add        [CATEGORIES];
+
+  // Register every source's report
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (rst) begin
+        held[s] <= '0;
+      end else begin
+        held[s] <= report[s];
+      end
+    end
+  end
+
+  // Classify each held report
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      held_category[s] = kind_category(held[s].kind, s == SOURCE_IO);
+      held_ce[s] = held[s].valid && kind_corrected(held[s].kind);
+      held_ue[s] = held[s].valid && !held_ce[s];
+    end
+  end
+
+  // Count the reports of each category
+  always_comb begin
+    for (int c = 0; c < CATEGORIES; c++) begin
+      ce_add[c] = '0;
+      ue_add[c] = '0;
+      for (int s = 0; s < SOURCES; s++) begin
+        if (held_category[s] == category_e'(c)) begin
+          ce_add[c] = ce_add[c] + ADD_BITS'(held_ce[s]);
+          ue_add[c] = ue_add[c] + ADD_BITS'(held_ue[s]);
+        end
+      end
+      ue_seen[c] = ue_add[c] != '0;
+    end
+  end
+
+  for (genvar c = 0; c < CATEGORIES; c++) begin : g_count
+    logic [COUNT_BITS:0] ce_sum;
+    logic [COUNT_BITS:0] ue_sum;
+
+    assign ce_sum = (count_clear[c] ? '0 : {1'b0, ce_count[c]}) + (COUNT_BITS + 1)'(ce_add[c]);
+    assign ue_sum = (count_clear[c] ? '0 : {1'b0, ue_count[c]}) + (COUNT_BITS + 1)'(ue_add[c]);
+
+    // Hold each count at its limit
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        ce_count[c] <= '0;
+        ue_count[c] <= '0;
+      end else begin
+        ce_count[c] <= ce_sum[COUNT_BITS] ? '1 : ce_sum[COUNT_BITS-1:0];
+        ue_count[c] <= ue_sum[COUNT_BITS] ? '1 : ue_sum[COUNT_BITS-1:0];
+      end
+    end
+  end
+
+  // Pick the lowest source of each class for the logs
+  logic       ue_any;
+  logic       ue_multiple;
+  err_kind_e  ue_kind;
+  source_t    ue_source;
+  line_addr_t ue_addr;
+  logic       ce_any;
+  logic       ce_multiple;
+  err_kind_e  ce_kind;
+  source_t    ce_source;
+  line_addr_t ce_addr;
+
+  always_comb begin
+    ue_any      = 1'b0;
+    ue_multiple = 1'b0;
+    ue_kind     = ERR_NONE;
+    ue_source   = '0;
+    ue_addr     = '0;
+    ce_any      = 1'b0;
+    ce_multiple = 1'b0;
+    ce_kind     = ERR_NONE;
+    ce_source   = '0;
+    ce_addr     = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (held_ue[s]) begin
+        ue_multiple = ue_any;
+        ue_any      = 1'b1;
+        ue_kind     = held[s].kind;
+        ue_source   = source_t'(s);
+        ue_addr     = held[s].addr;
+      end
+      if (held_ce[s]) begin
+        ce_multiple = ce_any;
+        ce_any      = 1'b1;
+        ce_kind     = held[s].kind;
+        ce_source   = source_t'(s);
+        ce_addr     = held[s].addr;
+      end
+    end
+  end
+
+  sp_regs_log u_ue_log (
+      .clk           (clk),
+      .rst           (rst),
+      .clear_valid   (ue_clear_valid),
+      .clear_overflow(ue_clear_overflow),
+      .event_valid   (ue_any),
+      .event_multiple(ue_multiple),
+      .event_kind    (ue_kind),
+      .event_source  (ue_source),
+      .event_addr    (ue_addr),
+      .log           (ue_log)
+  );
+
+  sp_regs_log u_ce_log (
+      .clk           (clk),
+      .rst           (rst),
+      .clear_valid   (ce_clear_valid),
+      .clear_overflow(ce_clear_overflow),
+      .event_valid   (ce_any),
+      .event_multiple(ce_multiple),
+      .event_kind    (ce_kind),
+      .event_source  (ce_source),
+      .event_addr    (ce_addr),
+      .log           (ce_log)
+  );
+
+endmodule

@@ -1,0 +1,92 @@
+// Register block definitions
+
+package sp_regs_pkg;
+
+  import sp_pkg::*;
+
+  typedef logic [APB_ADDR_BITS-1:0] reg_addr_t;
+  typedef logic [APB_DATA_BITS-1:0] reg_data_t;
+
+  // Register offsets
+  localparam reg_addr_t REG_ID = 12'h000;
+  localparam reg_addr_t REG_CONFIG = 12'h004;
+  localparam reg_addr_t REG_STATUS = 12'h008;
+  localparam reg_addr_t REG_SCRATCH = 12'h00C;
+  localparam reg_addr_t REG_RETRY = 12'h010;
+  localparam reg_addr_t REG_GATE = 12'h014;
+  localparam reg_addr_t REG_WAY_ENABLE = 12'h020;
+  localparam reg_addr_t REG_POWER_CTRL = 12'h024;
+  localparam reg_addr_t REG_POWER_STATUS = 12'h028;
+  localparam reg_addr_t REG_IRQ_STATUS = 12'h030;
+  localparam reg_addr_t REG_IRQ_ENABLE = 12'h034;
+  localparam reg_addr_t REG_UE_LOG = 12'h040;
+  localparam reg_addr_t REG_UE_ADDR_LO = 12'h044;
+  localparam reg_addr_t REG_UE_ADDR_HI = 12'h048;
+  localparam reg_addr_t REG_CE_LOG = 12'h050;
+  localparam reg_addr_t REG_CE_ADDR_LO = 12'h054;
+  localparam reg_addr_t REG_CE_ADDR_HI = 12'h058;
+  localparam reg_addr_t REG_ERR_COUNT = 12'h060;
+
+  typedef struct packed {
+    logic hold_on;
+    logic cache_off;
+  } power_ctrl_t;
+
+  // Identification
+  localparam logic [15:0] ID_PART = 16'h5350;
+  localparam logic [7:0] ID_MAJOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd0;
+
+  // Error categories, in IRQ_STATUS bit and ERR_COUNT register order
+  typedef enum logic [2:0] {
+    CATEGORY_TAG      = 3'd0,
+    CATEGORY_DIR      = 3'd1,
+    CATEGORY_DATA     = 3'd2,
+    CATEGORY_FILTER   = 3'd3,
+    CATEGORY_MEM      = 3'd4,
+    CATEGORY_PROTOCOL = 3'd5,
+    CATEGORY_IO       = 3'd6
+  } category_e;
+
+  localparam int CATEGORIES = 7;
+
+  // Report sources: banks first, then the other units
+  localparam int SOURCES = MAX_BANKS + 4;
+  localparam int SOURCE_BITS = 4;
+  localparam int SOURCE_CORE_PORTS = MAX_BANKS;
+  localparam int SOURCE_HOME = MAX_BANKS + 1;
+  localparam int SOURCE_MEMORY = MAX_BANKS + 2;
+  localparam int SOURCE_IO = MAX_BANKS + 3;
+
+  typedef logic [SOURCE_BITS-1:0] source_t;
+
+  localparam int COUNT_BITS = 16;
+  typedef logic [COUNT_BITS-1:0] count_t;
+
+  // One error log: the first report of its class
+  typedef struct packed {
+    logic       valid;
+    logic       overflow;
+    err_kind_e  kind;
+    source_t    source;
+    line_addr_t addr;
+  } err_log_t;
+
+  function automatic logic kind_corrected(err_kind_e kind);
+    return (kind == ERR_TAG_CE) || (kind == ERR_DIR_CE) || (kind == ERR_DATA_CE) ||
+        (kind == ERR_FILTER_CE);
+  endfunction
+
+  function automatic category_e kind_category(err_kind_e kind, logic from_io);
+    if (from_io) return CATEGORY_IO;
+    case (kind)
+      ERR_TAG_CE, ERR_TAG_UE: return CATEGORY_TAG;
+      ERR_DIR_CE, ERR_DIR_UE: return CATEGORY_DIR;
+      ERR_DATA_CE, ERR_DATA_UE: return CATEGORY_DATA;
+      ERR_FILTER_CE, ERR_FILTER_UE: return CATEGORY_FILTER;
+      ERR_MEM_READ, ERR_MEM_WRITE: return CATEGORY_MEM;
+      default: return CATEGORY_PROTOCOL;
+    endcase
+  endfunction
+
+endpackage
