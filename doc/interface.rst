@@ -135,3 +135,5 @@ clock gate open and is low in normal operation.
 .. include:: interface/home_agent.rst
 
 .. include:: interface/memory_port.rst
+
+.. include:: interface/io_port.rst

@@ -301,7 +301,10 @@ package sp_pkg;
     ERR_MEM_READ      = 4'd9,
     ERR_MEM_WRITE     = 4'd10,
     ERR_PROTOCOL      = 4'd11,
-    ERR_CORE_OPCODE   = 4'd12
+    ERR_CORE_OPCODE   = 4'd12,
+    ERR_IO_SLVERR     = 4'd13,
+    ERR_IO_DECERR     = 4'd14,
+    ERR_IO_EXCLUSIVE  = 4'd15
   } err_kind_e;
 
   typedef struct packed {
@@ -318,6 +321,10 @@ package sp_pkg;
   // I/O port widths
   localparam int IO_DATA_BITS = 256;
   localparam int IO_ID_BITS = 4;
+  localparam int IO_TRACKERS = 16;
+
+  // Memory lies below 2^MEM_PA_BITS, and the I/O port answers DECERR above it
+  localparam int MEM_PA_BITS = 44;
 
   // APB
   localparam int APB_ADDR_BITS = 12;
