@@ -65,7 +65,8 @@ Bursts
        the next ``AxSIZE`` boundary
    * - WRAP, ``AxSIZE`` 0 to 5, 2, 4, 8 or 16 beats
      - Served, wrapping at the boundary of ``AxLEN + 1`` times the beat size
-   * - FIXED, or ``AxSIZE`` above 5
+   * - FIXED, WRAP of another length, the reserved burst type, or
+       ``AxSIZE`` above 5
      - Not served. SLVERR for the whole burst, with no ring message
    * - Any burst whose address has a bit set at or above ``MEM_PA_BITS``
        (44), so above 16 TiB
@@ -100,8 +101,8 @@ into a line operation:
 - A write beat opens a new operation when it is the first of its burst or when
   its line differs from that of the beat before it. A WRAP burst that returns
   to its first line opens a second operation for that line.
-- A burst that is not served (FIXED, ``AxSIZE`` above 5, outside memory) is
-  one operation, whatever its length.
+- A burst that is not served (outside memory, or a burst type, length or size
+  that is not served) is one operation, whatever its length.
 
 A read operation becomes RdOnce. A write operation becomes WrFull when all 64
 bytes of its line are strobed, WrPtl with ``byte_mask`` set to the strobed
@@ -185,7 +186,7 @@ to send, a reserved resend goes first, and otherwise the order is round-robin.
      - same
    * - ``byte_mask``
      - 0
-     - all ones
+     - 0
      - strobed bytes
    * - ``has_data``, data
      - 0, zero
@@ -243,7 +244,7 @@ Responses on the AXI side
    * - Outside memory
      - DECERR
      - DECERR, zero data
-   * - FIXED burst or ``AxSIZE`` above 5
+   * - Burst type, length or size not served
      - SLVERR
      - SLVERR, zero data
    * - Data with ``error`` set, or Comp with ``error`` set
@@ -284,7 +285,7 @@ the table order is reported.
    * - Read burst outside memory
      - ``ERR_IO_DECERR``
      - Line of the burst address
-   * - FIXED burst or ``AxSIZE`` above 5, write then read
+   * - Burst type, length or size not served, write then read
      - ``ERR_IO_SLVERR``
      - Line of the burst address
    * - Exclusive access, write then read

@@ -350,14 +350,53 @@ module sp_node
   assign snoop_rsp.data = '0;
   assign cache_snp_in.ready = 1'b0;
 
-  // I/O agent, idle until the I/O port is wired in
+  // I/O coherence port, in the always-on domain
   sp_msg_if io_req ();
   sp_msg_if io_rsp ();
+  err_report_t io_err;
 
-  assign io_req.valid = 1'b0;
-  assign io_req.hdr = '0;
-  assign io_req.data = '0;
-  assign io_rsp.ready = 1'b1;
+  sp_io_port #(
+      .RING_EN(RING_EN)
+  ) u_io_port (
+      .clk          (clk),
+      .rst          (rst),
+      .node_id      (node_id),
+      .cfg          (cfg),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .io_req       (io_req),
+      .io_rsp       (io_rsp),
+      .err          (io_err)
+  );
 
   // Message router
   sp_msg_if home_req ();
@@ -557,19 +596,7 @@ module sp_node
       .err          (mem_err)
   );
 
-  // Hold the I/O slave, registers and power handshake idle until their units are wired in
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready = 1'b0;
-  assign s_axi_bid = '0;
-  assign s_axi_bresp = '0;
-  assign s_axi_bvalid = 1'b0;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rid = '0;
-  assign s_axi_rdata = '0;
-  assign s_axi_rresp = '0;
-  assign s_axi_rlast = 1'b0;
-  assign s_axi_rvalid = 1'b0;
-
+  // Hold the registers and power handshake idle until their units are wired in
   assign apb_pready = 1'b0;
   assign apb_prdata = '0;
   assign apb_pslverr = 1'b0;
@@ -579,13 +606,9 @@ module sp_node
 
   // Collect what the missing units will read
   logic unused_inputs;
-  assign unused_inputs = ^{s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst,
-      s_axi_awlock, s_axi_awvalid, s_axi_wdata, s_axi_wstrb, s_axi_wlast, s_axi_wvalid,
-      s_axi_bready, s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst,
-      s_axi_arlock, s_axi_arvalid, s_axi_rready, apb_psel, apb_penable, apb_pwrite, apb_paddr,
+  assign unused_inputs = ^{io_err, apb_psel, apb_penable, apb_pwrite, apb_paddr,
       apb_pwdata, power_req_valid, power_req_on, bank_err, bank_gate_enable, core_err, home_err,
-      mem_err, home_gate_enable, ring_gate_enable, io_rsp.valid, io_rsp.hdr, io_rsp.data,
-      io_req.ready, snoop_rsp.ready, cache_snp_in.valid, cache_snp_in.hdr, cache_snp_in.data,
+      mem_err, home_gate_enable, ring_gate_enable, snoop_rsp.ready, cache_snp_in.valid, cache_snp_in.hdr, cache_snp_in.data,
       engine_gate_enable};
 
 endmodule

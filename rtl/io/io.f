@@ -1,0 +1,9 @@
+// I/O coherence port with its checker
+rtl/io/sp_io_pkg.sv
+rtl/io/sp_io_split.sv
+rtl/io/sp_io_tracker.sv
+rtl/io/sp_io_trackers.sv
+rtl/io/sp_io_read_return.sv
+rtl/io/sp_io_write_response.sv
+rtl/io/sp_io_port.sv
+rtl/sva/sp_io_port_checker.sv
