@@ -150,54 +150,69 @@ module sp_regs
   reg_data_t read_data;
   logic      mapped;
 
-  function automatic reg_data_t log_info(logic valid, logic overflow, err_kind_e kind,
-                                         source_t source);
-    reg_data_t info;
-    info       = '0;
-    info[0]    = valid;
-    info[1]    = overflow;
-    info[7:4]  = kind;
-    info[11:8] = source;
-    return info;
-  endfunction
-
   always_comb begin
-    read_data = '0;
-    mapped    = 1'b1;
+    id_reg_t           id_value;
+    config_reg_t       config_value;
+    retry_reg_t        retry_value;
+    gate_reg_t         gate_value;
+    power_status_reg_t power_value;
+    log_reg_t          ue_value;
+    log_reg_t          ce_value;
+
+    id_value                 = '{part: ID_PART, major: ID_MAJOR, minor: ID_MINOR};
+    config_value             = '0;
+    config_value.ring_en     = RING_EN;
+    config_value.layout      = (SIZE == SIZE_LAYOUT);
+    config_value.banks       = 4'(BANKS);
+    config_value.node_id     = node_id;
+    retry_value              = '0;
+    retry_value.limit        = cfg.retry_limit;
+    retry_value.backoff      = cfg.retry_backoff;
+    gate_value               = '0;
+    gate_value.gate_idle     = cfg.gate_idle;
+    gate_value.sleep_idle    = cfg.sleep_idle;
+    power_value              = '0;
+    power_value.cache_state  = CACHE_ON;
+    power_value.group_active = cfg.way_group_enable;
+    ue_value                 = '0;
+    ue_value.valid           = ue_log.valid;
+    ue_value.overflow        = ue_log.overflow;
+    ue_value.kind            = ue_log.kind;
+    ue_value.source          = ue_log.source;
+    ce_value                 = '0;
+    ce_value.valid           = ce_log.valid;
+    ce_value.overflow        = ce_log.overflow;
+    ce_value.kind            = ce_log.kind;
+    ce_value.source          = ce_log.source;
+
+
+    read_data                = '0;
+    mapped                   = 1'b1;
     case (offset)
-      REG_ID: read_data = {ID_PART, ID_MAJOR, ID_MINOR};
-      REG_CONFIG: begin
-        read_data[0]   = RING_EN;
-        read_data[1]   = (SIZE == SIZE_LAYOUT);
-        read_data[7:4] = 4'(BANKS);
-        read_data[9:8] = node_id;
-      end
+      REG_ID: read_data = id_value;
+      REG_CONFIG: read_data = config_value;
       REG_STATUS: read_data[0] = init_done;
       REG_SCRATCH: read_data = scratch;
-      REG_RETRY: begin
-        read_data[0+:$bits(cfg.retry_limit)]   = cfg.retry_limit;
-        read_data[8+:$bits(cfg.retry_backoff)] = cfg.retry_backoff;
-      end
-      REG_GATE: begin
-        read_data[0+:$bits(cfg.gate_idle)]   = cfg.gate_idle;
-        read_data[16+:$bits(cfg.sleep_idle)] = cfg.sleep_idle;
-      end
+      REG_RETRY: read_data = retry_value;
+      REG_GATE: read_data = gate_value;
       REG_WAY_ENABLE: read_data[WAY_GROUPS-1:0] = cfg.way_group_enable;
       REG_POWER_CTRL: read_data[$bits(power_ctrl)-1:0] = power_ctrl;
-      REG_POWER_STATUS: read_data[4+:WAY_GROUPS] = cfg.way_group_enable;
+      REG_POWER_STATUS: read_data = power_value;
       REG_IRQ_STATUS: read_data[CATEGORIES-1:0] = irq_status;
       REG_IRQ_ENABLE: read_data[CATEGORIES-1:0] = irq_enable;
-      REG_UE_LOG: read_data = log_info(ue_log.valid, ue_log.overflow, ue_log.kind, ue_log.source);
-      REG_UE_ADDR_LO: read_data[31:6] = ue_log.addr[25:0];
-      REG_UE_ADDR_HI: read_data[LINE_ADDR_BITS-27:0] = ue_log.addr[LINE_ADDR_BITS-1:26];
-      REG_CE_LOG: read_data = log_info(ce_log.valid, ce_log.overflow, ce_log.kind, ce_log.source);
-      REG_CE_ADDR_LO: read_data[31:6] = ce_log.addr[25:0];
-      REG_CE_ADDR_HI: read_data[LINE_ADDR_BITS-27:0] = ce_log.addr[LINE_ADDR_BITS-1:26];
+      REG_UE_LOG: read_data = ue_value;
+      REG_UE_ADDR_LO: read_data = addr_low_reg_t'{addr: ue_log.addr[25:0], reserved: '0};
+      REG_UE_ADDR_HI:
+      read_data = addr_high_reg_t'{addr: ue_log.addr[LINE_ADDR_BITS-1:26], reserved: '0};
+      REG_CE_LOG: read_data = ce_value;
+      REG_CE_ADDR_LO: read_data = addr_low_reg_t'{addr: ce_log.addr[25:0], reserved: '0};
+      REG_CE_ADDR_HI:
+      read_data = addr_high_reg_t'{addr: ce_log.addr[LINE_ADDR_BITS-1:26], reserved: '0};
       default: begin
         mapped = 1'b0;
         for (int c = 0; c < CATEGORIES; c++) begin
           if (offset == REG_ERR_COUNT + reg_addr_t'(4 * c)) begin
-            read_data = {ue_count[c], ce_count[c]};
+            read_data = count_reg_t'{ue: ue_count[c], ce: ce_count[c]};
             mapped    = 1'b1;
           end
         end

@@ -32,6 +32,13 @@ package sp_regs_pkg;
     logic cache_off;
   } power_ctrl_t;
 
+  typedef enum logic [1:0] {
+    CACHE_ON       = 2'd0,
+    CACHE_FLUSHING = 2'd1,
+    CACHE_OFF      = 2'd2,
+    CACHE_WAKING   = 2'd3
+  } cache_state_e;
+
   // Identification
   localparam logic [15:0] ID_PART = 16'h5350;
   localparam logic [7:0] ID_MAJOR = 8'd1;
@@ -62,6 +69,69 @@ package sp_regs_pkg;
 
   localparam int COUNT_BITS = 16;
   typedef logic [COUNT_BITS-1:0] count_t;
+
+  // Register layouts as read
+  typedef struct packed {
+    logic [15:0] part;
+    logic [7:0]  major;
+    logic [7:0]  minor;
+  } id_reg_t;
+
+  typedef struct packed {
+    logic [21:0] reserved;
+    node_id_t    node_id;
+    logic [3:0]  banks;
+    logic [1:0]  reserved_low;
+    logic        layout;
+    logic        ring_en;
+  } config_reg_t;
+
+  typedef struct packed {
+    logic [15:0]  reserved;
+    logic [7:0]   backoff;
+    logic [3:0]   reserved_low;
+    retry_count_t limit;
+  } retry_reg_t;
+
+  typedef struct packed {
+    logic [3:0]  reserved;
+    logic [11:0] sleep_idle;
+    logic [7:0]  reserved_low;
+    logic [7:0]  gate_idle;
+  } gate_reg_t;
+
+  typedef struct packed {
+    logic [23:0]           reserved;
+    logic [WAY_GROUPS-1:0] group_active;
+    logic                  reserved_low;
+    logic                  busy;
+    cache_state_e          cache_state;
+  } power_status_reg_t;
+
+  typedef struct packed {
+    logic [19:0] reserved;
+    source_t     source;
+    err_kind_e   kind;
+    logic [1:0]  reserved_low;
+    logic        overflow;
+    logic        valid;
+  } log_reg_t;
+
+  // PA[31:6] and PA[45:32] of a logged line
+  typedef struct packed {
+    logic [25:0] addr;
+    logic [5:0]  reserved;
+  } addr_low_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_BITS-LINE_ADDR_BITS+26-1:0] reserved;
+    logic [LINE_ADDR_BITS-26-1:0]               addr;
+  } addr_high_reg_t;
+
+  typedef struct packed {
+    count_t ue;
+    count_t ce;
+  } count_reg_t;
 
   // One error log: the first report of its class
   typedef struct packed {
