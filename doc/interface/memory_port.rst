@@ -81,13 +81,23 @@ PA[5:0] is always zero.
 Ordering
 --------
 
-Reads are issued to AR in the order taken. Writes are issued in the order taken,
-each with AW and W in any order between the two. A read waits until every
-write to its line taken before it has its write response, so it returns the
-written data. A write waits until every read of its line taken before it has
-returned its data, and until every earlier write to its line has its
-response. Accesses to different lines are not ordered, and read data returns in
-any order across IDs. A read that waits holds the reads behind it.
+A read waits until every write to its line taken before it has its write
+response, so it returns the written data. A write waits until every read of its
+line taken before it has returned its data, and until every earlier write to its
+line has its response. Nothing else orders two accesses:
+
+- Reads that are not waiting are issued to AR oldest first, so younger reads to
+  other lines pass a read that waits for its line. Two reads of one line with no
+  write between them may be issued in either order, because they return the
+  same data.
+- Writes are issued in the order taken, each with AW and W in any order between
+  the two. A write that waits for a read of its line holds the writes behind it.
+- Read data returns in any order across IDs.
+
+A read offered on AR stays there, with the same ID and address, until it is
+taken, even when an older read becomes ready meanwhile. A waiting read keeps its
+place in the read queue, so when all 8 places hold reads that wait, ``read_ready``
+is low until one of their writes is answered.
 
 Errors
 ------
@@ -121,3 +131,9 @@ through out of order returns stale data. The order test checks every read
 against a line store updated in acceptance order. The error test injects SLVERR
 and DECERR on a tenth of the responses and checks that every one is delivered
 and reported once.
+
+``make memport_bypass`` holds the write response of one line and reads that
+line twice behind the write, then reads 48 other lines. Each of those must be
+issued on AR within 4 cycles of acceptance and return while the held line still
+waits. The two held reads must be issued only after the write response and
+return the written data.

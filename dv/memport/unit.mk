@@ -9,7 +9,11 @@ memport_order_FILES := $(MEMPORT_SOURCES) dv/memport/tb_memport_order.sv
 memport_errors_TOP := tb_memport_errors
 memport_errors_FILES := $(MEMPORT_SOURCES) dv/memport/tb_memport_errors.sv
 
+memport_bypass_TOP := tb_memport_bypass
+memport_bypass_FILES := $(MEMPORT_SOURCES) dv/memport/tb_memport_bypass.sv
+
 MEMPORT_TESTS := memport_order memport_errors
+MEMPORT_TESTS += memport_bypass
 
 VERILATOR_TESTS += $(MEMPORT_TESTS)
 TEST_TARGETS += $(MEMPORT_TESTS)

@@ -80,6 +80,7 @@ module sp_mem_port
 
   typedef logic [WRITES-1:0] write_mask_t;
   typedef logic [READ_IDS-1:0] read_mask_t;
+  typedef logic [READ_QUEUE-1:0] queue_mask_t;
 
   typedef struct packed {
     line_addr_t addr;
@@ -101,11 +102,11 @@ module sp_mem_port
   logic         [         WRITES-1:0][WRITE_BITS-1:0] write_order;
   logic         [       WRITE_BITS:0]                 write_order_count;
 
-  // Reads wait in order, then are tracked by ID until their data
+  // Reads wait in a pool until their line is free, then are tracked by ID until their data
   read_entry_t  [     READ_QUEUE-1:0]                 read_queue;
   write_mask_t  [     READ_QUEUE-1:0]                 read_wait_writes;
-  logic         [READ_QUEUE_BITS-1:0]                 read_head;
-  logic         [READ_QUEUE_BITS-1:0]                 read_tail;
+  queue_mask_t                                        read_entry_valid;
+  logic         [READ_QUEUE_BITS-1:0]                 read_free;
   logic         [  READ_QUEUE_BITS:0]                 read_count;
   read_mask_t                                         read_queued;
   read_mask_t                                         read_outstanding;
@@ -283,21 +284,59 @@ module sp_mem_port
         write_wait_writes[write_free] <= new_write_writes;
       end
       if (read_accept) begin
-        read_wait_writes[read_tail] <= new_read_writes;
+        read_wait_writes[read_free] <= new_read_writes;
       end
     end
   end
 
-  // Read issue in order, after every older write to the line has its response
-  read_entry_t read_head_entry;
-  logic        read_head_ready;
-  logic        read_issued;
+  // Read issue, oldest ready entry first. A read waits only for older writes to its own line,
+  // so reads to other lines pass it.
+  queue_mask_t                       read_entry_ready;
+  queue_mask_t                       read_oldest;
+  logic                              read_hold;
+  logic        [READ_QUEUE_BITS-1:0] read_hold_index;
+  logic        [READ_QUEUE_BITS-1:0] read_pick;
+  read_entry_t                       read_pick_entry;
+  logic                              read_issued;
 
-  assign read_head_entry = read_queue[read_head];
-  assign read_head_ready = (read_count != '0) && !(|read_wait_writes[read_head]);
-  assign m_axi_arvalid = read_head_ready;
-  assign m_axi_arid = read_head_entry.id;
-  assign m_axi_araddr = channel_addr(read_head_entry.addr);
+  always_comb begin
+    read_free = '0;
+    for (int i = READ_QUEUE - 1; i >= 0; i--) begin
+      if (!read_entry_valid[i]) begin
+        read_free = READ_QUEUE_BITS'(i);
+      end
+    end
+    for (int i = 0; i < READ_QUEUE; i++) begin
+      read_entry_ready[i] = read_entry_valid[i] && !(|read_wait_writes[i]);
+    end
+  end
+
+  sp_age_matrix #(
+      .N(READ_QUEUE)
+  ) u_read_age (
+      .clk    (clk),
+      .rst    (rst),
+      .insert (read_accept ? (queue_mask_t'(1) << read_free) : '0),
+      .request(read_entry_ready),
+      .oldest (read_oldest)
+  );
+
+  // An offered AR stays on the channel until taken, even when an older entry becomes ready
+  always_comb begin
+    read_pick = read_hold_index;
+    if (!read_hold) begin
+      for (int i = 0; i < READ_QUEUE; i++) begin
+        if (read_oldest[i]) begin
+          read_pick = READ_QUEUE_BITS'(i);
+        end
+      end
+    end
+  end
+
+  assign read_pick_entry = read_queue[read_pick];
+  assign m_axi_arvalid = read_hold || (|read_oldest);
+  assign m_axi_arid = read_pick_entry.id;
+  assign m_axi_araddr = channel_addr(read_pick_entry.addr);
   assign m_axi_arlen = '0;
   assign m_axi_arsize = AXI_SIZE_LINE;
   assign m_axi_arburst = AXI_BURST_INCR;
@@ -312,24 +351,27 @@ module sp_mem_port
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      read_head <= '0;
-      read_tail <= '0;
+      read_entry_valid <= '0;
       read_count <= '0;
+      read_hold <= 1'b0;
+      read_hold_index <= '0;
       read_queued <= '0;
       read_outstanding <= '0;
     end else begin
       if (read_accept) begin
-        read_tail <= read_tail + 1'b1;
+        read_entry_valid[read_free] <= 1'b1;
         read_queued[mem.read_id[$clog2(READ_IDS)-1:0]] <= 1'b1;
       end
       if (read_issued) begin
-        read_head <= read_head + 1'b1;
-        read_queued[read_head_entry.id[$clog2(READ_IDS)-1:0]] <= 1'b0;
-        read_outstanding[read_head_entry.id[$clog2(READ_IDS)-1:0]] <= 1'b1;
+        read_entry_valid[read_pick] <= 1'b0;
+        read_queued[read_pick_entry.id[$clog2(READ_IDS)-1:0]] <= 1'b0;
+        read_outstanding[read_pick_entry.id[$clog2(READ_IDS)-1:0]] <= 1'b1;
       end
       if (r_accept) begin
         read_outstanding[m_axi_rid[$clog2(READ_IDS)-1:0]] <= 1'b0;
       end
+      read_hold <= m_axi_arvalid && !m_axi_arready;
+      read_hold_index <= read_pick;
       read_count <= read_count + (READ_QUEUE_BITS + 1)'(read_accept) -
           (READ_QUEUE_BITS + 1)'(read_issued);
     end
@@ -337,8 +379,8 @@ module sp_mem_port
 
   always_ff @(posedge clk) begin
     if (read_accept) begin
-      read_queue[read_tail].addr <= mem.read_addr;
-      read_queue[read_tail].id <= mem.read_id;
+      read_queue[read_free].addr <= mem.read_addr;
+      read_queue[read_free].id <= mem.read_id;
       read_addr[mem.read_id[$clog2(READ_IDS)-1:0]] <= mem.read_addr;
     end
   end
