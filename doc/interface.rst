@@ -136,5 +136,6 @@ clock gate open and is low in normal operation.
 
 .. include:: interface/memory_port.rst
 
-.. include:: interface/registers.rst
 .. include:: interface/io_port.rst
+
+.. include:: interface/registers.rst
