@@ -259,6 +259,63 @@ The bank relies on these properties of its neighbours:
 - ``engine.done_valid`` has no backpressure, so the bank keeps at most two
   engine requests outstanding and holds a done until it is used.
 
+Held Data answers
+-----------------
+
+Data for a miss stays at the ``home_rsp`` input until the miss's install pass
+writes it, and the cache agent steers answers to all banks through one
+register, so a held Data answer stops every answer to the node behind it. The
+install pass of a tracker waits only for the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - What ends it
+   * - Arbitration
+     - Tracker passes go ahead of replays and new requests, round robin among
+       trackers, and a set hazard lasts at most two cycles.
+   * - Tag slot
+     - None is needed. The way was chosen and excluded from replacement when
+       the tracker was allocated.
+   * - Response queue room
+     - None is needed. Without room the install pass still writes the line and
+       frees the input, and the answer goes out later in a reply pass.
+   * - The tracker's own core snoop
+     - The cores' snoop responses, and room in the engine done queue. A dirty
+       victim's done at the head of that queue waits for the victim register,
+       as in the next row. A request snoop's dirty done at the head waits for
+       its own install, which belongs to a hit with no home request.
+   * - Retire pass of a dirty victim whose only copy is in the array
+     - A free victim register, which needs a free writeback buffer entry,
+       which needs the oldest WB to be taken by its home.
+
+In the standalone build the last wait always ends. A WB reaches the home on a
+router input that carries no answers, and the home takes it once a writeback
+slot is free, which depends only on the memory port. The same holds in the
+ring build while the oldest WB is for the node's own home.
+
+A WB to a remote home can close a cycle across nodes in the ring build. It
+arrives at the home's node on the ring's response class, behind answers for
+that node's cache agent, and a held eject message keeps the slots behind it.
+The following cycle was found by reading the RTL and has not been run:
+
+1. Node 0, bank 2, holds Data for a miss whose dirty victim still waits for
+   its retire pass, because the writeback buffer is full and its oldest WB is
+   for node 1's home.
+2. That WB waits on the ring behind an answer that node 1 ejects for its cache
+   agent.
+3. Node 1's cache agent holds an answer for its bank 5, which holds Data for a
+   miss in the same state as step 1, with its oldest WB for node 0's home.
+4. That WB waits behind an answer for node 0's cache agent, which waits for
+   bank 2 (step 1).
+
+The cycle needs a full writeback buffer in every node of the cycle, so it can
+only form under sustained dirty evictions to remote homes. It can be broken by
+reserving a writeback buffer entry when a miss with a dirty victim is
+allocated, so that a retire pass waits only for its own bank's victim register.
+This is not built.
+
 Errors
 ------
 
