@@ -200,6 +200,7 @@ module io_axi_master
       end
     end
     expected_b[id].push_back(resp);
+    note_burst(b.addr, burst_class(b.addr, b.len, b.size, b.kind), b.lock);
     writes_open++;
     awvalid <= 1'b1;
     awid <= IO_ID_BITS'(id);
@@ -240,6 +241,7 @@ module io_axi_master
       end
     end
     reads_open[id].push_back(r);
+    note_burst(b.addr, r.class_resp, b.lock);
     reads_open_count++;
     arvalid <= 1'b1;
     arid <= IO_ID_BITS'(id);

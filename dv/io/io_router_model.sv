@@ -228,6 +228,10 @@ module io_router_model
       a.hdr.msg_type = MSG_COMP;
       a.hdr.error = write_error_line(hdr.addr);
     end
+    if (a.hdr.error || (a.hdr.msg_type == MSG_DATA && a.hdr.poison != '0)) begin
+      answer_errors++;
+      slverr_lines[hdr.addr] = 1'b1;
+    end
     answers.push_back(a);
   endfunction
 

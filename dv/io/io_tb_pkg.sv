@@ -42,12 +42,38 @@ package io_tb_pkg;
   int partial_writes;
   int read_ops;
 
+  // Events that may be reported, with their lines
+  int exclusive_issued;
+  int decerr_issued;
+  int slverr_issued;
+  int answer_errors;
+  bit exclusive_lines[line_addr_t];
+  bit decerr_lines[line_addr_t];
+  bit slverr_lines[line_addr_t];
+
   function automatic void tb_error(string message);
     errors++;
     $display("[%0d] ERROR %s", cycle, message);
     if (errors > 20) begin
       $display("FAIL: too many errors");
       $finish;
+    end
+  endfunction
+
+  // Note a burst whose first beat may be reported
+  function automatic void note_burst(logic [PA_BITS-1:0] addr, io_resp_e resp, logic lock);
+    line_addr_t line;
+    line = addr[PA_BITS-1:LINE_OFFSET_BITS];
+    if (lock) begin
+      exclusive_issued++;
+      exclusive_lines[line] = 1'b1;
+    end
+    if (resp == RESP_DECERR) begin
+      decerr_issued++;
+      decerr_lines[line] = 1'b1;
+    end else if (resp == RESP_SLVERR) begin
+      slverr_issued++;
+      slverr_lines[line] = 1'b1;
     end
   endfunction
 

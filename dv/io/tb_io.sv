@@ -63,6 +63,7 @@ module tb_io
   ) u_dut (
       .clk          (clk),
       .rst          (rst),
+      .test_enable  (1'b0),
       .node_id      (node),
       .cfg          (cfg),
       .s_axi_awid   (awid),
@@ -162,8 +163,20 @@ module tb_io
     if (!rst && err.valid) begin
       if (!reports.exists(err.kind)) reports[err.kind] = 0;
       reports[err.kind]++;
-      if (!(err.kind inside {ERR_PROTOCOL, ERR_IO_SLVERR, ERR_IO_DECERR, ERR_IO_EXCLUSIVE}))
-        tb_error($sformatf("error report of kind %0d", err.kind));
+      case (err.kind)
+        ERR_PROTOCOL: ;
+        ERR_IO_SLVERR:
+        if (!slverr_lines.exists(err.addr))
+          tb_error($sformatf("SLVERR report for line %h, which had no error", err.addr));
+        ERR_IO_DECERR:
+        if (!decerr_lines.exists(err.addr))
+          tb_error($sformatf("DECERR report for line %h, which is in memory", err.addr));
+        ERR_IO_EXCLUSIVE:
+        if (!exclusive_lines.exists(err.addr))
+          tb_error($sformatf("exclusive report for line %h, which had no exclusive access", err.addr
+                   ));
+        default: tb_error($sformatf("error report of kind %0d", err.kind));
+      endcase
     end
   end
 
@@ -251,6 +264,20 @@ module tb_io
         reserved_resends);
     $display("reports: %0d SLVERR, %0d DECERR, %0d exclusive, %0d protocol", reported(ERR_IO_SLVERR
              ), reported(ERR_IO_DECERR), reported(ERR_IO_EXCLUSIVE), reported(ERR_PROTOCOL));
+    if (reported(
+            ERR_IO_EXCLUSIVE
+        ) > exclusive_issued || reported(
+            ERR_IO_DECERR
+        ) > decerr_issued || reported(
+            ERR_IO_SLVERR
+        ) > slverr_issued + answer_errors)
+      tb_error($sformatf(
+               "more reports than events: %0d exclusive, %0d DECERR, %0d SLVERR bursts, %0d failed answers",
+               exclusive_issued,
+               decerr_issued,
+               slverr_issued,
+               answer_errors
+               ));
     if (full_writes == 0 || partial_writes == 0 || reserved_resends == 0 || reported(
             ERR_IO_DECERR
         ) == 0 || reported(

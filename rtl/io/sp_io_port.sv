@@ -8,6 +8,7 @@ module sp_io_port
 ) (
     input logic     clk,
     input logic     rst,
+    input logic     test_enable,
     input node_id_t node_id,
     input cfg_t     cfg,
 
@@ -140,6 +141,7 @@ module sp_io_port
   ) u_trackers (
       .clk             (clk),
       .rst             (rst),
+      .test_enable     (test_enable),
       .node_id         (node_id),
       .retry_backoff   (cfg.retry_backoff),
       .read_take       (read_take),

@@ -6,6 +6,7 @@ module sp_io_tracker
 (
     input logic       clk,
     input logic       rst,
+    input logic       test_enable,
     input logic [7:0] retry_backoff,
 
     // First beat, which opens the operation
@@ -181,8 +182,22 @@ module sp_io_tracker
     end
   end
 
+  // Clock the line only when a beat or an answer writes it
+  logic data_write;
+  logic data_clk;
+
+  assign data_write = alloc || fill ||
+      (op.valid && !op.write && (op.phase == PHASE_SENT) && (answer_data || answer_comp));
+
+  sp_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (data_write),
+      .test_enable(test_enable),
+      .gated_clk  (data_clk)
+  );
+
   // Line data and strobes are set at allocation
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     data <= data_next;
     mask <= mask_next;
   end

@@ -8,6 +8,7 @@ module sp_io_trackers
 ) (
     input logic           clk,
     input logic           rst,
+    input logic           test_enable,
     input node_id_t       node_id,
     input logic     [7:0] retry_backoff,
 
@@ -283,6 +284,7 @@ module sp_io_trackers
     sp_io_tracker u_tracker (
         .clk             (clk),
         .rst             (rst),
+        .test_enable     (test_enable),
         .retry_backoff   (retry_backoff),
         .alloc           (read_alloc[t] || write_alloc[t]),
         .alloc_write     (write_alloc[t]),

@@ -360,6 +360,7 @@ module sp_node
   ) u_io_port (
       .clk          (clk),
       .rst          (rst),
+      .test_enable  (test_enable),
       .node_id      (node_id),
       .cfg          (cfg),
       .s_axi_awid   (s_axi_awid),
