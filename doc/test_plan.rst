@@ -246,6 +246,15 @@ Directed tests
        cycle ``core_active`` rises. Random traffic then runs again.
      - reset in mid-traffic, skewed release, first-cycle request
      - R8, reset rules of the requirements
+   * - ``top_regs``
+     - Every node's ID, CONFIG, STATUS and settings read their reset values
+       through the APB port, SCRATCH keeps a value per node and an unmapped
+       write answers PSLVERR. An illegal opcode on node 0 then shows in the
+       protocol count, the uncorrected log with its line and source, and the
+       interrupt, which falls when its status bit is cleared. The node then
+       serves a miss.
+     - APB through ``sp_node``, interrupt per node, core port error source
+     - register map, errors table
 
 Random tests
 ~~~~~~~~~~~~

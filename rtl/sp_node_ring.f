@@ -17,6 +17,7 @@ rtl/if/sp_wb_if.sv
 -f rtl/ring/ring.f
 -f rtl/cache/cache.f
 -f rtl/home/home.f
+-f rtl/regs/regs.f
 
 // Top
 rtl/top/sp_node.sv

@@ -18,6 +18,7 @@ rtl/ring/sp_msg_router.sv
 rtl/sva/sp_msg_router_checker.sv
 -f rtl/cache/cache.f
 -f rtl/home/home.f
+-f rtl/regs/regs.f
 
 // Top
 rtl/top/sp_node.sv

@@ -243,6 +243,9 @@ Settings
 
 Each field drives one member of ``cfg_t`` and its reset value is the member's
 value in ``CFG_DEFAULT``. A new value acts from the cycle after the write.
+``GATE_IDLE`` and ``SLEEP_IDLE`` apply to every bank. The miss tracker, home
+tracker and coherence engine entries are clocked only in cycles that change
+them, so they have no idle count.
 
 .. list-table::
    :header-rows: 1

@@ -16,6 +16,16 @@ module sp_top_tb
   logic clk;
   logic [NODES-1:0] node_rst;
   logic [NODES-1:0] node_irq;
+
+  // Register port of each node, driven by the APB tasks
+  logic [NODES-1:0] node_apb_psel;
+  logic [NODES-1:0] node_apb_penable;
+  logic [NODES-1:0] node_apb_pwrite;
+  logic [APB_ADDR_BITS-1:0] node_apb_paddr[NODES];
+  logic [APB_DATA_BITS-1:0] node_apb_pwdata[NODES];
+  logic [NODES-1:0] node_apb_pready;
+  logic [APB_DATA_BITS-1:0] node_apb_prdata[NODES];
+  logic [NODES-1:0] node_apb_pslverr;
   link_bundle_t east_out[NODES];
   link_bundle_t west_out[NODES];
   link_bundle_t east_in[NODES];
@@ -141,10 +151,7 @@ module sp_top_tb
     logic                                   s_axi_rvalid;
     logic                                   s_axi_rready;
 
-    // Outputs of the idle register and power ports
-    logic                                   apb_pready;
-    logic             [  APB_DATA_BITS-1:0] apb_prdata;
-    logic                                   apb_pslverr;
+    // Outputs of the idle power port
     logic                                   power_accept;
     logic                                   power_deny;
 
@@ -277,14 +284,14 @@ module sp_top_tb
         .s_axi_rlast      (s_axi_rlast),
         .s_axi_rvalid     (s_axi_rvalid),
         .s_axi_rready     (s_axi_rready),
-        .apb_psel         (1'b0),
-        .apb_penable      (1'b0),
-        .apb_pwrite       (1'b0),
-        .apb_paddr        ('0),
-        .apb_pwdata       ('0),
-        .apb_pready       (apb_pready),
-        .apb_prdata       (apb_prdata),
-        .apb_pslverr      (apb_pslverr),
+        .apb_psel         (node_apb_psel[n]),
+        .apb_penable      (node_apb_penable[n]),
+        .apb_pwrite       (node_apb_pwrite[n]),
+        .apb_paddr        (node_apb_paddr[n]),
+        .apb_pwdata       (node_apb_pwdata[n]),
+        .apb_pready       (node_apb_pready[n]),
+        .apb_prdata       (node_apb_prdata[n]),
+        .apb_pslverr      (node_apb_pslverr[n]),
         .power_req_valid  (1'b0),
         .power_req_on     (1'b0),
         .power_accept     (power_accept),
@@ -572,5 +579,6 @@ module sp_top_tb
   end
 
   `include "sp_top_tests.svh"
+  `include "sp_top_regs_tests.svh"
 
 endmodule

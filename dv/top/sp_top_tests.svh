@@ -994,6 +994,7 @@ initial begin
     "top_io_basic", "top_sa_io_basic": test_io_basic();
     "top_io_partial_shared": test_io_partial_shared();
     "top_io_posted_order": test_io_posted_order();
+    "top_regs": test_regs();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

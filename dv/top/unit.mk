@@ -3,6 +3,9 @@
 TOP_TB_FILES := dv/top/sp_top_tb.vlt dv/top/sp_top_tb_pkg.sv dv/top/sp_top_core_bfm.sv \
 	dv/top/sp_top_io_bfm.sv dv/top/sp_top_mem_model.sv dv/top/sp_top_link_model.sv dv/top/sp_top_tb.sv
 
+# The register tests read the offsets from the C header
+TOP_TB_FILES := $(BUILD_DIR)/gen/sp_node_regs_pkg.sv $(TOP_TB_FILES)
+
 TOP_BUILDS := top_ring top_sa perf_ring perf_sa
 
 # The four-node C++ is large, so the test builds trade run speed for compile time
@@ -37,6 +40,8 @@ TOP_RING_TESTS := top_remote_read top_local_read top_read_hit top_read_unique to
 TOP_SA_TESTS := top_sa_local_read top_sa_read_hit top_sa_read_unique top_sa_bank_multi \
 	top_sa_random top_sa_reset top_sa_memory_errors top_sa_wb_reread top_sa_core_snoop \
 	top_sa_core_wb_snoop top_sa_io_basic top_sa_store_stream
+
+TOP_RING_TESTS += top_regs
 
 $(foreach t,$(TOP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
@@ -79,6 +84,7 @@ $(1): $$($(1)_BUILD)_build
 endef
 
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_build,$(b))))
+$(addsuffix _build,$(TOP_BUILDS)): $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 $(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS) $(TOP_PERF_TESTS),$(eval $(call top_test,$(t))))
 
 TEST_TARGETS += $(TOP_RING_TESTS) $(TOP_SA_TESTS)

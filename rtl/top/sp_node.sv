@@ -193,9 +193,8 @@ module sp_node
 
   localparam int BANKS = cfg_banks(SIZE);
 
-  // Settings until the register block is wired in
+  // Settings from the register block
   cfg_t cfg;
-  assign cfg = CFG_DEFAULT;
 
   // Cache domain reset, held by the power manager while the cache is off
   logic rst_cache;
@@ -557,7 +556,7 @@ module sp_node
       .err          (mem_err)
   );
 
-  // Hold the I/O slave, registers and power handshake idle until their units are wired in
+  // Hold the I/O slave idle until its unit is wired in
   assign s_axi_awready = 1'b0;
   assign s_axi_wready = 1'b0;
   assign s_axi_bid = '0;
@@ -570,12 +569,35 @@ module sp_node
   assign s_axi_rlast = 1'b0;
   assign s_axi_rvalid = 1'b0;
 
-  assign apb_pready = 1'b0;
-  assign apb_prdata = '0;
-  assign apb_pslverr = 1'b0;
-  assign power_accept = 1'b0;
-  assign power_deny = 1'b0;
-  assign irq = 1'b0;
+  // Registers, error logs and power controls, on the always-on reset
+  sp_regs #(
+      .RING_EN(RING_EN),
+      .SIZE   (SIZE)
+  ) u_regs (
+      .clk            (clk),
+      .rst            (rst),
+      .node_id        (node_id),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pready     (apb_pready),
+      .apb_prdata     (apb_prdata),
+      .apb_pslverr    (apb_pslverr),
+      .init_done      (&bank_init_done),
+      .bank_err       (bank_err),
+      .core_err       (core_err),
+      .home_err       (home_err),
+      .mem_err        (mem_err),
+      .io_err         ('0),
+      .power_req_valid(power_req_valid),
+      .power_req_on   (power_req_on),
+      .power_accept   (power_accept),
+      .power_deny     (power_deny),
+      .cfg            (cfg),
+      .irq            (irq)
+  );
 
   // Collect what the missing units will read
   logic unused_inputs;
