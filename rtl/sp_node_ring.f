@@ -18,6 +18,7 @@ rtl/if/sp_wb_if.sv
 -f rtl/cache/cache.f
 -f rtl/home/home.f
 -f rtl/io/io.f
+-f rtl/regs/regs.f
 
 // Top
 rtl/top/sp_node.sv

@@ -19,6 +19,7 @@ rtl/sva/sp_msg_router_checker.sv
 -f rtl/cache/cache.f
 -f rtl/home/home.f
 -f rtl/io/io.f
+-f rtl/regs/regs.f
 
 // Top
 rtl/top/sp_node.sv

@@ -55,77 +55,77 @@ module sp_node
     output logic [NUM_CORES-1:0] core_active,
 
     // Ring link to the next node, clockwise flits out
-    output flit_t                  east_out_flit,
-    output logic                   east_out_valid,
-    output msg_class_e             east_out_class,
-    output logic                   east_out_last,
-    output logic [NUM_CLASSES-1:0] east_out_credit,
-    output logic                   east_out_wake,
-    output logic                   east_out_ready,
+    output flit_t                        east_out_flit,
+    output logic                         east_out_valid,
+    output msg_class_e                   east_out_class,
+    output logic                         east_out_last,
+    output logic       [NUM_CLASSES-1:0] east_out_credit,
+    output logic                         east_out_wake,
+    output logic                         east_out_ready,
 
     // Ring link from the next node, counter-clockwise flits in
-    input flit_t                  east_in_flit,
-    input logic                   east_in_valid,
-    input msg_class_e             east_in_class,
-    input logic                   east_in_last,
-    input logic [NUM_CLASSES-1:0] east_in_credit,
-    input logic                   east_in_wake,
-    input logic                   east_in_ready,
+    input flit_t                        east_in_flit,
+    input logic                         east_in_valid,
+    input msg_class_e                   east_in_class,
+    input logic                         east_in_last,
+    input logic       [NUM_CLASSES-1:0] east_in_credit,
+    input logic                         east_in_wake,
+    input logic                         east_in_ready,
 
     // Ring link to the previous node, counter-clockwise flits out
-    output flit_t                  west_out_flit,
-    output logic                   west_out_valid,
-    output msg_class_e             west_out_class,
-    output logic                   west_out_last,
-    output logic [NUM_CLASSES-1:0] west_out_credit,
-    output logic                   west_out_wake,
-    output logic                   west_out_ready,
+    output flit_t                        west_out_flit,
+    output logic                         west_out_valid,
+    output msg_class_e                   west_out_class,
+    output logic                         west_out_last,
+    output logic       [NUM_CLASSES-1:0] west_out_credit,
+    output logic                         west_out_wake,
+    output logic                         west_out_ready,
 
     // Ring link from the previous node, clockwise flits in
-    input flit_t                  west_in_flit,
-    input logic                   west_in_valid,
-    input msg_class_e             west_in_class,
-    input logic                   west_in_last,
-    input logic [NUM_CLASSES-1:0] west_in_credit,
-    input logic                   west_in_wake,
-    input logic                   west_in_ready,
+    input flit_t                        west_in_flit,
+    input logic                         west_in_valid,
+    input msg_class_e                   west_in_class,
+    input logic                         west_in_last,
+    input logic       [NUM_CLASSES-1:0] west_in_credit,
+    input logic                         west_in_wake,
+    input logic                         west_in_ready,
 
     // Memory AXI4 master, write address
     output logic [MEM_ID_BITS-1:0] m_axi_awid,
-    output logic [PA_BITS-1:0]     m_axi_awaddr,
-    output logic [7:0]             m_axi_awlen,
-    output logic [2:0]             m_axi_awsize,
-    output logic [1:0]             m_axi_awburst,
+    output logic [    PA_BITS-1:0] m_axi_awaddr,
+    output logic [            7:0] m_axi_awlen,
+    output logic [            2:0] m_axi_awsize,
+    output logic [            1:0] m_axi_awburst,
     output logic                   m_axi_awvalid,
     input  logic                   m_axi_awready,
 
     // Memory write data
-    output logic [MEM_DATA_BITS-1:0]   m_axi_wdata,
+    output logic [  MEM_DATA_BITS-1:0] m_axi_wdata,
     output logic [MEM_DATA_BITS/8-1:0] m_axi_wstrb,
     output logic                       m_axi_wlast,
-    output logic [MEM_USER_BITS-1:0]   m_axi_wuser,
+    output logic [  MEM_USER_BITS-1:0] m_axi_wuser,
     output logic                       m_axi_wvalid,
     input  logic                       m_axi_wready,
 
     // Memory write response
     input  logic [MEM_ID_BITS-1:0] m_axi_bid,
-    input  logic [1:0]             m_axi_bresp,
+    input  logic [            1:0] m_axi_bresp,
     input  logic                   m_axi_bvalid,
     output logic                   m_axi_bready,
 
     // Memory read address
     output logic [MEM_ID_BITS-1:0] m_axi_arid,
-    output logic [PA_BITS-1:0]     m_axi_araddr,
-    output logic [7:0]             m_axi_arlen,
-    output logic [2:0]             m_axi_arsize,
-    output logic [1:0]             m_axi_arburst,
+    output logic [    PA_BITS-1:0] m_axi_araddr,
+    output logic [            7:0] m_axi_arlen,
+    output logic [            2:0] m_axi_arsize,
+    output logic [            1:0] m_axi_arburst,
     output logic                   m_axi_arvalid,
     input  logic                   m_axi_arready,
 
     // Memory read data
-    input  logic [MEM_ID_BITS-1:0]   m_axi_rid,
+    input  logic [  MEM_ID_BITS-1:0] m_axi_rid,
     input  logic [MEM_DATA_BITS-1:0] m_axi_rdata,
-    input  logic [1:0]               m_axi_rresp,
+    input  logic [              1:0] m_axi_rresp,
     input  logic                     m_axi_rlast,
     input  logic [MEM_USER_BITS-1:0] m_axi_ruser,
     input  logic                     m_axi_rvalid,
@@ -133,16 +133,16 @@ module sp_node
 
     // I/O AXI4 slave, write address
     input  logic [IO_ID_BITS-1:0] s_axi_awid,
-    input  logic [PA_BITS-1:0]    s_axi_awaddr,
-    input  logic [7:0]            s_axi_awlen,
-    input  logic [2:0]            s_axi_awsize,
-    input  logic [1:0]            s_axi_awburst,
+    input  logic [   PA_BITS-1:0] s_axi_awaddr,
+    input  logic [           7:0] s_axi_awlen,
+    input  logic [           2:0] s_axi_awsize,
+    input  logic [           1:0] s_axi_awburst,
     input  logic                  s_axi_awlock,
     input  logic                  s_axi_awvalid,
     output logic                  s_axi_awready,
 
     // I/O write data
-    input  logic [IO_DATA_BITS-1:0]   s_axi_wdata,
+    input  logic [  IO_DATA_BITS-1:0] s_axi_wdata,
     input  logic [IO_DATA_BITS/8-1:0] s_axi_wstrb,
     input  logic                      s_axi_wlast,
     input  logic                      s_axi_wvalid,
@@ -150,24 +150,24 @@ module sp_node
 
     // I/O write response
     output logic [IO_ID_BITS-1:0] s_axi_bid,
-    output logic [1:0]            s_axi_bresp,
+    output logic [           1:0] s_axi_bresp,
     output logic                  s_axi_bvalid,
     input  logic                  s_axi_bready,
 
     // I/O read address
     input  logic [IO_ID_BITS-1:0] s_axi_arid,
-    input  logic [PA_BITS-1:0]    s_axi_araddr,
-    input  logic [7:0]            s_axi_arlen,
-    input  logic [2:0]            s_axi_arsize,
-    input  logic [1:0]            s_axi_arburst,
+    input  logic [   PA_BITS-1:0] s_axi_araddr,
+    input  logic [           7:0] s_axi_arlen,
+    input  logic [           2:0] s_axi_arsize,
+    input  logic [           1:0] s_axi_arburst,
     input  logic                  s_axi_arlock,
     input  logic                  s_axi_arvalid,
     output logic                  s_axi_arready,
 
     // I/O read data
-    output logic [IO_ID_BITS-1:0]   s_axi_rid,
+    output logic [  IO_ID_BITS-1:0] s_axi_rid,
     output logic [IO_DATA_BITS-1:0] s_axi_rdata,
-    output logic [1:0]              s_axi_rresp,
+    output logic [             1:0] s_axi_rresp,
     output logic                    s_axi_rlast,
     output logic                    s_axi_rvalid,
     input  logic                    s_axi_rready,
@@ -193,9 +193,8 @@ module sp_node
 
   localparam int BANKS = cfg_banks(SIZE);
 
-  // Settings until the register block is wired in
+  // Settings from the register block
   cfg_t cfg;
-  assign cfg = CFG_DEFAULT;
 
   // Cache domain reset, held by the power manager while the cache is off
   logic rst_cache;
@@ -597,19 +596,40 @@ module sp_node
       .err          (mem_err)
   );
 
-  // Hold the registers and power handshake idle until their units are wired in
-  assign apb_pready = 1'b0;
-  assign apb_prdata = '0;
-  assign apb_pslverr = 1'b0;
-  assign power_accept = 1'b0;
-  assign power_deny = 1'b0;
-  assign irq = 1'b0;
+  // Registers, error logs and power controls, on the always-on reset
+  sp_regs #(
+      .RING_EN(RING_EN),
+      .SIZE   (SIZE)
+  ) u_regs (
+      .clk            (clk),
+      .rst            (rst),
+      .node_id        (node_id),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_pready     (apb_pready),
+      .apb_prdata     (apb_prdata),
+      .apb_pslverr    (apb_pslverr),
+      .init_done      (&bank_init_done),
+      .bank_err       (bank_err),
+      .core_err       (core_err),
+      .home_err       (home_err),
+      .mem_err        (mem_err),
+      .io_err         (io_err),
+      .power_req_valid(power_req_valid),
+      .power_req_on   (power_req_on),
+      .power_accept   (power_accept),
+      .power_deny     (power_deny),
+      .cfg            (cfg),
+      .irq            (irq)
+  );
 
   // Collect what the missing units will read
   logic unused_inputs;
-  assign unused_inputs = ^{io_err, apb_psel, apb_penable, apb_pwrite, apb_paddr,
-      apb_pwdata, power_req_valid, power_req_on, bank_err, bank_gate_enable, core_err, home_err,
-      mem_err, home_gate_enable, ring_gate_enable, snoop_rsp.ready, cache_snp_in.valid, cache_snp_in.hdr, cache_snp_in.data,
+  assign unused_inputs = ^{bank_gate_enable, home_gate_enable, ring_gate_enable,
+      snoop_rsp.ready, cache_snp_in.valid, cache_snp_in.hdr, cache_snp_in.data,
       engine_gate_enable};
 
 endmodule
