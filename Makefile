@@ -101,8 +101,10 @@ mutants:
 	@scripts/mutants.sh run
 
 # ORFS runs from a folder of its own under build/syn
+# On a shared machine, set ORFS_CORES lower than the core count to leave room for other builds.
+ORFS_CORES ?= $(shell nproc)
 ORFS_FLAGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	SP_ROOT=$(CURDIR) NUM_CORES=$$(nproc)
+	SP_ROOT=$(CURDIR) NUM_CORES=$(ORFS_CORES)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }

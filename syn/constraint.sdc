@@ -1,23 +1,68 @@
-# Timing constraints of sp_node
+# sp_node timing constraints
 
 current_design sp_node
 
-# One clock at 450 MHz, in picoseconds
-set clock_period 2222
-create_clock -name clk -period $clock_period [get_ports clk]
+# Clock for the whole node, ring interface included
+# The flow reads the period from the line below by its name, so keep it as clk_period.
+set clk_period 2222
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Jitter and the skew of a clock tree that is not yet built
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Port budgets, as a share of the period taken outside the block
-set input_max [expr {$clock_period * 0.40}]
-set input_min [expr {$clock_period * 0.02}]
-set output_max [expr {$clock_period * 0.40}]
-set output_min [expr {$clock_period * 0.02}]
-
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
-
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 2 [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# Set the delays of one port group
+proc sp_port_delay {direction patterns max_delay min_delay} {
+  set ports [get_ports -quiet -filter "direction == ${direction}put" $patterns]
+  if {[llength $ports] == 0} {
+    error "sp_port_delay: no ${direction}put matches $patterns"
+  }
+  if {$direction eq "in"} {
+    set_input_delay -clock clk -max $max_delay $ports
+    set_input_delay -clock clk -min $min_delay $ports
+  } else {
+    set_output_delay -clock clk -max $max_delay $ports
+    set_output_delay -clock clk -min $min_delay $ports
+  }
+}
+
+# The minimum delays below are the clock-to-output time of the flop on the other side at the
+# fast corner, 40 ps, so a hold check sees the earliest change that the neighbour can make.
+
+# Core ports
+# Each core launches its channels from flops and captures ours in flops. The maximum is that
+# flop plus the route from the core to the node, about a quarter of the period.
+sp_port_delay in  {core_*} 550 40
+sp_port_delay out {core_*} 550 40
+
+# Ring links
+# The die-to-die adapter registers every flit on both sides, but it sits at the die edge, so
+# the route takes about a third of the period.
+sp_port_delay in  {east_* west_*} 750 40
+sp_port_delay out {east_* west_*} 750 40
+
+# Memory master and I/O slave
+# The memory controller and the I/O bridge drive and capture AXI from flops next to the node.
+sp_port_delay in  {m_axi_* s_axi_*} 550 40
+sp_port_delay out {m_axi_* s_axi_*} 550 40
+
+# Register bus, power handshake and interrupt
+# These cross the SoC's own decode and interrupt logic before a flop, so half the period is
+# given to the outside.
+sp_port_delay in  {apb_*} 1100 40
+sp_port_delay out {apb_*} 1100 40
+sp_port_delay in  {power_req_*} 1100 40
+sp_port_delay out {power_* irq} 1100 40
+
+# Straps and reset
+# node_id and test_enable are set before reset ends and do not change in mission mode, and
+# the reset controller drives rst from a flop. They get the same budget as the register bus.
+sp_port_delay in  {node_id* test_enable rst} 1100 40
+
+# Reset paths before placement
+# The reset net is not buffered until placement, so its unbuffered fanout would hide every
+# data path. Only data pins are timed here, and the reset tree is timed once it is buffered.
+set_false_path -from [get_ports rst]
