@@ -68,7 +68,7 @@ check_top() {
     echo "tee -q -o $out/$label.latches select -list t:\$*latch* sp_clock_gate* %d"
     echo "flatten"
     echo "tee -q -o $out/$label.check check -noinit"
-    echo "tee -q -o $out/$label.stat stat"
+    echo "tee -o $out/$label.count select -count t:*"
   } > "$script"
 
   local status=0
@@ -85,7 +85,7 @@ check_top() {
   local latches undriven cells problems
   latches=$(grep -c / "$out/$label.latches" 2> /dev/null || true)
   undriven=$(grep -c . "$out/$label.undriven" 2> /dev/null || true)
-  cells=$(awk '/cells$/{ total = $1 } END{ print total + 0 }' "$out/$label.stat" 2> /dev/null || echo 0)
+  cells=$(awk '/objects\.$/{ total = $1 } END{ print total + 0 }' "$out/$label.count" 2> /dev/null || echo 0)
   problems=$(grep -o 'Found and reported [0-9]* problems' "$out/$label.check" 2> /dev/null |
     grep -o '[0-9]*' || echo "?")
 
