@@ -10,9 +10,18 @@ SIZES := full layout
 COMBINATIONS := $(foreach b,$(BUILDS),$(foreach s,$(SIZES),$(b)-$(s)))
 
 # Tests run side by side, each Verilator build on two jobs
-JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+CORES := $(shell nproc)
+JOBS ?= $(shell n=$(CORES); echo $$(( n > 3 ? n / 2 : 1 )))
 
 VERILATOR ?= verilator
+
+# Compile through ccache when it is installed. Mutant copies of the tree set CCACHE_DIR to the
+# cache of the main tree, so each of them compiles only the module that it changes.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+endif
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -x-initial unique -x-assign unique \
 	-j 2 rtl/lint_waivers.vlt
 SIM_FLAGS := +verilator+rand+reset+2
@@ -30,7 +39,11 @@ include $(sort $(wildcard dv/*/unit.mk))
 # Model targets are those of model/model.mk unless it lists them itself
 MODEL_TARGETS ?= $(shell sed -n 's/^\(model-[A-Za-z0-9_-]*\):.*/\1/p' model/model.mk 2> /dev/null)
 
-.PHONY: help lint elab test perf model mutants synth pnr clean \
+# Mutants with an equivalence proof in formal/equiv
+EQUIV_MUTANTS := $(sort $(patsubst formal/equiv/%.eqy,%,$(wildcard formal/equiv/M*.eqy)))
+
+.PHONY: help lint elab test perf model mutants equiv synth pnr clean \
+	$(addprefix equiv-,$(EQUIV_MUTANTS)) \
 	$(addprefix lint-,$(COMBINATIONS) lib) $(addprefix elab-,$(COMBINATIONS) lib)
 
 help:
@@ -41,13 +54,22 @@ help:
 	@echo "  perf     performance measurements"
 	@echo "  model    Murphi models checked with rumur"
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
+	@echo "  equiv    eqy proofs of the mutants waived as equivalent"
 	@echo "  synth    ORFS synthesis and timing at full size"
 	@echo "  pnr      ORFS place and route at layout size"
 	@echo "  clean    remove build/"
 	@echo "  <test>   one test by name: $(TEST_TARGETS) $(PERF_TARGETS)"
 
-# Lint and elaboration of each build and size
-lint: $(addprefix lint-,lib $(COMBINATIONS))
+# Print the time a step took, keeping its exit status
+step_time = echo "time $(1): $$(( $$(date +%s) - start )) s on $(CORES) cores, load $$(cut -d ' ' -f 1 /proc/loadavg)"
+
+# Lint and elaboration of each build and size, full sizes first because they take longest
+CHECK_ORDER := lib $(filter %-full,$(COMBINATIONS)) $(filter-out %-full,$(COMBINATIONS))
+
+lint:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix lint-,$(CHECK_ORDER)) || status=1; \
+	$(call step_time,lint); exit $$status
 
 $(addprefix lint-,$(COMBINATIONS)): lint-%:
 	@scripts/lint.sh $(subst -, ,$*)
@@ -55,7 +77,10 @@ $(addprefix lint-,$(COMBINATIONS)): lint-%:
 lint-lib:
 	@scripts/lint.sh lib
 
-elab: $(addprefix elab-,lib $(COMBINATIONS))
+elab:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix elab-,$(CHECK_ORDER)) || status=1; \
+	$(call step_time,elab); exit $$status
 
 $(addprefix elab-,$(COMBINATIONS)): elab-%:
 	@scripts/elab.sh $(subst -, ,$*)
@@ -64,28 +89,52 @@ elab-lib:
 	@scripts/elab.sh lib
 
 # Verilator tests: a fragment sets <test>_TOP, <test>_FILES and optionally <test>_FLAGS,
-# <test>_ARGS and <test>_TIMEOUT, and adds the name to VERILATOR_TESTS
-define verilator_test
-.PHONY: $(1)
-$(1):
+# <test>_ARGS and <test>_TIMEOUT, and adds the name to VERILATOR_TESTS.
+# Tests with the same top, files and flags share one build, named after the first of them.
+verilator_key = x$(strip $($(1)_TOP) $($(1)_FILES) $($(1)_FLAGS))x
+same_text = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
+verilator_owner = $(firstword $(foreach u,$(VERILATOR_TESTS),\
+	$(if $(call same_text,$(call verilator_key,$(u)),$(call verilator_key,$(1))),$(u))))
+
+define verilator_build
+.PHONY: $(1)_build
+$(1)_build:
 	@mkdir -p $(BUILD_DIR)/test/$(1)
-	@rm -f $(BUILD_DIR)/test/$(1)/result
 	@echo "build $(1)"
 	@$(VERILATOR) $(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/test/$(1)/obj -o sim $$($(1)_FILES) \
 		> $(BUILD_DIR)/test/$(1)/build.log 2>&1 || { \
 		grep -E "^%Error" $(BUILD_DIR)/test/$(1)/build.log | head -n 20; \
-		echo "FAIL $(1): build error" | tee $(BUILD_DIR)/test/$(1)/result; exit 1; }
-	@scripts/run_test.sh $(1) $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) \
-		$(BUILD_DIR)/test/$(1)/obj/sim $(SIM_FLAGS) $$($(1)_ARGS)
+		rm -f $(BUILD_DIR)/test/$(1)/obj/sim; }
 endef
 
-$(foreach t,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(t))))
+define verilator_test
+.PHONY: $(1)
+$(1): $(2)_build
+	@mkdir -p $(BUILD_DIR)/test/$(1)
+	@rm -f $(BUILD_DIR)/test/$(1)/result
+	@if [ -x $(BUILD_DIR)/test/$(2)/obj/sim ]; then \
+		scripts/run_test.sh $(1) $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) \
+			$(BUILD_DIR)/test/$(2)/obj/sim $(SIM_FLAGS) $$($(1)_ARGS); \
+	else \
+		echo "FAIL $(1): build error" | tee $(BUILD_DIR)/test/$(1)/result; exit 1; \
+	fi
+endef
 
-# Every test runs, and the summary decides
+VERILATOR_OWNERS := $(foreach t,$(VERILATOR_TESTS),$(call verilator_owner,$(t)))
+$(foreach t,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(t),$(call verilator_owner,$(t)))))
+$(foreach b,$(sort $(VERILATOR_OWNERS)),$(eval $(call verilator_build,$(b))))
+
+# Every test runs, and the summary decides. The top-level and home tests are started first
+# because their builds and runs are the longest.
+LONG_TESTS = $(TOP_RING_TESTS) $(TOP_SA_TESTS) $(HOME_TESTS)
+TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TEST_TARGETS))) $(filter-out $(LONG_TESTS),$(TEST_TARGETS))
+
 test:
 	@rm -f $(foreach t,$(TEST_TARGETS),$(BUILD_DIR)/test/$(t)/result)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_TARGETS) || true
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_ORDER) || true; \
+	$(call step_time,test)
 	@scripts/summary.sh dv/known_issues.txt $(TEST_TARGETS)
 
 perf:
@@ -99,6 +148,12 @@ model:
 
 mutants:
 	@scripts/mutants.sh run
+
+# Equivalence proofs of the waived mutants
+equiv: $(addprefix equiv-,$(EQUIV_MUTANTS))
+
+$(addprefix equiv-,$(EQUIV_MUTANTS)): equiv-%:
+	@scripts/equiv.sh $*
 
 # ORFS runs from a folder of its own under build/syn
 # On a shared machine, set ORFS_CORES lower than the core count to leave room for other builds.

@@ -3,6 +3,7 @@
 #
 # Usage: mutants.sh draw <unit> <count> <file>...
 #        mutants.sh run [unit]
+#        mutants.sh apply [unit], then mutants.sh report [unit] once make test has run
 # TEST=<name> on a draw fills the catching-test column of the new rows.
 # MUTANT_JOBS (default 2) and MUTANT_TIMEOUT (seconds, default 1800) control a run.
 set -euo pipefail
@@ -279,15 +280,49 @@ run_one() {
   rm -rf "$tree"
 }
 
-run() {
+# Pick the rows of one unit, or all rows
+select_rows() {
   local unit=${1:-}
   mkdir -p "$work"
   awk -F '\t' -v unit="$unit" '$0 !~ /^#/ && $1 != "id" && NF >= 7 && (unit == "" || $2 == unit)' \
     "$table" > "$work/rows.tsv"
+}
+
+# Run every catching test on the unchanged tree, results going to build/test as for make test
+baseline() {
+  local tests
+  tests=$(cut -f 7 "$work/rows.tsv" | sort -u | grep -v '^-$' || true)
+  [ -n "$tests" ] || return 0
+  echo "baseline: $(echo $tests)"
+  make --no-print-directory -k -j "${MUTANT_JOBS:-2}" -O $tests > "$work/baseline.log" 2>&1 || true
+}
+
+# Apply each row to its own copy of the tree and run its test there
+apply() {
+  local rows
+  rows=$(wc -l < "$work/rows.tsv")
+  [ "$rows" -gt 0 ] || return 0
+
+  # Every copy shares one compiler cache, so only the mutated module is compiled again
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+
+  echo "running $rows mutants, ${MUTANT_JOBS:-2} at a time"
+  export -f run_one
+  export work MUTANT_TIMEOUT
+  tr '\t' '\037' < "$work/rows.tsv" |
+    xargs -d '\n' -P "${MUTANT_JOBS:-2}" -I {} bash -c '
+      IFS=$'"'"'\037'"'"' read -r id unit file line old new test_name waiver <<< "$1"
+      echo "start $id $file:$line against $test_name"
+      run_one "$id" "$file" "$line" "$old" "$new" "$test_name"
+      echo "$id $(cat "$work/$id/status")"' _ {}
+}
+
+# Report every row from the statuses that apply left and the baseline results in build/test
+report() {
   local rows
   rows=$(wc -l < "$work/rows.tsv")
   if [ "$rows" -eq 0 ]; then
-    echo "mutants: no rows${unit:+ for $unit} in $table"
+    echo "mutants: no rows in $table for this selection"
     echo "0 passed, 0 failed"
     return 0
   fi
@@ -299,46 +334,43 @@ run() {
     exit 1
   fi
 
-  # Every catching test must pass on the unchanged tree first
-  local baseline=$work/baseline failed_baseline=0 test_name
-  rm -rf "$baseline"
-  mkdir -p "$baseline/tree"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$baseline/tree"
+  # Every catching test must pass on the unchanged tree
+  local failed_baseline=0 test_name result
   for test_name in $(cut -f 7 "$work/rows.tsv" | sort -u); do
-    echo "baseline $test_name"
-    if [ "$test_name" = "-" ] ||
-      ! (cd "$baseline/tree" && make --no-print-directory "$test_name") > "$baseline/$test_name.log" 2>&1; then
-      echo "mutants: $test_name does not pass on the unchanged tree"
-      failed_baseline=1
-    fi
+    result=$(head -n 1 "build/test/$test_name/result" 2> /dev/null || echo "no result")
+    case $result in
+      PASS*) ;;
+      *)
+        echo "mutants: $test_name does not pass on the unchanged tree ($result)"
+        failed_baseline=1
+        ;;
+    esac
   done
-  rm -rf "$baseline/tree"
-  [ "$failed_baseline" -eq 0 ] || exit 1
 
-  echo "running $rows mutants, ${MUTANT_JOBS:-2} at a time"
-  export -f run_one
-  export work MUTANT_TIMEOUT
-  tr '\t' '\037' < "$work/rows.tsv" |
-    xargs -d '\n' -P "${MUTANT_JOBS:-2}" -I {} bash -c '
-      IFS=$'"'"'\037'"'"' read -r id unit file line old new test_name waiver <<< "$1"
-      echo "start $id $file:$line against $test_name"
-      run_one "$id" "$file" "$line" "$old" "$new" "$test_name"
-      echo "$id $(cat "$work/$id/status")"' _ {}
-
-  # Report every row, and fail on any survivor that is not waived
-  local killed=0 open=0 id row_unit file line old new test_name waiver status
+  # A waived row counts only while its equivalence proof passes. A proof that has already run
+  # (make equiv) is read from its result, and any other is run here.
+  local killed=0 open=0 id row_unit file line old new waiver status proof
   while IFS=$'\t' read -r id row_unit file line old new test_name waiver; do
     status=$(cat "$work/$id/status" 2> /dev/null || echo "no result")
+    proof=""
+    if [ "$status" != killed ] && [ -n "$waiver" ]; then
+      [ -f "build/equiv/$id/result" ] || scripts/equiv.sh "$id" > /dev/null 2>&1 < /dev/null || true
+      proof=$(head -n 1 "build/equiv/$id/result" 2> /dev/null || echo "FAIL equiv $id: no result")
+      echo "$proof"
+    fi
     if [ "$status" = killed ]; then
       killed=$((killed + 1))
-    elif [ -n "$waiver" ]; then
+    elif [ -n "$waiver" ] && [ "${proof%% *}" = PASS ]; then
       echo "$id $row_unit $file:$line $status, waived: $waiver"
       killed=$((killed + 1))
     else
-      echo "$id $row_unit $file:$line $status against $test_name"
+      echo "$id $row_unit $file:$line $status against $test_name${waiver:+, waiver not proved}"
       open=$((open + 1))
     fi
   done < "$work/rows.tsv"
+  if [ "$failed_baseline" -ne 0 ]; then
+    open=$((open + 1))
+  fi
   echo "$killed passed, $open failed"
   [ "$open" -eq 0 ]
 }
@@ -350,11 +382,22 @@ case ${1:-} in
     draw "$@"
     ;;
   run)
-    shift
-    run "$@"
+    select_rows "${2:-}"
+    rm -f build/equiv/*/result
+    baseline
+    apply
+    report
+    ;;
+  apply)
+    select_rows "${2:-}"
+    apply
+    ;;
+  report)
+    select_rows "${2:-}"
+    report
     ;;
   *)
-    echo "usage: mutants.sh draw <unit> <count> <file>... | run [unit]" >&2
+    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [unit]" >&2
     exit 2
     ;;
 esac
