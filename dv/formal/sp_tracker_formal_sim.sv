@@ -1,0 +1,345 @@
+// Miss tracker match harness under random stimulus
+
+module sp_tracker_formal_sim
+  import sp_pkg::*;
+  import sp_bank_pkg::*;
+;
+
+  localparam size_e SIZE = SIZE_LAYOUT;
+  localparam int CYCLES = 20000;
+  localparam int RESET_CYCLE = 9000;
+  localparam int REPORT_CYCLES = 5000;
+  localparam int BANK_BITS = cfg_bank_bits(SIZE);
+  localparam int SET_BITS = cfg_set_bits(SIZE);
+
+  logic clk;
+  logic rst;
+  cfg_t cfg;
+  node_id_t node_id;
+  logic [NUM_CORES-1:0] head_valid;
+  core_req_t [NUM_CORES-1:0] head;
+  logic [NUM_CORES-1:0] hint_valid;
+  line_addr_t [NUM_CORES-1:0] hint_addr;
+  line_data_t slot_data;
+  cq_mask_t queue_valid;
+  core_req_t [CQ_ENTRIES-1:0] queue_req;
+  cq_mask_t queue_ready;
+  cq_index_t queue_pick;
+  core_mask_t engine_hold;
+  tracker_mask_t engine_sent;
+  tracker_mask_t victim_sent;
+  tracker_mask_t engine_done;
+  core_mask_t engine_shared;
+  logic engine_dirty;
+  tracker_mask_t victim_done;
+  logic victim_dirty;
+  line_data_t done_data;
+  logic [FULL_WB_ENTRIES-1:0] wb_entry_valid;
+  line_addr_t [FULL_WB_ENTRIES-1:0] wb_entry_addr;
+  logic [1:0] victim_hold_valid;
+  line_addr_t [1:0] victim_hold_addr;
+  logic victim_free;
+  logic [NUM_CORES-1:0] ack_valid;
+  core_txn_t [NUM_CORES-1:0] ack_txn;
+  logic home_req_ready;
+  logic home_rsp_valid;
+  msg_hdr_t home_rsp_hdr;
+  line_data_t home_rsp_data;
+  line_data_t read_data;
+  poison_t read_poison;
+  logic read_corrected;
+  logic read_uncorrected;
+  logic [$clog2(RSP_QUEUE_DEPTH+1)-1:0] rsp_count;
+
+  sp_tracker_formal #(
+      .SIZE(SIZE)
+  ) u_harness (
+      .clk              (clk),
+      .rst_in           (rst),
+      .cfg_in           (cfg),
+      .node_id          (node_id),
+      .head_valid_in    (head_valid),
+      .head_in          (head),
+      .hint_valid_in    (hint_valid),
+      .hint_addr_in     (hint_addr),
+      .slot_data        (slot_data),
+      .queue_valid      (queue_valid),
+      .queue_req_in     (queue_req),
+      .queue_ready_in   (queue_ready),
+      .queue_pick       (queue_pick),
+      .engine_hold      (engine_hold),
+      .engine_sent      (engine_sent),
+      .victim_sent      (victim_sent),
+      .engine_done      (engine_done),
+      .engine_shared    (engine_shared),
+      .engine_dirty     (engine_dirty),
+      .victim_done      (victim_done),
+      .victim_dirty     (victim_dirty),
+      .done_data        (done_data),
+      .wb_entry_valid   (wb_entry_valid),
+      .wb_entry_addr    (wb_entry_addr),
+      .victim_hold_valid(victim_hold_valid),
+      .victim_hold_addr (victim_hold_addr),
+      .victim_free      (victim_free),
+      .ack_valid_in     (ack_valid),
+      .ack_txn_in       (ack_txn),
+      .home_req_ready   (home_req_ready),
+      .home_rsp_valid   (home_rsp_valid),
+      .home_rsp_hdr     (home_rsp_hdr),
+      .home_rsp_data    (home_rsp_data),
+      .read_data        (read_data),
+      .read_poison      (read_poison),
+      .read_corrected   (read_corrected),
+      .read_uncorrected (read_uncorrected),
+      .rsp_count_in     (rsp_count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // A few lines of bank 0 in two sets, so that requests meet
+  function automatic line_addr_t random_line();
+    line_addr_t addr;
+    addr = '0;
+    addr[BANK_BITS] = 1'($urandom_range(1));
+    addr[BANK_BITS+SET_BITS+:3] = 3'($urandom_range(7));
+    return addr;
+  endfunction
+
+  function automatic core_req_t random_request(int core);
+    core_req_t req;
+    req.core = core_id_t'(core);
+    req.txn  = core_txn_t'($urandom_range(15));
+    req.addr = random_line();
+    req.slot = wb_slot_t'($urandom_range(WB_SLOTS - 1));
+    case ($urandom_range(9))
+      0, 1, 2, 3: req.op = CORE_RD_SHARED;
+      4, 5, 6:    req.op = CORE_RD_UNIQUE;
+      7:          req.op = CORE_UPGRADE;
+      8:          req.op = CORE_WB_DIRTY;
+      default:    req.op = CORE_EVICT_CLEAN;
+    endcase
+    return req;
+  endfunction
+
+  // Answer a tracker waiting on its home request
+  task automatic pick_answer();
+    int waiting[$];
+    int t;
+    for (int i = 0; i < TRACKERS_PER_BANK; i++) begin
+      if (u_harness.trackers[i].busy && (u_harness.trackers[i].home == HOME_SENT)) begin
+        waiting.push_back(i);
+      end
+    end
+    if (waiting.size() == 0) begin
+      return;
+    end
+    t = waiting[$urandom_range(waiting.size() - 1)];
+    home_rsp_valid = 1'b1;
+    home_rsp_hdr = '0;
+    home_rsp_hdr.txn = txn_t'(t);
+    home_rsp_hdr.addr = u_harness.trackers[t].addr;
+    home_rsp_hdr.state = ($urandom_range(1) != 0) ? STATE_S : STATE_E;
+    if ($urandom_range(4) == 0) begin
+      home_rsp_hdr.msg_type = MSG_RETRY;
+    end else if (u_harness.trackers[t].home_type == MSG_UPGRADE) begin
+      home_rsp_hdr.msg_type = MSG_GRANT_E;
+    end else begin
+      home_rsp_hdr.msg_type = MSG_DATA;
+      home_rsp_hdr.has_data = 1'b1;
+    end
+  endtask
+
+  int cycle;
+  int seed;
+  int allocations;
+  int completions;
+  int merges;
+  int waits;
+  string test_name;
+  tracker_mask_t busy_q;
+
+  // Handshakes as taken at the clock edge
+  logic [NUM_CORES-1:0] head_taken;
+  logic [NUM_CORES-1:0] hint_taken;
+  logic home_taken;
+
+  always @(posedge clk) begin
+    head_taken <= head_valid & u_harness.head_pop;
+    hint_taken <= hint_valid & u_harness.hint_pop;
+    home_taken <= home_rsp_valid && u_harness.home_rsp.ready;
+  end
+
+  // Count what the properties saw
+  always @(posedge clk) begin
+    busy_q <= u_harness.tracker_busy;
+    if (!rst) begin
+      allocations += int'(u_harness.alloc_valid);
+      merges += int'(u_harness.merge_valid);
+      waits += int'(u_harness.queue_insert_valid && (u_harness.queue_insert_wait == WAIT_TRACKER));
+      completions += $countones(busy_q & ~u_harness.tracker_busy);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("name=%s", test_name)) begin
+      test_name = "formal_tracker_sim";
+    end
+    void'($urandom(seed));
+    $display("%s: seed %0d", test_name, seed);
+
+    allocations = 0;
+    completions = 0;
+    merges = 0;
+    waits = 0;
+    cfg = CFG_DEFAULT;
+    node_id = '0;
+    rst = 1'b1;
+    head_valid = '0;
+    head = '0;
+    hint_valid = '0;
+    hint_addr = '0;
+    slot_data = '0;
+    queue_valid = '0;
+    queue_req = '0;
+    queue_ready = '0;
+    queue_pick = '0;
+    engine_hold = '0;
+    engine_sent = '0;
+    victim_sent = '0;
+    engine_done = '0;
+    engine_shared = '0;
+    engine_dirty = 1'b0;
+    victim_done = '0;
+    victim_dirty = 1'b0;
+    done_data = '0;
+    wb_entry_valid = '0;
+    wb_entry_addr = '0;
+    victim_hold_valid = '0;
+    victim_hold_addr = '0;
+    victim_free = 1'b1;
+    ack_valid = '0;
+    ack_txn = '0;
+    home_req_ready = 1'b0;
+    home_rsp_valid = 1'b0;
+    home_rsp_hdr = '0;
+    home_rsp_data = '0;
+    read_data = '0;
+    read_poison = '0;
+    read_corrected = 1'b0;
+    read_uncorrected = 1'b0;
+    rsp_count = '0;
+
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+
+      // Reset at the start and once in mid-traffic
+      rst = (cycle < 3) || ((cycle >= RESET_CYCLE) && (cycle < RESET_CYCLE + 2));
+
+      // Core requests and hints stay until taken, as in the input queues
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (!head_valid[c] || head_taken[c]) begin
+          head_valid[c] = $urandom_range(5) == 0;
+          head[c] = random_request(c);
+        end
+        if (!hint_valid[c] || hint_taken[c]) begin
+          hint_valid[c] = $urandom_range(31) == 0;
+          hint_addr[c] = random_line();
+        end
+      end
+
+      // Conflict queue entries come and go
+      for (int e = 0; e < CQ_ENTRIES; e++) begin
+        if ($urandom_range(15) == 0) begin
+          queue_valid[e] = $urandom_range(3) == 0;
+          queue_req[e] = random_request($urandom_range(NUM_CORES - 1));
+        end
+        queue_ready[e] = queue_valid[e] && ($urandom_range(3) == 0);
+      end
+      queue_pick = cq_index_t'($urandom_range(CQ_ENTRIES - 1));
+
+      // Coherence engine answers the trackers that asked
+      engine_sent = '0;
+      victim_sent = '0;
+      engine_done = '0;
+      victim_done = '0;
+      for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+        if (u_harness.trackers[t].busy) begin
+          engine_sent[t] = (u_harness.trackers[t].engine == ENGINE_SEND) && ($urandom_range(1) != 0);
+          victim_sent[t] = (u_harness.trackers[t].victim == VICTIM_SNOOP) && ($urandom_range(1) != 0);
+        end
+      end
+      for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+        if (u_harness.trackers[t].busy && (u_harness.trackers[t].engine == ENGINE_WAIT) &&
+            (engine_done == '0) && ($urandom_range(3) == 0)) begin
+          engine_done[t] = 1'b1;
+        end
+        if (u_harness.trackers[t].busy && (u_harness.trackers[t].victim == VICTIM_WAIT) &&
+            (victim_done == '0) && ($urandom_range(3) == 0)) begin
+          victim_done[t] = 1'b1;
+        end
+      end
+      engine_shared = core_mask_t'($urandom_range(255));
+      engine_dirty = $urandom_range(3) == 0;
+      victim_dirty = $urandom_range(3) == 0;
+      engine_hold = ($urandom_range(15) == 0) ? core_mask_t'($urandom_range(255)) : '0;
+
+      // Home answers, held until the trackers take them
+      home_req_ready = $urandom_range(3) != 0;
+      if (rst || (home_rsp_valid && home_taken)) begin
+        home_rsp_valid = 1'b0;
+      end
+      if (!home_rsp_valid && !rst && ($urandom_range(3) == 0)) begin
+        pick_answer();
+      end
+
+      // Cores acknowledge their fills
+      for (int c = 0; c < NUM_CORES; c++) begin
+        ack_valid[c] = 1'b0;
+        for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+          if (u_harness.trackers[t].busy && u_harness.trackers[t].ack_pending[c] &&
+              ($urandom_range(3) == 0)) begin
+            ack_valid[c] = 1'b1;
+            ack_txn[c] = u_harness.trackers[t].txns[c];
+          end
+        end
+      end
+
+      // Victim register, writeback buffer and response queue
+      victim_free = $urandom_range(7) != 0;
+      for (int h = 0; h < 2; h++) begin
+        victim_hold_valid[h] = $urandom_range(15) == 0;
+        victim_hold_addr[h] = random_line();
+      end
+      for (int e = 0; e < FULL_WB_ENTRIES; e++) begin
+        wb_entry_valid[e] = $urandom_range(63) == 0;
+        wb_entry_addr[e] = random_line();
+      end
+      rsp_count = 3'($urandom_range(RSP_QUEUE_DEPTH));
+
+      if ((cycle + 1) % REPORT_CYCLES == 0) begin
+        $display("%s: cycle %0d, %0d allocations, %0d completions, %0d merges, %0d waits",
+                 test_name, cycle + 1, allocations, completions, merges, waits);
+      end
+    end
+
+    if (allocations < 100) begin
+      $display("FAIL %s: only %0d allocations", test_name, allocations);
+    end else if (completions < 50) begin
+      $display("FAIL %s: only %0d completions", test_name, completions);
+    end else if (waits == 0) begin
+      $display("FAIL %s: no lookup waited on a tracker", test_name);
+    end else if (merges == 0) begin
+      $display("FAIL %s: no read merged into a tracker", test_name);
+    end else begin
+      $display("PASS %s", test_name);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Run one SymbiYosys task and print its verdict
+#
+# Usage: prove.sh <name> <sby-file> <task> <work-prefix>
+set -uo pipefail
+
+name=$1
+sby_file=$2
+task=$3
+prefix=$4
+start=$(date +%s)
+
+echo "$name: task $task of $sby_file"
+
+# Show the engine verdicts and keep the full log in the work folder
+sby -f --prefix "$prefix" "$sby_file" "$task" 2>&1 |
+  grep --line-buffered -E "summary:|DONE|Assert failed|Unreached cover|ERROR"
+status_line=$(grep -h "DONE (" "${prefix}_${task}/logfile.txt" 2>/dev/null | tail -n 1)
+
+echo "$name: $(($(date +%s) - start)) s"
+case $status_line in
+  *"DONE (PASS"*) echo "PASS $name" ;;
+  "") echo "FAIL $name: sby did not finish" ;;
+  *) echo "FAIL $name: ${status_line##*DONE }" ;;
+esac
