@@ -40,6 +40,7 @@ help:
 	@echo "  test     unit and top-level tests, closing with 'N passed, N failed'"
 	@echo "  perf     performance measurements"
 	@echo "  model    Murphi models checked with rumur"
+	@echo "  formal   SymbiYosys proofs of the ring stop and the miss trackers"
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
 	@echo "  synth    ORFS synthesis and timing at full size"
 	@echo "  pnr      ORFS place and route at layout size"

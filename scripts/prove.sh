@@ -18,8 +18,9 @@ sby -f --prefix "$prefix" "$sby_file" "$task" 2>&1 |
 status_line=$(grep -h "DONE (" "${prefix}_${task}/logfile.txt" 2>/dev/null | tail -n 1)
 
 echo "$name: $(($(date +%s) - start)) s"
+# A task passes when sby returns 0, which a reach task does only when it finds its trace
 case $status_line in
-  *"DONE (PASS"*) echo "PASS $name" ;;
+  *"rc=0)"*) echo "PASS $name" ;;
   "") echo "FAIL $name: sby did not finish" ;;
   *) echo "FAIL $name: ${status_line##*DONE }" ;;
 esac

@@ -29,32 +29,32 @@ module sp_tracker_formal
     input cq_index_t                  queue_pick,
 
     // Coherence engine, victim register and writeback buffer
-    input core_mask_t                           engine_hold,
-    input tracker_mask_t                        engine_sent,
-    input tracker_mask_t                        victim_sent,
-    input tracker_mask_t                        engine_done,
-    input core_mask_t                           engine_shared,
-    input logic                                 engine_dirty,
-    input tracker_mask_t                        victim_done,
-    input logic                                 victim_dirty,
-    input line_data_t                           done_data,
-    input logic          [FULL_WB_ENTRIES-1:0]  wb_entry_valid,
-    input line_addr_t    [FULL_WB_ENTRIES-1:0]  wb_entry_addr,
-    input logic          [                1:0]  victim_hold_valid,
-    input line_addr_t    [                1:0]  victim_hold_addr,
-    input logic                                 victim_free,
+    input core_mask_t                          engine_hold,
+    input tracker_mask_t                       engine_sent,
+    input tracker_mask_t                       victim_sent,
+    input tracker_mask_t                       engine_done,
+    input core_mask_t                          engine_shared,
+    input logic                                engine_dirty,
+    input tracker_mask_t                       victim_done,
+    input logic                                victim_dirty,
+    input line_data_t                          done_data,
+    input logic          [FULL_WB_ENTRIES-1:0] wb_entry_valid,
+    input line_addr_t    [FULL_WB_ENTRIES-1:0] wb_entry_addr,
+    input logic          [                1:0] victim_hold_valid,
+    input line_addr_t    [                1:0] victim_hold_addr,
+    input logic                                victim_free,
 
     // Cores, home and data array
-    input logic       [NUM_CORES-1:0]               ack_valid_in,
-    input core_txn_t  [NUM_CORES-1:0]               ack_txn_in,
-    input logic                                     home_req_ready,
-    input logic                                     home_rsp_valid,
-    input msg_hdr_t                                 home_rsp_hdr,
-    input line_data_t                               home_rsp_data,
-    input line_data_t                               read_data,
-    input poison_t                                  read_poison,
-    input logic                                     read_corrected,
-    input logic                                     read_uncorrected,
+    input logic       [                NUM_CORES-1:0] ack_valid_in,
+    input core_txn_t  [                NUM_CORES-1:0] ack_txn_in,
+    input logic                                       home_req_ready,
+    input logic                                       home_rsp_valid,
+    input msg_hdr_t                                   home_rsp_hdr,
+    input line_data_t                                 home_rsp_data,
+    input line_data_t                                 read_data,
+    input poison_t                                    read_poison,
+    input logic                                       read_corrected,
+    input logic                                       read_uncorrected,
     input logic       [$clog2(RSP_QUEUE_DEPTH+1)-1:0] rsp_count_in
 );
 
@@ -137,10 +137,10 @@ module sp_tracker_formal
   end
 
   // Replay one eligible conflict queue entry and count the free ones
-  cq_mask_t                             queue_eligible;
-  cq_mask_t                             queue_ready;
-  cq_mask_t                             queue_oldest;
-  logic     [          CQ_INDEX_BITS:0] queue_free_count;
+  cq_mask_t                                 queue_eligible;
+  cq_mask_t                                 queue_ready;
+  cq_mask_t                                 queue_oldest;
+  logic     [              CQ_INDEX_BITS:0] queue_free_count;
   logic     [$clog2(RSP_QUEUE_DEPTH+1)-1:0] rsp_count;
 
   always_comb begin
@@ -227,8 +227,8 @@ module sp_tracker_formal
 
   // Outputs that go nowhere in this harness
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [NUM_CORES-1:0]         head_pop;
-  logic            [NUM_CORES-1:0]         hint_pop;
+  logic            [        NUM_CORES-1:0] head_pop;
+  logic            [        NUM_CORES-1:0] hint_pop;
   wb_slot_t                                slot_read;
   logic                                    slot_free;
   wb_slot_t                                slot_free_index;
@@ -445,10 +445,10 @@ module sp_tracker_formal
 
   for (genvar t = 0; t < TRACKERS_PER_BANK; t++) begin : g_hold
     assign holds_compare[t] = tracker_busy[t] && (tracker_addr[t] == compare_addr);
-    assign holds_decide[t]  = tracker_busy[t] && (tracker_addr[t] == decide_addr);
-    assign holds_alloc[t]   = tracker_busy[t] && (tracker_addr[t] == alloc.addr);
+    assign holds_decide[t] = tracker_busy[t] && (tracker_addr[t] == decide_addr);
+    assign holds_alloc[t] = tracker_busy[t] && (tracker_addr[t] == alloc.addr);
 
-    assign entry_write[t]   = u_tracker.gen_entry[t].u_entry.write;
+    assign entry_write[t] = u_tracker.gen_entry[t].u_entry.write;
     assign entry_change[t]  = u_tracker.gen_entry[t].u_entry.next !=
         u_tracker.gen_entry[t].u_entry.tracker;
   end
@@ -497,11 +497,14 @@ module sp_tracker_formal
     end
     for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (compare_lookup && tracker_busy[t] &&
-            (set_index(tracker_addr[t]) == set_index(compare_addr)) &&
-            (way_t'(w) != tracker_way[t]) && u_pipe.tag_raw[w][TAG_BITS] &&
-            !u_pipe.disabled_ways[w] &&
-            (u_pipe.tag_raw[w][TAG_BITS-1:0] == tag_of(tracker_addr[t]))) begin
+        if (compare_lookup && tracker_busy[t] && (set_index(
+                tracker_addr[t]
+            ) == set_index(
+                compare_addr
+            )) && (way_t'(w) != tracker_way[t]) && u_pipe.tag_raw[w][TAG_BITS] &&
+                !u_pipe.disabled_ways[w] && (u_pipe.tag_raw[w][TAG_BITS-1:0] == tag_of(
+                tracker_addr[t]
+            ))) begin
           array_stray = 1'b1;
         end
       end

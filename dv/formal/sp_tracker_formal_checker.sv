@@ -21,6 +21,7 @@ module sp_tracker_formal_checker
     input logic           merge_valid,
     input tracker_index_t merge_index,
     input logic           merge_holds,
+    input logic           open_installed,
     input tracker_mask_t  entry_write,
     input tracker_mask_t  entry_change,
     input logic           array_stray
@@ -49,9 +50,12 @@ module sp_tracker_formal_checker
 
   // Merges
   merge_into_match :
-  assert property (@(posedge clk) disable iff (rst)
-      merge_valid |-> merge_holds && !alloc_valid)
+  assert property (@(posedge clk) disable iff (rst) merge_valid |-> merge_holds && !alloc_valid)
   else $error("merge into tracker %0d, which does not hold the line", merge_index);
+
+  open_not_installed :
+  assert property (@(posedge clk) disable iff (rst) !open_installed)
+  else $error("a tracker takes merges after installing its line");
 
   // Entry clock gates
   entry_gate :
@@ -82,6 +86,7 @@ bind sp_tracker_formal sp_tracker_formal_checker u_sp_tracker_formal_checker (
     .merge_valid   (merge_valid),
     .merge_index   (merge_index),
     .merge_holds   (merge_holds),
+    .open_installed(open_installed),
     .entry_write   (entry_write),
     .entry_change  (entry_change),
     .array_stray   (array_stray)

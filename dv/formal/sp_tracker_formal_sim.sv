@@ -114,7 +114,9 @@ module sp_tracker_formal_sim
     req.txn  = core_txn_t'($urandom_range(15));
     req.addr = random_line();
     req.slot = wb_slot_t'($urandom_range(WB_SLOTS - 1));
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0, 1, 2, 3: req.op = CORE_RD_SHARED;
       4, 5, 6:    req.op = CORE_RD_UNIQUE;
       7:          req.op = CORE_UPGRADE;
@@ -136,7 +138,7 @@ module sp_tracker_formal_sim
     if (waiting.size() == 0) begin
       return;
     end
-    t = waiting[$urandom_range(waiting.size() - 1)];
+    t = waiting[$urandom_range(waiting.size()-1)];
     home_rsp_valid = 1'b1;
     home_rsp_hdr = '0;
     home_rsp_hdr.txn = txn_t'(t);
@@ -249,7 +251,7 @@ module sp_tracker_formal_sim
         end
         if (!hint_valid[c] || hint_taken[c]) begin
           hint_valid[c] = $urandom_range(31) == 0;
-          hint_addr[c] = random_line();
+          hint_addr[c]  = random_line();
         end
       end
 
@@ -257,11 +259,11 @@ module sp_tracker_formal_sim
       for (int e = 0; e < CQ_ENTRIES; e++) begin
         if ($urandom_range(15) == 0) begin
           queue_valid[e] = $urandom_range(3) == 0;
-          queue_req[e] = random_request($urandom_range(NUM_CORES - 1));
+          queue_req[e]   = random_request($urandom_range(NUM_CORES - 1));
         end
         queue_ready[e] = queue_valid[e] && ($urandom_range(3) == 0);
       end
-      queue_pick = cq_index_t'($urandom_range(CQ_ENTRIES - 1));
+      queue_pick  = cq_index_t'($urandom_range(CQ_ENTRIES - 1));
 
       // Coherence engine answers the trackers that asked
       engine_sent = '0;
@@ -270,17 +272,23 @@ module sp_tracker_formal_sim
       victim_done = '0;
       for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
         if (u_harness.trackers[t].busy) begin
-          engine_sent[t] = (u_harness.trackers[t].engine == ENGINE_SEND) && ($urandom_range(1) != 0);
-          victim_sent[t] = (u_harness.trackers[t].victim == VICTIM_SNOOP) && ($urandom_range(1) != 0);
+          engine_sent[t] = (u_harness.trackers[t].engine == ENGINE_SEND) &&
+              ($urandom_range(1) != 0);
+          victim_sent[t] = (u_harness.trackers[t].victim == VICTIM_SNOOP) &&
+              ($urandom_range(1) != 0);
         end
       end
       for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
         if (u_harness.trackers[t].busy && (u_harness.trackers[t].engine == ENGINE_WAIT) &&
-            (engine_done == '0) && ($urandom_range(3) == 0)) begin
+            (engine_done == '0) && ($urandom_range(
+                3
+            ) == 0)) begin
           engine_done[t] = 1'b1;
         end
         if (u_harness.trackers[t].busy && (u_harness.trackers[t].victim == VICTIM_WAIT) &&
-            (victim_done == '0) && ($urandom_range(3) == 0)) begin
+            (victim_done == '0) && ($urandom_range(
+                3
+            ) == 0)) begin
           victim_done[t] = 1'b1;
         end
       end
@@ -302,10 +310,11 @@ module sp_tracker_formal_sim
       for (int c = 0; c < NUM_CORES; c++) begin
         ack_valid[c] = 1'b0;
         for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
-          if (u_harness.trackers[t].busy && u_harness.trackers[t].ack_pending[c] &&
-              ($urandom_range(3) == 0)) begin
+          if (u_harness.trackers[t].busy && u_harness.trackers[t].ack_pending[c] && ($urandom_range(
+                  3
+              ) == 0)) begin
             ack_valid[c] = 1'b1;
-            ack_txn[c] = u_harness.trackers[t].txns[c];
+            ack_txn[c]   = u_harness.trackers[t].txns[c];
           end
         end
       end
@@ -314,11 +323,11 @@ module sp_tracker_formal_sim
       victim_free = $urandom_range(7) != 0;
       for (int h = 0; h < 2; h++) begin
         victim_hold_valid[h] = $urandom_range(15) == 0;
-        victim_hold_addr[h] = random_line();
+        victim_hold_addr[h]  = random_line();
       end
       for (int e = 0; e < FULL_WB_ENTRIES; e++) begin
         wb_entry_valid[e] = $urandom_range(63) == 0;
-        wb_entry_addr[e] = random_line();
+        wb_entry_addr[e]  = random_line();
       end
       rsp_count = 3'($urandom_range(RSP_QUEUE_DEPTH));
 

@@ -1,13 +1,10 @@
 [tasks]
-unique
-match
-merge
-gate
+prove
 cover
 
 [options]
-~cover: mode prove
-~cover: depth 6
+prove: mode prove
+prove: depth 6
 cover: mode cover
 cover: depth 16
 
@@ -15,10 +12,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-unique: read_slang -DCHECK_UNIQUE -f tracker.f
-match: read_slang -DCHECK_MATCH -f tracker.f
-merge: read_slang -DCHECK_MERGE -f tracker.f
-gate: read_slang -DCHECK_GATE -f tracker.f
+prove: read_slang -DCHECK_UNIQUE -DCHECK_MATCH -DCHECK_MERGE -DCHECK_GATE -f tracker.f
 cover: read_slang -DCHECK_COVER -f tracker.f
 # Cut the tag array at its outputs, so the proof sees any array contents
 cutpoint w:u_pipe.u_array.tag_raw w:u_pipe.u_array.tag_corrected w:u_pipe.u_array.tag_single

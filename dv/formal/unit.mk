@@ -1,7 +1,7 @@
 # Formal proofs and the same properties in simulation
 
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
 
 # Harnesses under random stimulus, with the property checkers bound
 FORMAL_TRACKER_FILES := rtl/pkg/sp_pkg.sv -f rtl/lib.f rtl/cache/sp_bank_pkg.sv \
@@ -16,19 +16,35 @@ formal_tracker_sim_TOP := sp_tracker_formal_sim
 formal_tracker_sim_FILES := $(FORMAL_TRACKER_FILES)
 formal_tracker_sim_ARGS := +seed=1
 
-FORMAL_SIM_TESTS := formal_tracker_sim
+FORMAL_RING_FILES := rtl/pkg/sp_pkg.sv rtl/if/sp_link_if.sv rtl/if/sp_msg_if.sv -f rtl/lib.f \
+	-f rtl/ring/ring.f dv/formal/sp_ring_formal.sv dv/formal/sp_ring_formal_checker.sv \
+	dv/formal/sp_ring_formal_sim.sv
+
+# Three stops with registered links, and two stops wired directly
+formal_ring_sim_TOP := sp_ring_formal_sim
+formal_ring_sim_FILES := $(FORMAL_RING_FILES)
+formal_ring_sim_FLAGS := -GSTOPS=3 -GLINK_DELAY=1 -GREQ_SLOTS=2 -GSNP_SLOTS=2 -GRSP_SLOTS=2
+formal_ring_sim_ARGS := +seed=1
+
+formal_ring_sim_wire_TOP := sp_ring_formal_sim
+formal_ring_sim_wire_FILES := $(FORMAL_RING_FILES)
+formal_ring_sim_wire_FLAGS := -GSTOPS=2 -GLINK_DELAY=0 -GREQ_SLOTS=2 -GSNP_SLOTS=2 -GRSP_SLOTS=2
+formal_ring_sim_wire_ARGS := +seed=2 +name=formal_ring_sim_wire
+
+FORMAL_SIM_TESTS := formal_ring_sim formal_ring_sim_wire formal_tracker_sim
 
 VERILATOR_TESTS += $(FORMAL_SIM_TESTS)
 TEST_TARGETS += $(FORMAL_SIM_TESTS)
 
 # Proofs: each runs one task of an sby file and fails unless the task passes
-FORMAL_PROOFS := formal_tracker_unique formal_tracker_match formal_tracker_merge \
-	formal_tracker_gate formal_tracker_cover
+FORMAL_PROOFS := formal_ring_credit formal_ring_gate formal_ring_order formal_ring_reach \
+	formal_tracker formal_tracker_cover
 
-formal_tracker_unique_TASK := tracker unique
-formal_tracker_match_TASK := tracker match
-formal_tracker_merge_TASK := tracker merge
-formal_tracker_gate_TASK := tracker gate
+formal_ring_credit_TASK := ring credit
+formal_ring_gate_TASK := ring gate
+formal_ring_order_TASK := ring order
+formal_ring_reach_TASK := ring reach
+formal_tracker_TASK := tracker prove
 formal_tracker_cover_TASK := tracker cover
 
 define formal_proof
@@ -36,8 +52,7 @@ define formal_proof
 $(1):
 	@mkdir -p $(FORMAL_DIR)
 	@scripts/run_test.sh $(1) $(FORMAL_TIMEOUT) scripts/prove.sh $(1) \
-		dv/formal/$(word 1,$($(1)_TASK)).sby $(word 2,$($(1)_TASK)) \
-		$(FORMAL_DIR)/$(word 1,$($(1)_TASK))
+		dv/formal/$(word 1,$($(1)_TASK)).sby $(word 2,$($(1)_TASK)) $(FORMAL_DIR)/$(1)
 endef
 
 $(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(p))))

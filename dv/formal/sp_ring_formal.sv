@@ -1,0 +1,634 @@
+// Ring stop harness
+
+module sp_ring_formal
+  import sp_pkg::*;
+#(
+    parameter int STOPS      = 2,
+    parameter int LINK_DELAY = 1,
+    parameter int REQ_SLOTS  = 2,
+    parameter int SNP_SLOTS  = 2,
+    parameter int RSP_SLOTS  = 2,
+
+    // Fix the ordered stream's class and source, or take them from the
+    // inputs at each ring reset when negative
+    parameter int ORDER_CLASS  = -1,
+    parameter int ORDER_SOURCE = -1,
+
+    // Let only the ordered stream inject
+    parameter bit ORDER_ONLY = 1'b0,
+
+    // Reset the ring again in mid-traffic, or only at the start
+    parameter bit RESET_AGAIN = 1'b1,
+
+    // Release the stops from reset at cycles of their own, or together
+    parameter bit RELEASE_SKEW = 1'b1
+) (
+    input logic clk,
+
+    // Reset every stop, and hold each one in reset for as long as it likes
+    input logic             ring_reset_start,
+    input logic [STOPS-1:0] reset_hold,
+
+    // Router side of every stop
+    input logic       [STOPS-1:0][NUM_CLASSES-1:0] inject_valid,
+    input msg_hdr_t   [STOPS-1:0][NUM_CLASSES-1:0] inject_hdr,
+    input line_data_t [STOPS-1:0][NUM_CLASSES-1:0] inject_data,
+    input logic       [STOPS-1:0][NUM_CLASSES-1:0] eject_ready,
+
+    // Ordered stream, taken at each ring reset, and its two marked messages
+    input logic     [1:0] order_class_choice,
+    input node_id_t       order_source_choice,
+    input logic           order_destination_choice,
+    input logic           mark
+);
+
+  localparam int SIDES = 2;
+  localparam int EAST = 0;
+  localparam int WEST = 1;
+  localparam int CLASS_SLOTS[NUM_CLASSES] = '{REQ_SLOTS, SNP_SLOTS, RSP_SLOTS};
+  localparam int MAX_SLOTS = (REQ_SLOTS > SNP_SLOTS) ?
+      ((REQ_SLOTS > RSP_SLOTS) ? REQ_SLOTS : RSP_SLOTS) :
+      ((SNP_SLOTS > RSP_SLOTS) ? SNP_SLOTS : RSP_SLOTS);
+  localparam int COUNT_BITS = $clog2(MAX_SLOTS + 1);
+  localparam int TOTAL_BITS = COUNT_BITS + 4;
+
+  typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [TOTAL_BITS-1:0] total_t;
+
+  // Tags carried in the transaction field of injected headers
+  typedef enum logic [1:0] {
+    TAG_NONE   = 2'd0,
+    TAG_FIRST  = 2'd1,
+    TAG_SECOND = 2'd2
+  } tag_e;
+
+  typedef enum logic [1:0] {
+    MARK_IDLE      = 2'd0,
+    MARK_SENT      = 2'd1,
+    MARK_DELIVERED = 2'd2
+  } mark_e;
+
+  // Clockwise flits leave east, as the stop routes them
+  function automatic logic route_east(node_id_t node, node_id_t destination);
+    node_id_t hops;
+    hops = destination - node;
+    return (hops == node_id_t'(1)) || ((hops == node_id_t'(2)) && !node[0]);
+  endfunction
+
+  // One of the destinations inside the line of stops, reached without
+  // leaving its ends
+  function automatic node_id_t legal_destination(int source, logic choice);
+    node_id_t first;
+    node_id_t second;
+    int found;
+    first  = '0;
+    second = '0;
+    found  = 0;
+    for (int d = 0; d < STOPS; d++) begin
+      if ((d != source) && (route_east(node_id_t'(source), node_id_t'(d)) == (d > source))) begin
+        if (found == 0) begin
+          first = node_id_t'(d);
+        end else begin
+          second = node_id_t'(d);
+        end
+        found++;
+      end
+    end
+    return (choice && (found > 1)) ? second : first;
+  endfunction
+
+  // Resets are asserted together and released in any order
+  logic [STOPS-1:0] rst;
+  logic [STOPS-1:0] rst_q;
+  logic             ring_reset;
+  logic             start_reset;
+
+`ifdef FORMAL
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assign start_reset = (RESET_AGAIN && ring_reset_start) || !started;
+`else
+  assign start_reset = ring_reset_start;
+`endif
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst;
+  end
+
+  assign rst        = {STOPS{start_reset}} | (rst_q & reset_hold & {STOPS{RELEASE_SKEW}});
+  assign ring_reset = &rst;
+
+  // Fix the ordered stream between ring resets
+  msg_class_e order_class;
+  node_id_t   order_source;
+  node_id_t   order_destination;
+
+  if ((ORDER_CLASS >= 0) && (ORDER_SOURCE >= 0)) begin : g_order_fixed
+    assign order_class       = msg_class_e'(ORDER_CLASS);
+    assign order_source      = node_id_t'(ORDER_SOURCE);
+    assign order_destination = legal_destination(ORDER_SOURCE, 1'b1);
+  end else begin : g_order_chosen
+    always_ff @(posedge clk) begin
+      if (ring_reset) begin
+        order_class <= (order_class_choice == 2'd3) ? CLASS_RSP : msg_class_e'(order_class_choice);
+        order_source <= (int'(order_source_choice) < STOPS) ? order_source_choice :
+            node_id_t'(STOPS - 1);
+        order_destination <= legal_destination(
+            (int'(order_source_choice) < STOPS) ? int'(order_source_choice) : STOPS - 1,
+            order_destination_choice
+        );
+      end
+    end
+  end
+
+  // Stops and links
+
+  sp_link_if east_out[STOPS] ();
+  sp_link_if west_out[STOPS] ();
+  sp_link_if east_in[STOPS] ();
+  sp_link_if west_in[STOPS] ();
+  sp_msg_if inject[STOPS*NUM_CLASSES] ();
+  sp_msg_if eject[STOPS*NUM_CLASSES] ();
+
+  logic [STOPS-1:0][NUM_CLASSES-1:0] inject_ready;
+  logic [STOPS-1:0][NUM_CLASSES-1:0] eject_valid;
+  msg_hdr_t [STOPS-1:0][NUM_CLASSES-1:0] eject_hdr;
+  tag_e [STOPS-1:0][NUM_CLASSES-1:0] inject_tag;
+  node_id_t [STOPS-1:0][NUM_CLASSES-1:0] inject_dst;
+  logic [STOPS-1:0][NUM_CLASSES-1:0] inject_take;
+
+  for (genvar s = 0; s < STOPS; s++) begin : g_stop
+    logic unused_gate_enable;
+
+    sp_ring_stop #(
+        .REQ_SLOTS(REQ_SLOTS),
+        .SNP_SLOTS(SNP_SLOTS),
+        .RSP_SLOTS(RSP_SLOTS)
+    ) u_stop (
+        .clk        (clk),
+        .rst        (rst[s]),
+        .node_id    (node_id_t'(s)),
+        .test_enable(1'b0),
+        .east_out   (east_out[s]),
+        .west_out   (west_out[s]),
+        .east_in    (east_in[s]),
+        .west_in    (west_in[s]),
+        .inject_req (inject[s*NUM_CLASSES+CLASS_REQ]),
+        .inject_snp (inject[s*NUM_CLASSES+CLASS_SNP]),
+        .inject_rsp (inject[s*NUM_CLASSES+CLASS_RSP]),
+        .eject_req  (eject[s*NUM_CLASSES+CLASS_REQ]),
+        .eject_snp  (eject[s*NUM_CLASSES+CLASS_SNP]),
+        .eject_rsp  (eject[s*NUM_CLASSES+CLASS_RSP]),
+        .gate_enable(unused_gate_enable)
+    );
+
+    // Router ports, each message sent to a legal destination and carrying
+    // the harness's tag in its transaction field
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_port
+      assign inject_dst[s][c] = legal_destination(s, inject_hdr[s][c].dst_node[0]);
+
+      always_comb begin
+        inject[s*NUM_CLASSES+c].valid = inject_valid[s][c] &&
+            (!ORDER_ONLY || ((node_id_t'(s) == order_source) && (msg_class_e'(c) == order_class)));
+        inject[s*NUM_CLASSES+c].hdr = inject_hdr[s][c];
+        inject[s*NUM_CLASSES+c].hdr.dst_node = inject_dst[s][c];
+        inject[s*NUM_CLASSES+c].hdr.txn = txn_t'(inject_tag[s][c]);
+        inject[s*NUM_CLASSES+c].data = inject_data[s][c];
+      end
+
+      assign inject_ready[s][c] = inject[s*NUM_CLASSES+c].ready;
+      assign inject_take[s][c] = inject[s*NUM_CLASSES+c].valid && inject[s*NUM_CLASSES+c].ready;
+      assign eject[s*NUM_CLASSES+c].ready = eject_ready[s][c];
+      assign eject_valid[s][c] = eject[s*NUM_CLASSES+c].valid;
+      assign eject_hdr[s][c] = eject[s*NUM_CLASSES+c].hdr;
+    end
+  end
+
+  // Tie off the ends of the line
+  always_comb begin
+    west_in[0].flit = '0;
+    west_in[0].valid = 1'b0;
+    west_in[0].flit_class = CLASS_REQ;
+    west_in[0].last = 1'b0;
+    west_in[0].credit = '0;
+    west_in[0].wake = 1'b0;
+    west_in[0].ready = 1'b0;
+    east_in[STOPS-1].flit = '0;
+    east_in[STOPS-1].valid = 1'b0;
+    east_in[STOPS-1].flit_class = CLASS_REQ;
+    east_in[STOPS-1].last = 1'b0;
+    east_in[STOPS-1].credit = '0;
+    east_in[STOPS-1].wake = 1'b0;
+    east_in[STOPS-1].ready = 1'b0;
+  end
+
+  // Links between neighbours, each a pure delay of the whole bundle
+  for (genvar k = 0; k < STOPS - 1; k++) begin : g_link
+    if (LINK_DELAY == 0) begin : g_wire
+      always_comb begin
+        west_in[k+1].flit = east_out[k].flit;
+        west_in[k+1].valid = east_out[k].valid;
+        west_in[k+1].flit_class = east_out[k].flit_class;
+        west_in[k+1].last = east_out[k].last;
+        west_in[k+1].credit = east_out[k].credit;
+        west_in[k+1].wake = east_out[k].wake;
+        west_in[k+1].ready = east_out[k].ready;
+        east_in[k].flit = west_out[k+1].flit;
+        east_in[k].valid = west_out[k+1].valid;
+        east_in[k].flit_class = west_out[k+1].flit_class;
+        east_in[k].last = west_out[k+1].last;
+        east_in[k].credit = west_out[k+1].credit;
+        east_in[k].wake = west_out[k+1].wake;
+        east_in[k].ready = west_out[k+1].ready;
+      end
+    end else begin : g_register
+      always_ff @(posedge clk) begin
+        west_in[k+1].flit <= east_out[k].flit;
+        west_in[k+1].valid <= east_out[k].valid;
+        west_in[k+1].flit_class <= east_out[k].flit_class;
+        west_in[k+1].last <= east_out[k].last;
+        west_in[k+1].credit <= east_out[k].credit;
+        west_in[k+1].wake <= east_out[k].wake;
+        west_in[k+1].ready <= east_out[k].ready;
+        east_in[k].flit <= west_out[k+1].flit;
+        east_in[k].valid <= west_out[k+1].valid;
+        east_in[k].flit_class <= west_out[k+1].flit_class;
+        east_in[k].last <= west_out[k+1].last;
+        east_in[k].credit <= west_out[k+1].credit;
+        east_in[k].wake <= west_out[k+1].wake;
+        east_in[k].ready <= west_out[k+1].ready;
+      end
+    end
+  end
+
+  // Stop state read by the properties, by stop, side and class
+
+  count_t     [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] credit_count;
+  logic       [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] credit_in;
+  logic       [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] spend;
+  logic       [STOPS-1:0][SIDES-1:0]                  pick;
+  logic       [STOPS-1:0][SIDES-1:0]                  stage1_valid;
+  msg_class_e [STOPS-1:0][SIDES-1:0]                  stage1_class;
+  logic       [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] stage1_credit;
+  logic       [STOPS-1:0][SIDES-1:0]                  stage2_valid;
+  msg_class_e [STOPS-1:0][SIDES-1:0]                  stage2_class;
+  logic       [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] stage2_credit;
+
+  logic       [STOPS-1:0][SIDES-1:0]                  link_up;
+  logic       [STOPS-1:0][SIDES-1:0]                  flit_valid_q;
+  msg_class_e [STOPS-1:0][SIDES-1:0]                  flit_class_q;
+  logic       [STOPS-1:0][SIDES-1:0]                  accept_header;
+  logic       [STOPS-1:0][SIDES-1:0]                  data_flit;
+  count_t     [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] occupied;
+  count_t     [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] owed;
+  count_t     [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] buffer_count;
+  logic       [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] buffer_header;
+  logic       [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] buffer_commit;
+  logic       [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] buffer_pop;
+
+  for (genvar s = 0; s < STOPS; s++) begin : g_probe
+    assign credit_count[s][EAST]  = g_stop[s].u_stop.u_east_output.credit_count;
+    assign credit_count[s][WEST]  = g_stop[s].u_stop.u_west_output.credit_count;
+    assign credit_in[s][EAST]     = g_stop[s].u_stop.u_east_output.credit_in;
+    assign credit_in[s][WEST]     = g_stop[s].u_stop.u_west_output.credit_in;
+    assign spend[s][EAST]         = g_stop[s].u_stop.u_east_output.spend;
+    assign spend[s][WEST]         = g_stop[s].u_stop.u_west_output.spend;
+    assign pick[s][EAST]          = g_stop[s].u_stop.u_east_output.pick;
+    assign pick[s][WEST]          = g_stop[s].u_stop.u_west_output.pick;
+    assign stage1_valid[s][EAST]  = g_stop[s].u_stop.u_east_output.stage1_valid;
+    assign stage1_valid[s][WEST]  = g_stop[s].u_stop.u_west_output.stage1_valid;
+    assign stage1_class[s][EAST]  = g_stop[s].u_stop.u_east_output.stage1_class;
+    assign stage1_class[s][WEST]  = g_stop[s].u_stop.u_west_output.stage1_class;
+    assign stage1_credit[s][EAST] = g_stop[s].u_stop.u_east_output.stage1_credit;
+    assign stage1_credit[s][WEST] = g_stop[s].u_stop.u_west_output.stage1_credit;
+    assign stage2_valid[s][EAST]  = g_stop[s].u_stop.u_east_output.stage2_valid;
+    assign stage2_valid[s][WEST]  = g_stop[s].u_stop.u_west_output.stage2_valid;
+    assign stage2_class[s][EAST]  = g_stop[s].u_stop.u_east_output.stage2_class;
+    assign stage2_class[s][WEST]  = g_stop[s].u_stop.u_west_output.stage2_class;
+    assign stage2_credit[s][EAST] = g_stop[s].u_stop.u_east_output.stage2_credit;
+    assign stage2_credit[s][WEST] = g_stop[s].u_stop.u_west_output.stage2_credit;
+
+    assign link_up[s][EAST]       = g_stop[s].u_stop.u_east_input.link_up;
+    assign link_up[s][WEST]       = g_stop[s].u_stop.u_west_input.link_up;
+    assign flit_valid_q[s][EAST]  = g_stop[s].u_stop.u_east_input.flit_valid_q;
+    assign flit_valid_q[s][WEST]  = g_stop[s].u_stop.u_west_input.flit_valid_q;
+    assign flit_class_q[s][EAST]  = g_stop[s].u_stop.u_east_input.flit_class_q;
+    assign flit_class_q[s][WEST]  = g_stop[s].u_stop.u_west_input.flit_class_q;
+    assign accept_header[s][EAST] = g_stop[s].u_stop.u_east_input.accept_header;
+    assign accept_header[s][WEST] = g_stop[s].u_stop.u_west_input.accept_header;
+    assign data_flit[s][EAST]     = g_stop[s].u_stop.u_east_input.data_flit;
+    assign data_flit[s][WEST]     = g_stop[s].u_stop.u_west_input.data_flit;
+    assign occupied[s][EAST]      = g_stop[s].u_stop.u_east_input.occupied;
+    assign occupied[s][WEST]      = g_stop[s].u_stop.u_west_input.occupied;
+    assign owed[s][EAST]          = g_stop[s].u_stop.u_east_input.owed;
+    assign owed[s][WEST]          = g_stop[s].u_stop.u_west_input.owed;
+
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_buffer
+      assign buffer_count[s][EAST][c] =
+          count_t'(g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.count);
+      assign buffer_count[s][WEST][c] =
+          count_t'(g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.count);
+      assign buffer_header[s][EAST][c] = g_stop[s].u_stop.u_east_input.g_class[c].header_here;
+      assign buffer_header[s][WEST][c] = g_stop[s].u_stop.u_west_input.g_class[c].header_here;
+      assign buffer_commit[s][EAST][c] = g_stop[s].u_stop.u_east_input.g_class[c].commit;
+      assign buffer_commit[s][WEST][c] = g_stop[s].u_stop.u_west_input.g_class[c].commit;
+      assign buffer_pop[s][EAST][c] = g_stop[s].u_stop.u_east_input.pop[c];
+      assign buffer_pop[s][WEST][c] = g_stop[s].u_stop.u_west_input.pop[c];
+    end
+  end
+
+  // Messages held by each input and output, by stop and side
+  logic [STOPS-1:0][SIDES-1:0] stop_busy;
+
+  for (genvar s = 0; s < STOPS; s++) begin : g_busy
+    assign stop_busy[s] = g_stop[s].u_stop.input_busy | g_stop[s].u_stop.output_busy;
+  end
+
+  // Writes to registers behind each stop's clock gate
+  logic [STOPS-1:0] gate_enable;
+  logic [STOPS-1:0] gated_write;
+
+  for (genvar s = 0; s < STOPS; s++) begin : g_gated
+    logic [SIDES-1:0][NUM_CLASSES-1:0] queue_change;
+    logic [SIDES-1:0][NUM_CLASSES-1:0] slot_write;
+    logic [SIDES-1:0]                  flit_write;
+
+    assign gate_enable[s] = g_stop[s].u_stop.gate_enable;
+
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      assign queue_change[EAST][c] = g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.push ||
+          g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.pop ||
+          (g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.in_ready !=
+           (g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.count_next !=
+            g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.FULL_COUNT)) ||
+          (g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.out_valid !=
+           (g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.count_next != '0));
+      assign queue_change[WEST][c] = g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.push ||
+          g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.pop ||
+          (g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.in_ready !=
+           (g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.count_next !=
+            g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.FULL_COUNT)) ||
+          (g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.out_valid !=
+           (g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.count_next != '0));
+      assign slot_write[EAST][c] = g_stop[s].u_stop.u_east_input.g_class[c].header_here ||
+          g_stop[s].u_stop.u_east_input.g_class[c].data_here;
+      assign slot_write[WEST][c] = g_stop[s].u_stop.u_west_input.g_class[c].header_here ||
+          g_stop[s].u_stop.u_west_input.g_class[c].data_here;
+    end
+
+    // Stage flits load on a pick or a data flit, and move on behind a valid
+    assign flit_write[EAST] = g_stop[s].u_stop.u_east_output.pick ||
+        g_stop[s].u_stop.u_east_output.send_data || g_stop[s].u_stop.u_east_output.stage1_valid;
+    assign flit_write[WEST] = g_stop[s].u_stop.u_west_output.pick ||
+        g_stop[s].u_stop.u_west_output.send_data || g_stop[s].u_stop.u_west_output.stage1_valid;
+
+    assign gated_write[s] = (queue_change != '0) || (slot_write != '0) || (flit_write != '0) ||
+        east_in[s].valid || west_in[s].valid;
+  end
+
+  // Link pins at each input, by stop and side
+  logic       [STOPS-1:0][SIDES-1:0]                  pin_valid;
+  msg_class_e [STOPS-1:0][SIDES-1:0]                  pin_class;
+  logic       [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] pin_credit;
+
+  for (genvar s = 0; s < STOPS; s++) begin : g_pin
+    assign pin_valid[s][EAST]  = east_in[s].valid;
+    assign pin_valid[s][WEST]  = west_in[s].valid;
+    assign pin_class[s][EAST]  = east_in[s].flit_class;
+    assign pin_class[s][WEST]  = west_in[s].flit_class;
+    assign pin_credit[s][EAST] = east_in[s].credit;
+    assign pin_credit[s][WEST] = west_in[s].credit;
+  end
+
+  // Header marks that follow each flit from the sender's pick to the
+  // receiver's input register, because a data flit looks like any other
+
+  logic [STOPS-1:0][SIDES-1:0] stage1_header;
+  logic [STOPS-1:0][SIDES-1:0] stage2_header;
+  logic [STOPS-1:0][SIDES-1:0] pin_header;
+  logic [STOPS-1:0][SIDES-1:0] input_header;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < STOPS; s++) begin
+      if (rst[s]) begin
+        stage1_header[s] <= '0;
+        stage2_header[s] <= '0;
+        input_header[s]  <= '0;
+      end else begin
+        stage1_header[s] <= pick[s];
+        stage2_header[s] <= stage1_header[s];
+        input_header[s]  <= pin_header[s];
+      end
+    end
+  end
+
+  // Header marks on the link pins, with the sender's reset gating as on valid
+  logic [STOPS-1:0][SIDES-1:0] sent_header;
+
+  always_comb begin
+    for (int s = 0; s < STOPS; s++) begin
+      for (int side = 0; side < SIDES; side++) begin
+        sent_header[s][side] = stage2_header[s][side] && !rst[s];
+      end
+    end
+  end
+
+  assign pin_header[0][WEST] = 1'b0;
+  assign pin_header[STOPS-1][EAST] = 1'b0;
+
+  for (genvar k = 0; k < STOPS - 1; k++) begin : g_link_header
+    if (LINK_DELAY == 0) begin : g_wire
+      assign pin_header[k+1][WEST] = sent_header[k][EAST];
+      assign pin_header[k][EAST]   = sent_header[k+1][WEST];
+    end else begin : g_register
+      always_ff @(posedge clk) begin
+        pin_header[k+1][WEST] <= sent_header[k][EAST];
+        pin_header[k][EAST]   <= sent_header[k+1][WEST];
+      end
+    end
+  end
+
+  // Credit loop of each link direction, named by its sender's stop and side
+
+  total_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] loop_total;
+  logic [STOPS-1:0][SIDES-1:0] loop_exists;
+
+  for (genvar s = 0; s < STOPS; s++) begin : g_loop
+    for (genvar side = 0; side < SIDES; side++) begin : g_side
+      localparam int RECEIVER = (side == EAST) ? s + 1 : s - 1;
+      localparam int RECEIVER_SIDE = (side == EAST) ? WEST : EAST;
+
+      if ((RECEIVER < 0) || (RECEIVER >= STOPS)) begin : g_end
+        assign loop_exists[s][side] = 1'b0;
+        assign loop_total[s][side]  = '0;
+      end else begin : g_both
+        assign loop_exists[s][side] = 1'b1;
+
+        for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+          total_t credits;
+          total_t headers;
+
+          // Sum the credits held, returning and arriving
+          assign credits = total_t'(credit_count[s][side][c]) + total_t'(credit_in[s][side][c]) +
+              total_t'((LINK_DELAY != 0) && pin_credit[s][side][c]) +
+              total_t'(stage2_credit[RECEIVER][RECEIVER_SIDE][c]) +
+              total_t'(stage1_credit[RECEIVER][RECEIVER_SIDE][c]);
+
+          // Sum the headers between the sender's pick and the receiver's slot
+          assign headers = total_t'(stage1_valid[s][side] && stage1_header[s][side] &&
+              (stage1_class[s][side] == msg_class_e'(c))) +
+              total_t'(stage2_valid[s][side] && stage2_header[s][side] &&
+              (stage2_class[s][side] == msg_class_e'(c))) +
+              total_t'((LINK_DELAY != 0) && pin_valid[RECEIVER][RECEIVER_SIDE] &&
+              pin_header[RECEIVER][RECEIVER_SIDE] &&
+              (pin_class[RECEIVER][RECEIVER_SIDE] == msg_class_e'(c))) +
+              total_t'(flit_valid_q[RECEIVER][RECEIVER_SIDE] &&
+              input_header[RECEIVER][RECEIVER_SIDE] &&
+              (flit_class_q[RECEIVER][RECEIVER_SIDE] == msg_class_e'(c)));
+
+          assign loop_total[s][side][c] = credits + headers +
+              total_t'(occupied[RECEIVER][RECEIVER_SIDE][c]) +
+              total_t'(owed[RECEIVER][RECEIVER_SIDE][c]);
+        end
+      end
+    end
+  end
+
+  // Two marked messages of the ordered stream
+
+  mark_e first_mark;
+  mark_e second_mark;
+  logic  order_take;
+  tag_e  order_tag;
+  logic  order_eject;
+  tag_e  eject_tag;
+
+  always_comb begin
+    order_tag = TAG_NONE;
+    if (mark && (first_mark == MARK_IDLE)) begin
+      order_tag = TAG_FIRST;
+    end else if (mark && (second_mark == MARK_IDLE)) begin
+      order_tag = TAG_SECOND;
+    end
+
+    order_take = 1'b0;
+    for (int s = 0; s < STOPS; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        inject_tag[s][c] = TAG_NONE;
+        if ((node_id_t'(s) == order_source) && (msg_class_e'(c) == order_class) &&
+            (inject_dst[s][c] == order_destination)) begin
+          inject_tag[s][c] = order_tag;
+          order_take = inject_take[s][c];
+        end
+      end
+    end
+
+    order_eject = 1'b0;
+    eject_tag   = TAG_NONE;
+    for (int s = 0; s < STOPS; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if ((node_id_t'(s) == order_destination) && (msg_class_e'(c) == order_class)) begin
+          order_eject = eject_valid[s][c] && eject_ready[s][c];
+          eject_tag   = tag_e'(eject_hdr[s][c].txn[1:0]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_reset || ((first_mark == MARK_DELIVERED) && (second_mark == MARK_DELIVERED))) begin
+      first_mark  <= MARK_IDLE;
+      second_mark <= MARK_IDLE;
+    end else begin
+      if (order_take && (order_tag == TAG_FIRST)) begin
+        first_mark <= MARK_SENT;
+      end
+      if (order_take && (order_tag == TAG_SECOND)) begin
+        second_mark <= MARK_SENT;
+      end
+      if (order_eject && (eject_tag == TAG_FIRST)) begin
+        first_mark <= MARK_DELIVERED;
+      end
+      if (order_eject && (eject_tag == TAG_SECOND)) begin
+        second_mark <= MARK_DELIVERED;
+      end
+    end
+  end
+
+  // Nothing held in any stop or on any link
+  logic ring_empty;
+
+  always_comb begin
+    ring_empty = 1'b1;
+    for (int s = 0; s < STOPS; s++) begin
+      for (int side = 0; side < SIDES; side++) begin
+        if (stop_busy[s][side] || ((LINK_DELAY != 0) && pin_valid[s][side])) begin
+          ring_empty = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Properties
+  always @(posedge clk) begin
+    if (!ring_reset) begin
+      for (int s = 0; s < STOPS; s++) begin
+        for (int side = 0; side < SIDES; side++) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+`ifdef CHECK_CREDIT
+            if (loop_exists[s][side]) begin
+              assert (loop_total[s][side][c] <= total_t'(CLASS_SLOTS[c]));
+            end
+            assert (credit_count[s][side][c] <= count_t'(CLASS_SLOTS[c]));
+            if (spend[s][side][c]) begin
+              assert ((credit_count[s][side][c] != '0) || credit_in[s][side][c]);
+            end
+            if (buffer_header[s][side][c]) begin
+              assert (buffer_count[s][side][c] != count_t'(CLASS_SLOTS[c]));
+            end
+            if (buffer_commit[s][side][c] && !buffer_pop[s][side][c]) begin
+              assert (buffer_count[s][side][c] != count_t'(CLASS_SLOTS[c]));
+            end
+`endif
+          end
+`ifdef CHECK_CREDIT
+          if (flit_valid_q[s][side] && link_up[s][side]) begin
+            assert (input_header[s][side] ? accept_header[s][side] : data_flit[s][side]);
+          end
+`endif
+        end
+      end
+`ifdef CHECK_GATE
+      for (int s = 0; s < STOPS; s++) begin
+        if (gated_write[s]) begin
+          assert (gate_enable[s]);
+        end
+      end
+`endif
+`ifdef CHECK_ORDER
+      // The first marked message leaves once, and the second only after it
+      if (order_eject && (eject_tag != TAG_NONE)) begin
+        assert ((eject_tag == TAG_FIRST) ? (first_mark == MARK_SENT) :
+                ((first_mark == MARK_DELIVERED) && (second_mark == MARK_SENT)));
+      end
+      assert (!ring_empty || ((first_mark != MARK_SENT) && (second_mark != MARK_SENT)));
+`endif
+    end
+  end
+
+`ifdef CHECK_REACH
+  // Find a delivered pair of marked messages, which this task expects to fail
+  always @(posedge clk) begin
+    if (!ring_reset) begin
+      assert (!(order_eject && (eject_tag == TAG_SECOND)));
+    end
+  end
+`endif
+`endif
+
+endmodule
