@@ -53,6 +53,7 @@ help:
 	@echo "  test     unit and top-level tests, closing with 'N passed, N failed'"
 	@echo "  perf     performance measurements"
 	@echo "  model    Murphi models checked with rumur"
+	@echo "  formal   SymbiYosys proofs of the ring stop and the miss trackers"
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
 	@echo "  equiv    eqy proofs of the mutants waived as equivalent"
 	@echo "  synth    ORFS synthesis and timing at full size"
