@@ -17,12 +17,14 @@ rtl/cache/sp_bank_input.sv
 rtl/cache/sp_bank_conflict_queue.sv
 rtl/cache/sp_tag_pipe_array.sv
 rtl/cache/sp_tag_pipe_decide.sv
+rtl/cache/sp_tag_pipe_snoop.sv
 rtl/cache/sp_tag_pipe_arb.sv
 rtl/cache/sp_tag_pipe_compare.sv
 rtl/cache/sp_tag_pipe.sv
 rtl/cache/sp_miss_tracker_entry.sv
 rtl/cache/sp_miss_tracker.sv
 rtl/cache/sp_bank_engine_port.sv
+rtl/cache/sp_bank_snoop.sv
 rtl/cache/sp_bank_victim.sv
 rtl/cache/sp_bank_rsp_queue.sv
 rtl/cache/sp_bank_gate.sv
@@ -37,6 +39,7 @@ rtl/sva/sp_tag_pipe_checker.sv
 rtl/sva/sp_miss_tracker_checker.sv
 rtl/sva/sp_bank_engine_port_checker.sv
 rtl/sva/sp_bank_rsp_queue_checker.sv
+rtl/sva/sp_bank_snoop_checker.sv
 
 // Testbench
 +incdir+dv/bank

@@ -727,3 +727,142 @@ always @(posedge clk) begin
     end
   end
 end
+
+// ---------------------------------------------------------------------
+// Snoops from homes: the snoop slot, held snoops and the answers
+
+task automatic test_snoops();
+  snoop_answer_t answer;
+  longint        first;
+  longint        fill_seen;
+  int            txn;
+  int            answered;
+  line_addr_t    line;
+
+  // Misses flow at one snoop per cycle
+  $display("[%0d] snoops to lines the node does not hold", cycle);
+  for (int k = 0; k < 24; k++) begin
+    send_snoop(make_line(300 + k, 'h200), k % 2 == 1, k);
+  end
+  first = cycle;
+  answered = 0;
+  for (int k = 0; k < 24; k++) begin
+    wait_snoop_answer(make_line(300 + k, 'h200), 200, answer);
+    if ((answer.hdr.state != STATE_I) || answer.hdr.has_data) begin
+      fail($sformatf("miss snoop answered %s", answer.hdr.state.name()));
+    end
+    if (answer.hdr.home_txn != txn_t'(k)) begin
+      fail("snoop answer lost its home transaction");
+    end
+    answered++;
+  end
+  $display("  %0d answers in %0d cycles", answered, cycle - first);
+  if (cycle - first > 40) begin
+    fail($sformatf("24 miss snoops took %0d cycles", cycle - first));
+  end
+
+  // Lines held by the node alone, then by a core
+  $display("[%0d] snoops to held lines", cycle);
+  grant_s_pct = 0;
+  grant_m_pct = 50;
+  for (int k = 0; k < 8; k++) begin
+    line = make_line(320 + k, 'h210);
+    single_request(k % NUM_CORES, CORE_RD_SHARED, line, 1'b0);
+    single_request(k % NUM_CORES, CORE_EVICT_CLEAN, line, 1'b0);
+  end
+  repeat (20) @(posedge clk);
+  for (int k = 0; k < 8; k++) begin
+    line = make_line(320 + k, 'h210);
+    send_snoop(line, 1'b0, k);
+    wait_snoop_answer(line, 200, answer);
+    if (answer.hdr.state != STATE_S) begin
+      fail($sformatf("SnpShared of %h answered %s", line, answer.hdr.state.name()));
+    end
+    send_snoop(line, 1'b1, k);
+    wait_snoop_answer(line, 200, answer);
+    if (answer.hdr.state != STATE_I) begin
+      fail($sformatf("SnpInv of %h answered %s", line, answer.hdr.state.name()));
+    end
+  end
+
+  // The invalidated lines miss again, and a core copy is collected
+  for (int k = 0; k < 4; k++) begin
+    int requests_before;
+    line   = make_line(320 + k, 'h210);
+    requests_before = home_requests;
+    single_request(1, CORE_RD_UNIQUE, line, 1'b0);
+    if (home_requests == requests_before) begin
+      fail($sformatf("line %h still hit after SnpInv", line));
+    end
+    core_data[1][line]  = golden_of(line) ^ line_data_t'(k + 1);
+    golden[line]        = core_data[1][line];
+    core_state[1][line] = CORE_M;
+    send_snoop(line, k % 2 == 0, 40 + k);
+    wait_snoop_answer(line, 400, answer);
+    if (!answer.hdr.has_data) begin
+      fail($sformatf("snoop of %h held dirty in a core answered without data", line));
+    end
+  end
+  drain(5000);
+
+  // A snoop reaching a request in flight waits for the fill and its acknowledgment
+  $display("[%0d] snoop held by a tracker", cycle);
+  home_delay_min = 120;
+  home_delay_max = 120;
+  ack_delay_max  = 20;
+  line           = make_line(340, 'h220);
+  start_request(2, CORE_RD_SHARED, line, 1'b0, txn);
+  repeat (30) @(posedge clk);
+  send_snoop(line, 1'b1, 50);
+  fill_seen = 0;
+  while (out_valid[2][txn]) begin
+    @(posedge clk);
+  end
+  fill_seen = cycle;
+  wait_snoop_answer(line, 1000, answer);
+  if (answer.when < fill_seen) begin
+    fail("held snoop answered before the fill");
+  end
+  if (answer.hdr.state != STATE_I) begin
+    fail("held SnpInv not answered I");
+  end
+  drain(5000);
+
+  // A Retry answers the held snoop at once, before the resend
+  $display("[%0d] snoop answered on a Retry", cycle);
+  retry_pct   = 100;
+  max_retries = 1;
+  line        = make_line(341, 'h220);
+  start_request(3, CORE_RD_SHARED, line, 1'b0, txn);
+  repeat (30) @(posedge clk);
+  send_snoop(line, 1'b0, 51);
+  wait_snoop_answer(line, 1000, answer);
+  if (out_valid[3][txn] == 1'b0) begin
+    fail("snoop held past the Retry until the fill");
+  end
+  if ((answer.hdr.state != STATE_I) || (answer.when - first < 120)) begin
+    fail("snoop on a Retry answered wrongly");
+  end
+  retry_pct      = 0;
+  home_delay_min = 4;
+  home_delay_max = 30;
+  drain(5000);
+
+  // Random core traffic with snoops to the same lines
+  $display("[%0d] snoops among random traffic", cycle);
+  make_pool(360, 2, 20);
+  issuing = '1;
+  for (int k = 0; k < 200; k++) begin
+    repeat (between(1, 20)) @(posedge clk);
+    line = pool[between(0, pool.size() - 1)];
+    if (!snoop_line_out.exists(line)) begin
+      send_snoop(line, chance(50), k);
+    end
+    while (snoops_out > 6) begin
+      @(posedge clk);
+    end
+  end
+  drain(20000);
+  snoop_answers.delete();
+  report_counts();
+endtask

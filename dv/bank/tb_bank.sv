@@ -30,6 +30,8 @@ module tb_bank;
   sp_msg_if home_rsp ();
   sp_wb_if wb ();
   sp_engine_if engine ();
+  sp_msg_if snoop_in ();
+  sp_msg_if snoop_rsp ();
 
   sp_bank #(
       .SIZE   (SIZE),
@@ -47,6 +49,8 @@ module tb_bank;
       .home_rsp          (home_rsp),
       .wb                (wb),
       .engine            (engine),
+      .snoop_in          (snoop_in),
+      .snoop_rsp         (snoop_rsp),
       .clean_victim_valid(clean_victim_valid),
       .clean_victim_addr (clean_victim_addr),
       .err               (err),
@@ -541,7 +545,7 @@ module tb_bank;
       snoop.addr  = engine.request_addr;
       snoop.cores = engine.request_cores;
       snoop.due   = cycle + longint'(between(1, engine_delay_max));
-      victim      = snoop.tag[ENGINE_TAG_BITS-1];
+      victim      = snoop.tag[ENGINE_VICTIM_BIT];
       engine_requests++;
       last_activity = cycle;
 
@@ -646,6 +650,11 @@ module tb_bank;
 
       if (txn_active.exists(hdr.txn)) begin
         // Resend after a Retry
+        // An Upgrade whose copy a snoop took while it backed off asks for data
+        if ((txn_type[hdr.txn] == MSG_UPGRADE) && (hdr.msg_type == MSG_RD_UNIQUE) &&
+            !node_state.exists(hdr.addr)) begin
+          txn_type[hdr.txn] = MSG_RD_UNIQUE;
+        end
         if ((hdr.addr != txn_addr[hdr.txn]) || (hdr.msg_type != txn_type[hdr.txn])) begin
           fail("resend differs from the retried request");
         end
@@ -826,6 +835,98 @@ module tb_bank;
   endtask
 
   // ---------------------------------------------------------------------
+  // Home snoop model
+
+  typedef struct {
+    msg_hdr_t   hdr;
+    line_data_t data;
+    longint     when;
+  } snoop_answer_t;
+
+  msg_hdr_t      snoop_queue  [$];
+  snoop_answer_t snoop_answers[$];
+  int            snoops_out;
+  bit            snoop_line_out[line_addr_t];
+
+  // Offer queued snoops one at a time, and apply every answer to the models
+  task automatic snoop_step();
+    if (snoop_in.valid && snoop_in.ready) begin
+      last_activity = cycle;
+    end
+    if (!snoop_in.valid || snoop_in.ready) begin
+      snoop_in.valid <= snoop_queue.size() != 0;
+      if (snoop_queue.size() != 0) begin
+        snoop_in.hdr <= snoop_queue.pop_front();
+      end
+    end
+
+    if (snoop_rsp.valid && snoop_rsp.ready) begin
+      msg_hdr_t   hdr;
+      line_addr_t line;
+      hdr  = snoop_rsp.hdr;
+      line = hdr.addr;
+      last_activity = cycle;
+      snoops_out--;
+      snoop_line_out.delete(line);
+      if ((hdr.msg_type != MSG_SNP_RSP) || (hdr.src_node != NODE) ||
+          (hdr.dst_node != home_of(line))) begin
+        fail($sformatf("snoop answer header fields wrong for %h", line));
+      end
+      if (hdr.has_data) begin
+        if ((hdr.poison == '0) && (snoop_rsp.data != golden_of(line))) begin
+          fail($sformatf("snoop answer for %h carries stale data", line));
+        end
+        memory[line] = snoop_rsp.data;
+      end else if (golden_of(line) != memory[line]) begin
+        if ((hdr.state == STATE_I) || !node_state.exists(line) ||
+            (node_state[line] == STATE_M)) begin
+          fail($sformatf("snoop answer for dirty line %h has no data", line));
+        end
+      end
+      if (hdr.state == STATE_I) begin
+        node_state.delete(line);
+      end else if (hdr.state == STATE_S) begin
+        node_state[line] = STATE_S;
+      end
+      snoop_answers.push_back('{hdr: hdr, data: snoop_rsp.data, when: cycle});
+    end
+  endtask
+
+  task automatic send_snoop(line_addr_t line, bit inv, int home_txn);
+    msg_hdr_t hdr;
+    hdr          = '0;
+    hdr.msg_type = inv ? MSG_SNP_INV : MSG_SNP_SHARED;
+    hdr.src_node = home_of(line);
+    hdr.dst_node = NODE;
+    hdr.home_txn = txn_t'(home_txn);
+    hdr.addr     = line;
+    snoop_queue.push_back(hdr);
+    snoop_line_out[line] = 1'b1;
+    snoops_out++;
+  endtask
+
+  // Wait for the answer to the snoop of one line
+  task automatic wait_snoop_answer(line_addr_t line, int limit, output snoop_answer_t answer);
+    longint start;
+    start = cycle;
+    forever begin
+      foreach (snoop_answers[i]) begin
+        if (snoop_answers[i].hdr.addr == line) begin
+          answer = snoop_answers[i];
+          snoop_answers.delete(i);
+          return;
+        end
+      end
+      if (cycle - start > longint'(limit)) begin
+        fail($sformatf("no snoop answer for %h", line));
+        answer = '{hdr: '0, data: '0, when: cycle};
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
   // Clean victims and error reports
 
   task automatic monitor_step();
@@ -861,6 +962,7 @@ module tb_bank;
       engine_step();
       home_step();
       wb_step();
+      snoop_step();
       monitor_step();
       for (int c = 0; c < NUM_CORES; c++) begin
         core_step(c);
@@ -894,6 +996,10 @@ module tb_bank;
     recent_line.delete();
     answers.delete();
     snoops.delete();
+    snoop_queue.delete();
+    snoop_answers.delete();
+    snoop_line_out.delete();
+    snoops_out = 0;
     txn_active.delete();
     txn_retries.delete();
     txn_reserved.delete();
@@ -928,6 +1034,10 @@ module tb_bank;
     engine.done_shared   = '0;
     engine.done_dirty    = 1'b0;
     engine.done_data     = '0;
+    snoop_in.valid       = 1'b0;
+    snoop_in.hdr         = '0;
+    snoop_in.data        = '0;
+    snoop_rsp.ready      = 1'b1;
     wb_valid             = '0;
     wb_done              = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -952,7 +1062,8 @@ module tb_bank;
         end
       end
     end
-    return (answers.size() == 0) && !home_rsp.valid && (snoops.size() == 0) && (wb_valid == '0);
+    return (answers.size() == 0) && !home_rsp.valid && (snoops.size() == 0) && (wb_valid == '0) &&
+        (snoops_out == 0);
   endfunction
 
   // Stop issuing and wait until every request is answered
@@ -1123,6 +1234,7 @@ module tb_bank;
       "bank_ecc":       test_ecc();
       "bank_lru":       test_lru();
       "bank_gate":      test_gate();
+      "bank_snoops":    test_snoops();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -454,6 +454,7 @@ module sp_top_core_bfm
       wb_given[snoop.addr] = 1;
     end else if (state != STATE_I) begin
       if (snoop.op == CORE_SNP_SHARED && $urandom_range(3, 0) != 0) next = STATE_S;
+      if (snoop.op == CORE_SNP_SHARED && snoop_keeps_shared[SLOT]) next = STATE_S;
       if (state == STATE_M) begin
         with_data = 1;
         data = line_data[snoop.addr];

@@ -83,6 +83,7 @@ package sp_top_tb_pkg;
   int snoop_credits[CORE_SLOTS];
   int ack_delay_max[CORE_SLOTS];
   int snoop_delay_max[CORE_SLOTS];
+  bit snoop_keeps_shared[CORE_SLOTS];
   bit drop_after_fill[CORE_SLOTS];
   bit store_after_fill[CORE_SLOTS];
   bit wb_after_store[CORE_SLOTS];

@@ -58,6 +58,7 @@ function automatic void configure_defaults();
     snoop_credits[slot] = $urandom_range(8, 1);
     ack_delay_max[slot] = 6;
     snoop_delay_max[slot] = 10;
+    snoop_keeps_shared[slot] = 0;
     drop_after_fill[slot] = 0;
     store_after_fill[slot] = 0;
     wb_after_store[slot] = 0;
@@ -773,6 +774,9 @@ endtask
 // Upgrades of one line from two nodes, crossing on the ring
 task automatic test_upgrade_cross();
   start_complex();
+  // Each Upgrade needs its core's copy, which a SnpShared may otherwise drop
+  snoop_keeps_shared[slot_of(1, 2)] = 1;
+  snoop_keeps_shared[slot_of(3, 6)] = 1;
   for (int trial = 0; trial < 8; trial++) begin
     line_addr_t line = make_line(trial % NODES, trial % banks, 46, 1500 + trial);
     issue(1, 2, CMD_RD_SHARED, line);
@@ -846,9 +850,9 @@ task automatic test_clean_victim_core();
       issue(2, 0, CMD_STORE, victim);
     end
   end
-  issue(0, 3, CMD_LOAD, victim);
+  issue(0, 3, CMD_READ, victim);
   wait_idle();
-  issue(0, 3, CMD_LOAD, victim);
+  issue(0, 3, CMD_READ, victim);
   wait_idle();
 endtask
 

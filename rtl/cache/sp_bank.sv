@@ -20,6 +20,8 @@ module sp_bank
     sp_msg_if.sink      home_rsp,
     sp_wb_if.bank       wb,
     sp_engine_if.bank   engine,
+    sp_msg_if.sink      snoop_in,
+    sp_msg_if.source    snoop_rsp,
 
     output logic        clean_victim_valid,
     output line_addr_t  clean_victim_addr,
@@ -39,7 +41,7 @@ module sp_bank
   logic busy;
 
   assign wake = (|req.wake) || (|req.valid) || (|req.fill_ack_valid) || home_rsp.valid ||
-      engine.done_valid || wb.done_valid;
+      engine.done_valid || wb.done_valid || snoop_in.valid;
 
   sp_bank_gate u_gate (
       .clk        (clk),
@@ -103,6 +105,29 @@ module sp_bank
   );
 
   // ---------------------------------------------------------------------
+  // Snoop signals shared by the trackers, engine port and conflict queue
+
+  tracker_mask_t  snoop_block;
+  tracker_mask_t  snoop_lost;
+  tracker_mask_t  snoop_release;
+  logic           worker_engine_request;
+  core_snp_op_e   worker_engine_op;
+  line_addr_t     worker_engine_addr;
+  core_mask_t     worker_engine_cores;
+  logic           worker_engine_sent;
+  logic           worker_engine_done;
+  logic           worker_free;
+  logic           worker_active;
+  line_addr_t     worker_addr;
+  way_t           worker_way;
+  core_mask_t     worker_cores;
+  core_mask_t     worker_shared;
+  logic           worker_dirty;
+  logic           worker_bound;
+  tracker_index_t worker_tracker;
+  logic           worker_complete;
+
+  // ---------------------------------------------------------------------
   // Conflict queue
 
   cq_mask_t                         queue_valid;
@@ -147,6 +172,7 @@ module sp_bank
       .issue_valid     (queue_issue_valid),
       .issue_index     (queue_issue_index),
       .tracker_complete(tracker_complete),
+      .snoop_complete  (worker_complete),
       .wb_done_valid   (wb.done_valid),
       .wb_done_addr    (wb.done_addr),
       .entry_valid     (queue_valid),
@@ -257,6 +283,9 @@ module sp_bank
       .fills_clear         (fills_clear),
       .ack_valid           (req.fill_ack_valid),
       .ack_txn             (req.fill_ack_txn),
+      .snoop_block         (snoop_block),
+      .snoop_lost          (snoop_lost),
+      .snoop_release       (snoop_release),
       .home_req            (home_req),
       .home_rsp            (home_rsp),
       .protocol_err        (protocol_err),
@@ -282,6 +311,12 @@ module sp_bank
       .rst              (rst),
       .trackers         (trackers),
       .fills_clear      (fills_clear),
+      .snoop_request    (worker_engine_request),
+      .snoop_op         (worker_engine_op),
+      .snoop_addr       (worker_engine_addr),
+      .snoop_cores      (worker_engine_cores),
+      .snoop_sent       (worker_engine_sent),
+      .snoop_done       (worker_engine_done),
       .engine           (engine),
       .engine_sent      (engine_sent),
       .victim_sent      (victim_sent),
@@ -320,6 +355,94 @@ module sp_bank
   );
 
   // ---------------------------------------------------------------------
+  // Snoop table, worker and answers
+
+  snoop_mask_t                                    snoop_ready;
+  line_addr_t     [SNOOP_ENTRIES-1:0]             snoop_addr;
+  logic           [SNOOP_ENTRIES-1:0]             snoop_inv;
+  node_id_t       [SNOOP_ENTRIES-1:0]             snoop_home;
+  txn_t           [SNOOP_ENTRIES-1:0]             snoop_home_txn;
+  logic                                           snoop_issue_valid;
+  snoop_index_t                                   snoop_issue_index;
+  logic                                           finish_request;
+  pipe_op_t                                       finish_op;
+  logic                                           finish_issue;
+  logic                                           snoop_decide_valid;
+  snoop_index_t                                   snoop_decide_index;
+  logic                                           snoop_decide_finish;
+  snoop_outcome_e                                 snoop_outcome;
+  tracker_index_t                                 snoop_tracker;
+  logic                                           snoop_bound;
+  way_t                                           snoop_way;
+  core_snp_op_e                                   snoop_op;
+  core_mask_t                                     snoop_cores;
+  logic                                           snoop_push_valid;
+  msg_hdr_t                                       snoop_push_hdr;
+  line_data_t                                     snoop_push_data;
+  logic           [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count;
+  logic                                           snoop_wake;
+  logic                                           snoop_busy;
+  logic                                           pass_end_any;
+
+  // Any change that can end a snoop's wait wakes every sleeping snoop
+  assign snoop_wake = (|tracker_complete) || pass_end_any || (wb.push_valid && wb.push_ready) ||
+      victim_hold_valid[1] || wb.done_valid || worker_complete;
+
+  sp_bank_snoop u_snoop (
+      .clk            (gated_clk),
+      .rst            (rst),
+      .enable         (init_done),
+      .node_id        (node_id),
+      .snoop_in       (snoop_in),
+      .snoop_rsp      (snoop_rsp),
+      .entry_ready    (snoop_ready),
+      .entry_addr     (snoop_addr),
+      .entry_inv      (snoop_inv),
+      .entry_home     (snoop_home),
+      .entry_home_txn (snoop_home_txn),
+      .issue_valid    (snoop_issue_valid),
+      .issue_index    (snoop_issue_index),
+      .finish_request (finish_request),
+      .finish_op      (finish_op),
+      .finish_issue   (finish_issue),
+      .decide_valid   (snoop_decide_valid),
+      .decide_index   (snoop_decide_index),
+      .decide_finish  (snoop_decide_finish),
+      .decide_outcome (snoop_outcome),
+      .decide_tracker (snoop_tracker),
+      .decide_bound   (snoop_bound),
+      .decide_way     (snoop_way),
+      .decide_op      (snoop_op),
+      .decide_cores   (snoop_cores),
+      .release_tracker(snoop_release),
+      .wake           (snoop_wake),
+      .engine_request (worker_engine_request),
+      .engine_op      (worker_engine_op),
+      .engine_addr    (worker_engine_addr),
+      .engine_cores   (worker_engine_cores),
+      .engine_sent    (worker_engine_sent),
+      .engine_done    (worker_engine_done),
+      .engine_shared  (engine_shared),
+      .engine_dirty   (engine_dirty),
+      .worker_free    (worker_free),
+      .worker_active  (worker_active),
+      .worker_addr    (worker_addr),
+      .worker_way     (worker_way),
+      .worker_cores   (worker_cores),
+      .worker_shared  (worker_shared),
+      .worker_dirty   (worker_dirty),
+      .worker_bound   (worker_bound),
+      .worker_tracker (worker_tracker),
+      .worker_complete(worker_complete),
+      .push_valid     (snoop_push_valid),
+      .push_hdr       (snoop_push_hdr),
+      .push_data      (snoop_push_data),
+      .rsp_count      (snoop_rsp_count),
+      .block          (snoop_block),
+      .busy           (snoop_busy)
+  );
+
+  // ---------------------------------------------------------------------
   // Tag pipeline, data array and response queue
 
   sp_data_array_if data_if ();
@@ -354,6 +477,44 @@ module sp_bank
       .slot_data             (slot_data),
       .slot_free             (slot_free),
       .slot_free_index       (slot_free_index),
+      .finish_request        (finish_request),
+      .finish_op             (finish_op),
+      .finish_issue          (finish_issue),
+      .snoop_ready           (snoop_ready),
+      .snoop_addr            (snoop_addr),
+      .snoop_inv             (snoop_inv),
+      .snoop_home            (snoop_home),
+      .snoop_home_txn        (snoop_home_txn),
+      .snoop_issue_valid     (snoop_issue_valid),
+      .snoop_issue_index     (snoop_issue_index),
+      .snoop_decide_valid    (snoop_decide_valid),
+      .snoop_decide_index    (snoop_decide_index),
+      .snoop_decide_finish   (snoop_decide_finish),
+      .snoop_outcome         (snoop_outcome),
+      .snoop_tracker         (snoop_tracker),
+      .snoop_bound           (snoop_bound),
+      .snoop_way             (snoop_way),
+      .snoop_op              (snoop_op),
+      .snoop_cores           (snoop_cores),
+      .snoop_lost            (snoop_lost),
+      .worker_free           (worker_free),
+      .worker_active         (worker_active),
+      .worker_addr           (worker_addr),
+      .worker_way            (worker_way),
+      .worker_cores          (worker_cores),
+      .worker_shared         (worker_shared),
+      .worker_dirty          (worker_dirty),
+      .worker_bound          (worker_bound),
+      .worker_tracker        (worker_tracker),
+      .snoop_push_valid      (snoop_push_valid),
+      .snoop_push_hdr        (snoop_push_hdr),
+      .snoop_push_data       (snoop_push_data),
+      .snoop_rsp_count       (snoop_rsp_count),
+      .take_valid            (wb.take_valid),
+      .take_addr             (wb.take_addr),
+      .take_hit              (wb.take_hit),
+      .take_data             (wb.take_data),
+      .take_poison           (wb.take_poison),
       .queue_valid           (queue_valid),
       .queue_req             (queue_req),
       .queue_ready           (queue_ready),
@@ -374,6 +535,7 @@ module sp_bank
       .queue_update_wait     (queue_update_wait),
       .queue_update_tracker  (queue_update_tracker),
       .queue_update_woken    (queue_update_woken),
+      .trackers              (trackers),
       .tracker_busy          (tracker_busy),
       .tracker_addr          (tracker_addr),
       .tracker_way           (tracker_way),
@@ -474,8 +636,10 @@ module sp_bank
       .busy  (errors_busy)
   );
 
+  assign pass_end_any = pass_end_valid;
+
   assign busy = !init_done || input_busy || (|queue_valid) || tracker_slice_busy ||
       engine_busy || victim_busy || pipe_busy || (rsp_count != '0) || errors_busy ||
-      clean_victim_valid;
+      clean_victim_valid || snoop_busy;
 
 endmodule

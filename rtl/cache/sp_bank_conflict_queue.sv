@@ -31,6 +31,7 @@ module sp_bank_conflict_queue
 
     // Wake events
     input tracker_mask_t tracker_complete,
+    input logic          snoop_complete,
     input logic          wb_done_valid,
     input line_addr_t    wb_done_addr,
 
@@ -94,7 +95,7 @@ module sp_bank_conflict_queue
                                           line_addr_t addr);
     case (wait_kind)
       WAIT_TRACKER: return tracker_complete[tracker];
-      WAIT_ANY:     return |tracker_complete;
+      WAIT_ANY:     return (|tracker_complete) || snoop_complete;
       WAIT_WB:      return wb_done_valid && (wb_done_addr == addr);
       default:      return 1'b1;
     endcase

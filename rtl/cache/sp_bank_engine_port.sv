@@ -10,6 +10,14 @@ module sp_bank_engine_port
     input tracker_t   [TRACKERS_PER_BANK-1:0] trackers,
     input core_mask_t                         fills_clear,
 
+    // Core snoop of a snoop from a home
+    input  logic         snoop_request,
+    input  core_snp_op_e snoop_op,
+    input  line_addr_t   snoop_addr,
+    input  core_mask_t   snoop_cores,
+    output logic         snoop_sent,
+    output logic         snoop_done,
+
     sp_engine_if.bank engine,
 
     // Request events to the trackers
@@ -37,7 +45,8 @@ module sp_bank_engine_port
     output logic busy
 );
 
-  localparam int CANDIDATES = 2 * TRACKERS_PER_BANK;
+  localparam int CANDIDATES = 2 * TRACKERS_PER_BANK + 1;
+  localparam int SNOOP_CANDIDATE = 2 * TRACKERS_PER_BANK;
   localparam int OUTSTANDING_BITS = $clog2(DONE_DEPTH + 1);
 
   typedef logic [ENGINE_TAG_BITS-1:0] engine_tag_t;
@@ -62,7 +71,7 @@ module sp_bank_engine_port
   logic                                request_load;
   logic                                done_pop;
 
-  // Candidates: request snoops in the low half, victims in the high half
+  // Candidates: request snoops, then victims, then the home snoop
   logic         [      CANDIDATES-1:0] candidates;
   logic         [      CANDIDATES-1:0] candidate_grant;
   engine_tag_t                         pick;
@@ -72,6 +81,7 @@ module sp_bank_engine_port
       candidates[t] = trackers[t].busy && (trackers[t].engine == ENGINE_SEND);
       candidates[TRACKERS_PER_BANK+t] = trackers[t].busy && (trackers[t].victim == VICTIM_SNOOP);
     end
+    candidates[SNOOP_CANDIDATE] = snoop_request;
   end
 
   // Every done must find room, so requests stop at the depth of the done queue
@@ -97,9 +107,11 @@ module sp_bank_engine_port
     end
     engine_sent = '0;
     victim_sent = '0;
+    snoop_sent  = 1'b0;
     if (request_load) begin
       engine_sent = candidate_grant[TRACKERS_PER_BANK-1:0];
-      victim_sent = candidate_grant[CANDIDATES-1:TRACKERS_PER_BANK];
+      victim_sent = candidate_grant[SNOOP_CANDIDATE-1:TRACKERS_PER_BANK];
+      snoop_sent  = candidate_grant[SNOOP_CANDIDATE];
     end
   end
 
@@ -138,16 +150,24 @@ module sp_bank_engine_port
   tracker_t selected;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     victim;
+  logic     home_snoop;
 
-  assign selected = trackers[pick[TRACKER_BITS-1:0]];
-  assign victim   = pick[ENGINE_TAG_BITS-1];
+  assign selected   = trackers[pick[TRACKER_BITS-1:0]];
+  assign victim     = pick[ENGINE_VICTIM_BIT];
+  assign home_snoop = pick[ENGINE_SNOOP_BIT];
 
   always_ff @(posedge clk) begin
     if (request_load) begin
-      request_tag   <= pick;
-      request_op    <= victim ? CORE_SNP_INV : selected.engine_op;
-      request_addr  <= victim ? selected.victim_addr : selected.addr;
-      request_cores <= victim ? selected.victim_cores : selected.engine_cores;
+      request_tag <= pick;
+      if (home_snoop) begin
+        request_op    <= snoop_op;
+        request_addr  <= snoop_addr;
+        request_cores <= snoop_cores;
+      end else begin
+        request_op    <= victim ? CORE_SNP_INV : selected.engine_op;
+        request_addr  <= victim ? selected.victim_addr : selected.addr;
+        request_cores <= victim ? selected.victim_cores : selected.engine_cores;
+      end
     end
   end
 
@@ -192,9 +212,11 @@ module sp_bank_engine_port
   // Head processing
   tracker_index_t head_tracker;
   logic           head_victim;
+  logic           head_snoop;
 
   assign head_tracker = done_head.tag[TRACKER_BITS-1:0];
-  assign head_victim  = done_head.tag[ENGINE_TAG_BITS-1];
+  assign head_victim  = done_head.tag[ENGINE_VICTIM_BIT];
+  assign head_snoop   = done_head.tag[ENGINE_SNOOP_BIT];
 
   always_comb begin
     engine_done       = '0;
@@ -206,9 +228,14 @@ module sp_bank_engine_port
     victim_load_addr  = trackers[head_tracker].victim_addr;
     victim_load_data  = done_head.data;
     done_pop          = 1'b0;
+    snoop_done        = 1'b0;
 
     if (done_valid && !head_claimed) begin
-      if (head_victim) begin
+      if (head_snoop) begin
+        // Dirty data stays at the head until the finish pass has used it
+        snoop_done = 1'b1;
+        done_pop   = !done_head.dirty;
+      end else if (head_victim) begin
         // Dirty victim data goes straight to the victim register
         if (!done_head.dirty || victim_free) begin
           victim_done[head_tracker] = 1'b1;
@@ -229,7 +256,7 @@ module sp_bank_engine_port
       head_claimed <= 1'b0;
     end else if (done_pop) begin
       head_claimed <= 1'b0;
-    end else if (|engine_done) begin
+    end else if ((|engine_done) || snoop_done) begin
       head_claimed <= 1'b1;
     end
   end

@@ -10,6 +10,8 @@ package sp_bank_pkg;
   localparam int CQ_ENTRIES = 8;
   localparam int RSP_QUEUE_DEPTH = 4;
   localparam int DONE_DEPTH = 2;
+  localparam int SNOOP_ENTRIES = TRACKERS_PER_BANK + 4;
+  localparam int SNOOP_RSP_DEPTH = 4;
 
   localparam int WB_SLOT_BITS = $clog2(WB_SLOTS);
   localparam int CQ_INDEX_BITS = $clog2(CQ_ENTRIES);
@@ -19,6 +21,7 @@ package sp_bank_pkg;
   localparam int BACKOFF_BITS = 8;
   localparam int HIT_FILL_COUNT_BITS = $clog2(CORE_MAX_OUTSTANDING + 1);
   localparam int GROUP_BITS = $clog2(WAY_GROUPS);
+  localparam int SNOOP_INDEX_BITS = $clog2(SNOOP_ENTRIES);
 
   // Widest tag word, at the layout size
   localparam int MAX_TAG_BITS = LINE_ADDR_BITS - 1 - $clog2(LAYOUT_SETS);
@@ -38,6 +41,8 @@ package sp_bank_pkg;
   typedef logic [MAX_SET_BITS-1:0] set_t;
   typedef logic [PLRU_BITS-1:0] plru_t;
   typedef logic [MAX_TAG_WORD_BITS-1:0] tag_word_t;
+  typedef logic [SNOOP_INDEX_BITS-1:0] snoop_index_t;
+  typedef logic [SNOOP_ENTRIES-1:0] snoop_mask_t;
 
   // Directory word of one way
   typedef struct packed {
@@ -57,7 +62,9 @@ package sp_bank_pkg;
     PASS_INSTALL = 3'd2,
     PASS_RETIRE  = 3'd3,
     PASS_REPLY   = 3'd4,
-    PASS_SCRUB   = 3'd5
+    PASS_SCRUB   = 3'd5,
+    PASS_SNOOP   = 3'd6,
+    PASS_FINISH  = 3'd7
   } pass_e;
 
   // Core request as held in the bank
@@ -88,7 +95,20 @@ package sp_bank_pkg;
     state_e          fill_state;
     logic            fill_error;
     tag_word_t       scrub_word;
+    snoop_index_t    snoop_index;
+    logic            snoop_inv;
+    node_id_t        snoop_home;
+    txn_t            snoop_home_txn;
   } pipe_op_t;
+
+  // Snoop response carried through the data stages
+  typedef struct packed {
+    node_id_t home;
+    txn_t     home_txn;
+    state_e   state;
+    logic     has_data;
+    logic     take;
+  } snoop_rsp_t;
 
   // Data array read and response stages
   typedef struct packed {
@@ -104,6 +124,8 @@ package sp_bank_pkg;
     core_fill_kind_e kind;
     state_e          state;
     logic            error;
+    logic            to_snoop;
+    snoop_rsp_t      snoop;
   } data_stage_t;
 
   typedef struct packed {
@@ -143,6 +165,15 @@ package sp_bank_pkg;
     logic            completion_seen;
     dir_t [WAYS-1:0] dir_words;
   } look_t;
+
+  // Outcome of a snoop lookup
+  typedef enum logic [2:0] {
+    SNOOP_ANSWER = 3'd0,
+    SNOOP_HOLD   = 3'd1,
+    SNOOP_SLEEP  = 3'd2,
+    SNOOP_REPLAY = 3'd3,
+    SNOOP_WORK   = 3'd4
+  } snoop_outcome_e;
 
   // Conflict queue waits
   typedef enum logic [1:0] {
@@ -242,8 +273,10 @@ package sp_bank_pkg;
     logic                                    pass_busy;
   } tracker_t;
 
-  // Engine request tag: victim flag over the tracker index
-  localparam int ENGINE_TAG_BITS = TRACKER_BITS + 1;
+  // Engine request tag: snoop flag, victim flag, tracker index
+  localparam int ENGINE_TAG_BITS = TRACKER_BITS + 2;
+  localparam int ENGINE_VICTIM_BIT = TRACKER_BITS;
+  localparam int ENGINE_SNOOP_BIT = TRACKER_BITS + 1;
 
   // Tree pseudo-LRU over the ways. Node n has children 2n+1 and 2n+2, and a
   // set bit sends the victim search to the upper half.

@@ -83,10 +83,6 @@ module sp_bank_victim
   assign wb.push_data = data;
   assign wb.push_poison = poison;
 
-  // Snoop takes arrive with the snoop port
-  assign wb.take_valid = 1'b0;
-  assign wb.take_addr = '0;
-
   assign hold_valid = {pushed_valid, valid};
   assign hold_addr = {pushed_addr, addr};
 

@@ -66,6 +66,11 @@ module sp_miss_tracker
     input logic      [NUM_CORES-1:0] ack_valid,
     input core_txn_t [NUM_CORES-1:0] ack_txn,
 
+    // Snoops from homes
+    input  tracker_mask_t snoop_block,
+    input  tracker_mask_t snoop_lost,
+    output tracker_mask_t snoop_release,
+
     sp_msg_if.source home_req,
     sp_msg_if.sink   home_rsp,
 
@@ -117,6 +122,8 @@ module sp_miss_tracker
         .pass_end_abort(pass_end_abort),
         .pass_end_core (pass_end_core),
         .ack           (ack[t]),
+        .snoop_block   (snoop_block[t]),
+        .snoop_lost    (snoop_lost[t]),
         .tracker       (trackers[t]),
         .complete      (tracker_complete[t]),
         .want_retire   (want_retire[t]),
@@ -331,6 +338,9 @@ module sp_miss_tracker
       fills_clear[c] = hit_fills[c] == '0;
     end
   end
+
+  // A held snoop is answered after the fill completes or when the request is retried
+  assign snoop_release = tracker_complete | home_retry;
 
   assign busy = (|tracker_busy) || request_valid || data_claimed;
 

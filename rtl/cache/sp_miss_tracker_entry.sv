@@ -49,6 +49,10 @@ module sp_miss_tracker_entry
     // Core fill acknowledgments
     input core_mask_t ack,
 
+    // Snoops from homes
+    input logic snoop_block,
+    input logic snoop_lost,
+
     output tracker_t tracker,
     output logic     complete,
     output logic     want_retire,
@@ -243,7 +247,9 @@ module sp_miss_tracker_entry
         next.retry_count = (&tracker.retry_count) ? tracker.retry_count :
             tracker.retry_count + 1'b1;
       end else if (tracker.home == HOME_BACKOFF) begin
-        if (tracker.backoff == '0) begin
+        // A snoop answered from the backoff state must leave first, or the
+        // resend would hold it again
+        if ((tracker.backoff == '0) && !snoop_block) begin
           next.home = HOME_SEND;
         end else begin
           next.backoff = tracker.backoff - 1'b1;
@@ -270,6 +276,16 @@ module sp_miss_tracker_entry
         next.reply_kind    = CORE_FILL_ERROR;
         next.reply_state   = STATE_I;
         next.reply_error   = 1'b1;
+      end
+
+      // A snoop took the node's copy while the request backed off, so the
+      // resend must ask for the data
+      if (snoop_lost) begin
+        next.hit = 1'b0;
+        next.dir = '0;
+        if (tracker.home_type == MSG_UPGRADE) begin
+          next.home_type = MSG_RD_UNIQUE;
+        end
       end
 
       // Coherence engine
@@ -345,7 +361,8 @@ module sp_miss_tracker_entry
   // Clock the entry only in cycles that change it
   assign write = rst || alloc_valid || merge_valid || home_sent || home_retry || home_grant ||
       home_data || home_fail || engine_sent || victim_sent || engine_done || victim_done ||
-      pass_issue || pass_end || (|ack) || (tracker.home == HOME_BACKOFF) || complete;
+      pass_issue || pass_end || (|ack) || (tracker.home == HOME_BACKOFF) || snoop_lost ||
+      complete;
 
   sp_clock_gate u_gate (
       .clk        (clk),

@@ -34,6 +34,46 @@ module sp_tag_pipe
     output logic                       slot_free,
     output wb_slot_t                   slot_free_index,
 
+    // Snoops from homes
+    input  logic                             finish_request,
+    input  pipe_op_t                         finish_op,
+    output logic                             finish_issue,
+    input  snoop_mask_t                      snoop_ready,
+    input  line_addr_t   [SNOOP_ENTRIES-1:0] snoop_addr,
+    input  logic         [SNOOP_ENTRIES-1:0] snoop_inv,
+    input  node_id_t     [SNOOP_ENTRIES-1:0] snoop_home,
+    input  txn_t         [SNOOP_ENTRIES-1:0] snoop_home_txn,
+    output logic                             snoop_issue_valid,
+    output snoop_index_t                     snoop_issue_index,
+    output logic                             snoop_decide_valid,
+    output snoop_index_t                     snoop_decide_index,
+    output logic                             snoop_decide_finish,
+    output snoop_outcome_e                   snoop_outcome,
+    output tracker_index_t                   snoop_tracker,
+    output logic                             snoop_bound,
+    output way_t                             snoop_way,
+    output core_snp_op_e                     snoop_op,
+    output core_mask_t                       snoop_cores,
+    output tracker_mask_t                    snoop_lost,
+    input  logic                             worker_free,
+    input  logic                             worker_active,
+    input  line_addr_t                       worker_addr,
+    input  way_t                             worker_way,
+    input  core_mask_t                       worker_cores,
+    input  core_mask_t                       worker_shared,
+    input  logic                             worker_dirty,
+    input  logic                             worker_bound,
+    input  tracker_index_t                   worker_tracker,
+    output logic                             snoop_push_valid,
+    output msg_hdr_t                         snoop_push_hdr,
+    output line_data_t                       snoop_push_data,
+    input  logic [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count,
+    output logic                             take_valid,
+    output line_addr_t                       take_addr,
+    input  logic                             take_hit,
+    input  line_data_t                       take_data,
+    input  poison_t                          take_poison,
+
     // Conflict queue
     input  cq_mask_t                         queue_valid,
     input  core_req_t      [ CQ_ENTRIES-1:0] queue_req,
@@ -57,6 +97,7 @@ module sp_tag_pipe
     output logic                             queue_update_woken,
 
     // Trackers
+    input  tracker_t        [TRACKERS_PER_BANK-1:0] trackers,
     input  tracker_mask_t                           tracker_busy,
     input  line_addr_t      [TRACKERS_PER_BANK-1:0] tracker_addr,
     input  way_t            [TRACKERS_PER_BANK-1:0] tracker_way,
@@ -186,6 +227,16 @@ module sp_tag_pipe
       .pass_op          (pass_op),
       .pass_issue_valid (pass_issue_valid),
       .pass_issue_index (pass_issue_index),
+      .finish_request   (finish_request),
+      .finish_op        (finish_op),
+      .finish_issue     (finish_issue),
+      .snoop_ready      (snoop_ready),
+      .snoop_addr       (snoop_addr),
+      .snoop_inv        (snoop_inv),
+      .snoop_home       (snoop_home),
+      .snoop_home_txn   (snoop_home_txn),
+      .snoop_issue_valid(snoop_issue_valid),
+      .snoop_issue_index(snoop_issue_index),
       .victim_free      (victim_free),
       .victim_reserve   (victim_reserve),
       .queue_ready      (queue_ready),
@@ -280,7 +331,8 @@ module sp_tag_pipe
   ) u_array (
       .clk             (clk),
       .sleep           (sleep),
-      .read_valid      (op_r.valid && ((op_r.kind == PASS_LOOKUP) || (op_r.kind == PASS_INSTALL))),
+      .read_valid      (op_r.valid && ((op_r.kind == PASS_LOOKUP) || (op_r.kind == PASS_INSTALL) ||
+                                       (op_r.kind == PASS_SNOOP) || (op_r.kind == PASS_FINISH))),
       .read_set        (set_index(op_r.addr)),
       .tag_write_mask  (tag_write_mask),
       .tag_write_set   (tag_write_set),
@@ -326,6 +378,9 @@ module sp_tag_pipe
       .tracker_victim_addr (tracker_victim_addr),
       .tracker_mergeable   (tracker_mergeable),
       .tracker_complete    (tracker_complete),
+      .worker_active       (worker_active),
+      .worker_addr         (worker_addr),
+      .worker_way          (worker_way),
       .queue_valid         (queue_valid),
       .queue_req           (queue_req),
       .look_c              (look_c)
@@ -353,18 +408,25 @@ module sp_tag_pipe
       rsp_count
   ) + 1)'(RSP_QUEUE_DEPTH);
 
+  logic wb_held;
+  logic victim_held;
+  logic snoop_line;
+
   always_comb begin
-    writeback_match = 1'b0;
+    wb_held     = 1'b0;
+    victim_held = 1'b0;
     for (int e = 0; e < FULL_WB_ENTRIES; e++) begin
       if (wb_entry_valid[e] && (wb_entry_addr[e] == op_d.addr)) begin
-        writeback_match = 1'b1;
+        wb_held = 1'b1;
       end
     end
     for (int h = 0; h < 2; h++) begin
       if (victim_hold_valid[h] && (victim_hold_addr[h] == op_d.addr)) begin
-        writeback_match = 1'b1;
+        victim_held = 1'b1;
       end
     end
+    writeback_match = wb_held || victim_held;
+    snoop_line      = worker_active && (worker_addr == op_d.addr);
 
     tracker_free       = !(&tracker_busy);
     tracker_free_index = '0;
@@ -379,6 +441,8 @@ module sp_tag_pipe
   logic            is_install;
   logic            is_retire;
   logic            is_reply;
+  logic            is_snoop;
+  logic            is_finish;
   logic            served;
   logic            requeue;
   wait_e           wait_kind;
@@ -399,11 +463,15 @@ module sp_tag_pipe
   logic            decide_report;
   err_kind_e       decide_report_kind;
   logic            reply_sent;
+  logic            request_alloc_valid;
+  tracker_alloc_t  request_alloc;
 
   assign is_lookup = op_d.valid && (op_d.kind == PASS_LOOKUP);
   assign is_install = op_d.valid && (op_d.kind == PASS_INSTALL);
   assign is_retire = op_d.valid && (op_d.kind == PASS_RETIRE);
   assign is_reply = op_d.valid && (op_d.kind == PASS_REPLY);
+  assign is_snoop = op_d.valid && (op_d.kind == PASS_SNOOP);
+  assign is_finish = op_d.valid && (op_d.kind == PASS_FINISH);
   // An install pass answers a requester unless the request failed, whose
   // errors go out in reply passes
   assign reply_sent = (is_reply || (is_install && (install_kind[op_d.tracker] != CORE_FILL_ERROR)))
@@ -433,6 +501,7 @@ module sp_tag_pipe
       .queue_same_line   (look_d.queue_same_line),
       .completion_seen   (look_d.completion_seen || (|tracker_complete)),
       .writeback_match   (writeback_match),
+      .snoop_line        (snoop_line),
       .rsp_slot          (rsp_slot),
       .tracker_free      (tracker_free),
       .tracker_free_index(tracker_free_index),
@@ -452,8 +521,8 @@ module sp_tag_pipe
       .dir_value         (decide_dir_value),
       .plru_update       (decide_plru_touch),
       .plru_way          (decide_plru_way),
-      .alloc_valid       (alloc_valid),
-      .alloc             (alloc),
+      .alloc_valid       (request_alloc_valid),
+      .alloc             (request_alloc),
       .merge_valid       (merge_valid),
       .merge_index       (merge_index),
       .scrub             (decide_scrub),
@@ -462,6 +531,88 @@ module sp_tag_pipe
       .report_kind       (decide_report_kind)
   );
 
+  // Snoop lookups and finish passes
+  logic           snoop_room;
+  logic           snoop_alloc_valid;
+  tracker_alloc_t snoop_alloc;
+  state_e         snoop_state;
+  logic           snoop_has_data;
+  logic           snoop_read;
+  logic           snoop_take;
+  logic           snoop_from_engine;
+  logic           snoop_data_write;
+  logic           snoop_dir_write;
+  way_t           snoop_dir_way;
+  dir_t           snoop_dir_value;
+  logic           snoop_scrub;
+  way_mask_t      snoop_disable;
+  logic           snoop_report;
+  err_kind_e      snoop_report_kind;
+
+  assign snoop_room = ($bits(
+      snoop_rsp_count
+  ) + 1)'(snoop_rsp_count) + ($bits(
+      snoop_rsp_count
+  ) + 1)'(stage_e1.to_snoop) + ($bits(
+      snoop_rsp_count
+  ) + 1)'(stage_e2.to_snoop) < ($bits(
+      snoop_rsp_count
+  ) + 1)'(SNOOP_RSP_DEPTH);
+
+  sp_tag_pipe_snoop u_snoop (
+      .lookup            (is_snoop),
+      .finish            (is_finish),
+      .op                (op_d),
+      .hit               (look_d.hit),
+      .hit_way           (look_d.hit_way),
+      .hit_dir           (look_d.dir_words[look_d.hit_way]),
+      .tag_ue            (look_d.tag_ue),
+      .tag_ce            (look_d.tag_ce),
+      .dir_ue            (look_d.dir_ue),
+      .dir_ue_way        (look_d.dir_ue_way),
+      .dir_ue_addr       (look_d.dir_ue_addr),
+      .finish_dir        (look_d.dir_words[op_d.way]),
+      .trackers          (trackers),
+      .victim_held       (victim_held),
+      .wb_held           (wb_held),
+      .rsp_room          (snoop_room),
+      .worker_free       (worker_free),
+      .tracker_free      (tracker_free),
+      .worker_cores      (worker_cores),
+      .worker_shared     (worker_shared),
+      .worker_dirty      (worker_dirty),
+      .worker_bound      (worker_bound),
+      .worker_tracker    (worker_tracker),
+      .outcome           (snoop_outcome),
+      .hold_tracker      (snoop_tracker),
+      .backoff_bound     (snoop_bound),
+      .work_op           (snoop_op),
+      .work_cores        (snoop_cores),
+      .lost              (snoop_lost),
+      .rsp_state         (snoop_state),
+      .rsp_has_data      (snoop_has_data),
+      .rsp_read          (snoop_read),
+      .rsp_take          (snoop_take),
+      .rsp_from_engine   (snoop_from_engine),
+      .data_write        (snoop_data_write),
+      .dir_write         (snoop_dir_write),
+      .dir_way           (snoop_dir_way),
+      .dir_value         (snoop_dir_value),
+      .alloc_valid       (snoop_alloc_valid),
+      .alloc             (snoop_alloc),
+      .scrub             (snoop_scrub),
+      .disable_ways      (snoop_disable),
+      .report_valid      (snoop_report),
+      .report_kind       (snoop_report_kind)
+  );
+
+  assign snoop_decide_valid     = is_snoop;
+  assign snoop_decide_index     = op_d.snoop_index;
+  assign snoop_decide_finish    = is_finish;
+  assign snoop_way              = look_d.hit_way;
+
+  assign alloc_valid            = request_alloc_valid || snoop_alloc_valid;
+  assign alloc                  = snoop_alloc_valid ? snoop_alloc : request_alloc;
   assign alloc_index            = tracker_free_index;
   assign merge_core             = op_d.req.core;
   assign merge_txn              = op_d.req.txn;
@@ -523,6 +674,16 @@ module sp_tag_pipe
       // Readers can still merge while the install pass is in flight
       dir_write_words[op_d.way] = install_dir[op_d.tracker];
       dir_write_groups[op_d.way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
+    end else if (is_snoop || is_finish) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (is_snoop && look_d.dir_ce[w]) begin
+          dir_write_groups[w/WAY_GROUP_WAYS] = 1'b1;
+        end
+      end
+      if (snoop_dir_write) begin
+        dir_write_words[snoop_dir_way] = snoop_dir_value;
+        dir_write_groups[snoop_dir_way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
+      end
     end
   end
 
@@ -595,6 +756,21 @@ module sp_tag_pipe
       stage_d.valid      = 1'b1;
       stage_d.to_victim  = 1'b1;
       stage_d.read       = 1'b1;
+    end else if ((is_snoop || is_finish) && (snoop_outcome == SNOOP_ANSWER)) begin
+      // Snoop answers leave through the data stages, with array data when dirty
+      data.request_way               = snoop_dir_way;
+      data.request_valid             = snoop_read || snoop_data_write;
+      data.request_write             = snoop_data_write;
+      data.request_data              = done_data;
+      stage_d.valid                  = 1'b1;
+      stage_d.to_snoop               = 1'b1;
+      stage_d.read                   = snoop_read;
+      stage_d.from_engine            = snoop_from_engine;
+      stage_d.snoop.home             = op_d.snoop_home;
+      stage_d.snoop.home_txn         = op_d.snoop_home_txn;
+      stage_d.snoop.state            = snoop_state;
+      stage_d.snoop.has_data         = snoop_has_data;
+      stage_d.snoop.take             = snoop_take;
     end else if (is_reply && reply_sent) begin
       data.request_valid = op_d.fill_kind == CORE_FILL_DATA;
       stage_d.valid      = 1'b1;
@@ -613,6 +789,55 @@ module sp_tag_pipe
     end else begin
       stage_e1 <= stage_d;
       stage_e2 <= stage_e1;
+    end
+  end
+
+  // A snoop takes its line from the writeback buffer one cycle after the
+  // decision, so a WB sent meanwhile is already ahead of the answer
+  logic       take_hit_e2;
+  line_data_t take_data_e2;
+  poison_t    take_poison_e2;
+
+  assign take_valid = stage_e1.valid && stage_e1.to_snoop && stage_e1.snoop.take;
+  assign take_addr  = stage_e1.addr;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      take_hit_e2 <= 1'b0;
+    end else begin
+      take_hit_e2 <= take_valid && take_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_valid && take_hit) begin
+      take_data_e2   <= take_data;
+      take_poison_e2 <= take_poison;
+    end
+  end
+
+  // Snoop answers
+  always_comb begin
+    snoop_push_valid             = stage_e2.valid && stage_e2.to_snoop;
+    snoop_push_hdr               = '0;
+    snoop_push_hdr.msg_type      = MSG_SNP_RSP;
+    snoop_push_hdr.dst_node      = stage_e2.snoop.home;
+    snoop_push_hdr.home_txn      = stage_e2.snoop.home_txn;
+    snoop_push_hdr.addr          = stage_e2.addr;
+    snoop_push_hdr.state         = stage_e2.snoop.state;
+    snoop_push_hdr.has_data      = stage_e2.snoop.has_data;
+    snoop_push_data              = '0;
+    if (stage_e2.snoop.take) begin
+      snoop_push_hdr.has_data = take_hit_e2;
+      if (take_hit_e2) begin
+        snoop_push_hdr.poison = take_poison_e2;
+        snoop_push_data       = take_data_e2;
+      end
+    end else if (stage_e2.from_engine) begin
+      snoop_push_data = done_data;
+    end else if (stage_e2.read) begin
+      snoop_push_hdr.poison = data.read_poison;
+      snoop_push_data       = data.read_data;
     end
   end
 
@@ -646,7 +871,15 @@ module sp_tag_pipe
 
   always_comb begin
     decide_err = '0;
-    if (is_lookup && decide_report) begin
+    if (is_snoop && snoop_report) begin
+      decide_err.valid = 1'b1;
+      decide_err.kind  = snoop_report_kind;
+      case (snoop_report_kind)
+        ERR_TAG_UE: decide_err.addr = look_d.tag_ue_addr;
+        ERR_TAG_CE: decide_err.addr = look_d.tag_ce_addr;
+        default:    decide_err.addr = look_d.dir_ue_addr;
+      endcase
+    end else if (is_lookup && decide_report) begin
       decide_err.valid = 1'b1;
       decide_err.kind  = decide_report_kind;
       case (decide_report_kind)
@@ -655,7 +888,7 @@ module sp_tag_pipe
         ERR_DIR_UE: decide_err.addr = look_d.dir_ue_addr;
         default:    decide_err.addr = op_d.req.addr;
       endcase
-    end else if (is_lookup && (|look_d.dir_ce)) begin
+    end else if ((is_lookup || is_snoop) && (|look_d.dir_ce)) begin
       decide_err.valid = 1'b1;
       decide_err.kind  = ERR_DIR_CE;
       decide_err.addr  = look_d.dir_ce_addr;
@@ -679,15 +912,15 @@ module sp_tag_pipe
     end else begin
       if (scrub_take) begin
         scrub_valid <= 1'b0;
-      end else if (is_lookup && decide_scrub && !scrub_valid) begin
+      end else if (((is_lookup && decide_scrub) || (is_snoop && snoop_scrub)) && !scrub_valid) begin
         scrub_valid <= 1'b1;
       end
-      disabled_ways <= disabled_ways | decide_disable;
+      disabled_ways <= disabled_ways | decide_disable | snoop_disable;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (is_lookup && decide_scrub && !scrub_valid) begin
+    if (((is_lookup && decide_scrub) || (is_snoop && snoop_scrub)) && !scrub_valid) begin
       scrub_addr <= op_d.addr;
       scrub_way  <= look_d.tag_ce_way;
       scrub_word <= look_d.tag_ce_word;

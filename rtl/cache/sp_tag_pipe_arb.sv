@@ -33,6 +33,18 @@ module sp_tag_pipe_arb
     input  logic                                   victim_free,
     output logic                                   victim_reserve,
 
+    // Snoops from homes
+    input  logic                             finish_request,
+    input  pipe_op_t                         finish_op,
+    output logic                             finish_issue,
+    input  snoop_mask_t                      snoop_ready,
+    input  line_addr_t   [SNOOP_ENTRIES-1:0] snoop_addr,
+    input  logic         [SNOOP_ENTRIES-1:0] snoop_inv,
+    input  node_id_t     [SNOOP_ENTRIES-1:0] snoop_home,
+    input  txn_t         [SNOOP_ENTRIES-1:0] snoop_home_txn,
+    output logic                             snoop_issue_valid,
+    output snoop_index_t                     snoop_issue_index,
+
     // Conflict queue replays
     input  cq_mask_t                    queue_ready,
     input  core_req_t [ CQ_ENTRIES-1:0] queue_req,
@@ -101,6 +113,8 @@ module sp_tag_pipe_arb
   // Candidates
   logic                          scrub_ok;
   tracker_mask_t                 tracker_ok;
+  logic                          finish_ok;
+  snoop_mask_t                   snoop_ok;
   logic          [NUM_CORES-1:0] new_ok;
   logic          [NUM_CORES-1:0] hint_ok;
 
@@ -110,6 +124,10 @@ module sp_tag_pipe_arb
       tracker_ok[t] = pass_request[t] && !walk_valid &&
           ((pass_op[t].kind == PASS_REPLY) || !set_hazard(pass_op[t].addr, op_r, op_c)) &&
           (!pass_op[t].victim_read || victim_free);
+    end
+    finish_ok = finish_request && !walk_valid && !set_hazard(finish_op.addr, op_r, op_c);
+    for (int e = 0; e < SNOOP_ENTRIES; e++) begin
+      snoop_ok[e] = snoop_ready[e] && !walk_valid && !set_hazard(snoop_addr[e], op_r, op_c);
     end
     for (int e = 0; e < CQ_ENTRIES; e++) begin
       queue_eligible[e] = queue_ready[e] && !walk_valid &&
@@ -124,6 +142,10 @@ module sp_tag_pipe_arb
 
   // Round robin within each class
   tracker_mask_t                 tracker_grant;
+  snoop_mask_t                   snoop_grant;
+  logic                          take_finish;
+  logic                          take_snoop;
+  logic                          ahead_of_queue;
   logic          [NUM_CORES-1:0] new_grant;
   logic          [NUM_CORES-1:0] hint_grant;
   logic                          take_tracker;
@@ -132,9 +154,22 @@ module sp_tag_pipe_arb
   logic                          take_hint;
 
   assign take_tracker = !scrub_ok && (|tracker_ok);
-  assign take_queue = !scrub_ok && !(|tracker_ok) && (|queue_eligible);
-  assign take_new = !scrub_ok && !(|tracker_ok) && !(|queue_eligible) && (|new_ok);
-  assign take_hint = !scrub_ok && !(|tracker_ok) && !(|queue_eligible) && !(|new_ok) && (|hint_ok);
+  assign take_finish = !scrub_ok && !(|tracker_ok) && finish_ok;
+  assign take_snoop = !scrub_ok && !(|tracker_ok) && !finish_ok && (|snoop_ok);
+  assign ahead_of_queue = scrub_ok || (|tracker_ok) || finish_ok || (|snoop_ok);
+  assign take_queue = !ahead_of_queue && (|queue_eligible);
+  assign take_new = !ahead_of_queue && !(|queue_eligible) && (|new_ok);
+  assign take_hint = !ahead_of_queue && !(|queue_eligible) && !(|new_ok) && (|hint_ok);
+
+  sp_rr_arb #(
+      .N(SNOOP_ENTRIES)
+  ) u_snoop_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(snoop_ok),
+      .accept (take_snoop),
+      .grant  (snoop_grant)
+  );
 
   sp_rr_arb #(
       .N(TRACKERS_PER_BANK)
@@ -177,6 +212,9 @@ module sp_tag_pipe_arb
     pass_issue_index  = '0;
     scrub_take        = 1'b0;
     victim_reserve    = 1'b0;
+    finish_issue      = 1'b0;
+    snoop_issue_valid = 1'b0;
+    snoop_issue_index = '0;
 
     if (scrub_ok) begin
       scrub_take      = 1'b1;
@@ -195,6 +233,25 @@ module sp_tag_pipe_arb
         pass_issue_valid = 1'b1;
         pass_issue_index = tracker_index_t'(t);
         victim_reserve   = pass_op[t].victim_read;
+      end
+    end
+
+    if (take_finish) begin
+      op_a         = finish_op;
+      finish_issue = 1'b1;
+    end
+
+    for (int e = 0; e < SNOOP_ENTRIES; e++) begin
+      if (take_snoop && snoop_grant[e]) begin
+        op_a.valid          = 1'b1;
+        op_a.kind           = PASS_SNOOP;
+        op_a.addr           = snoop_addr[e];
+        op_a.snoop_index    = snoop_index_t'(e);
+        op_a.snoop_inv      = snoop_inv[e];
+        op_a.snoop_home     = snoop_home[e];
+        op_a.snoop_home_txn = snoop_home_txn[e];
+        snoop_issue_valid   = 1'b1;
+        snoop_issue_index   = snoop_index_t'(e);
       end
     end
 

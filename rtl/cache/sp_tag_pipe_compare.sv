@@ -33,6 +33,9 @@ module sp_tag_pipe_compare
     input line_addr_t    [TRACKERS_PER_BANK-1:0] tracker_victim_addr,
     input tracker_mask_t                         tracker_mergeable,
     input tracker_mask_t                         tracker_complete,
+    input logic                                  worker_active,
+    input line_addr_t                            worker_addr,
+    input way_t                                  worker_way,
     input cq_mask_t                              queue_valid,
     input core_req_t     [       CQ_ENTRIES-1:0] queue_req,
 
@@ -96,8 +99,16 @@ module sp_tag_pipe_compare
       end
     end
 
+    // The snoop worker's line must not be chosen as a victim
+    if (worker_active && (set_index(worker_addr) == set_index(op_c.addr))) begin
+      pending_ways[worker_way] = 1'b1;
+    end
+
+    // A snoop invalidates a line by clearing its directory word, so a tag
+    // whose word reads I holds nothing. A word that cannot be read keeps its line.
     for (int w = 0; w < WAYS; w++) begin
-      valid_ways[w] = tag_raw[w][TAG_BITS] && !disabled_ways[w];
+      valid_ways[w] = tag_raw[w][TAG_BITS] && !disabled_ways[w] &&
+          ((dir_corrected[w].state != STATE_I) || dir_double[w]);
       match_ways[w] = valid_ways[w] && (tag_raw[w][TAG_BITS-1:0] == tag_of(op_c.addr));
     end
 
@@ -119,7 +130,7 @@ module sp_tag_pipe_compare
     look_c.dir_words = dir_corrected;
     look_c.plru      = plru_bits;
 
-    if (op_c.valid && (op_c.kind == PASS_LOOKUP)) begin
+    if (op_c.valid && ((op_c.kind == PASS_LOOKUP) || (op_c.kind == PASS_SNOOP))) begin
       tag_ce_ways = tag_single & ~disabled_ways;
       dir_ue_ways = dir_double & dir_checked;
       dir_ce_ways = dir_single & dir_checked;

@@ -35,6 +35,7 @@ module sp_tag_pipe_decide
 
     // State in the decide cycle
     input logic           writeback_match,
+    input logic           snoop_line,
     input logic           rsp_slot,
     input logic           tracker_free,
     input tracker_index_t tracker_free_index,
@@ -179,11 +180,12 @@ module sp_tag_pipe_decide
       requeue      = !hint;
       woken        = 1'b1;
 
-    end else if (tracker_conflict || writeback_match || ordered_behind) begin
+    end else if (tracker_conflict || writeback_match || ordered_behind || snoop_line) begin
       if (hint) begin
         served = 1'b1;
       end else if ((request_op == CORE_RD_SHARED) && tracker_mergeable[conflict_index] &&
-                   tracker_line[conflict_index] && !writeback_match && !ordered_behind) begin
+                   tracker_line[conflict_index] && !writeback_match && !ordered_behind &&
+                   !snoop_line) begin
         // Share the fill of a read miss already in flight
         served      = 1'b1;
         merge_valid = 1'b1;
@@ -192,6 +194,10 @@ module sp_tag_pipe_decide
         wait_kind    = WAIT_TRACKER;
         wait_tracker = conflict_index;
         woken        = !tracker_busy[conflict_index];
+      end else if (snoop_line) begin
+        // A snoop is collecting the line from the cores
+        requeue   = 1'b1;
+        wait_kind = WAIT_ANY;
       end else if (writeback_match) begin
         requeue   = 1'b1;
         wait_kind = WAIT_WB;

@@ -3,7 +3,7 @@
 interface sp_engine_if;
   import sp_pkg::*;
 
-  localparam int TAG_BITS = 4;
+  localparam int TAG_BITS = 5;
 
   // Snoop the named cores for one line, as back-invalidation or for a request
   logic                 request_valid;

@@ -52,7 +52,8 @@ module sp_bank_checker
     input logic           [                  1:0]      victim_hold_valid,
     input line_addr_t     [                  1:0]      victim_hold_addr,
     input logic                                        wb_done_valid,
-    input line_addr_t                                  wb_done_addr
+    input line_addr_t                                  wb_done_addr,
+    input logic                                        snoop_worker_active
 );
 
   localparam logic [1:0] ENTRY_WAIT = 2'd0;
@@ -156,7 +157,7 @@ module sp_bank_checker
     assert property (@(posedge clk) disable iff (rst)
         queue_valid[e] && (queue_state[e] == ENTRY_WAIT) |->
         ((queue_wait[e] == WAIT_TRACKER) && tracker_busy[queue_tracker[e]]) ||
-        ((queue_wait[e] == WAIT_ANY) && (|tracker_busy)) ||
+        ((queue_wait[e] == WAIT_ANY) && ((|tracker_busy) || snoop_worker_active)) ||
         ((queue_wait[e] == WAIT_WB) && writeback_held))
     else
       $error(
@@ -211,6 +212,7 @@ bind sp_bank sp_bank_checker u_sp_bank_checker (
     .victim_hold_valid (victim_hold_valid),
     .victim_hold_addr  (victim_hold_addr),
     .wb_done_valid     (wb.done_valid),
-    .wb_done_addr      (wb.done_addr)
+    .wb_done_addr      (wb.done_addr),
+    .snoop_worker_active(worker_active)
 );
 `endif

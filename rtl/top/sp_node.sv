@@ -208,6 +208,8 @@ module sp_node
   sp_msg_if bank_home_rsp[BANKS] ();
   sp_wb_if bank_wb[BANKS] ();
   sp_engine_if bank_engine[BANKS] ();
+  sp_msg_if bank_snoop[BANKS] ();
+  sp_msg_if bank_snoop_rsp[BANKS] ();
   sp_core_snoop_if core_snoop ();
 
   logic        [MAX_BANKS-1:0] clean_victim_valid;
@@ -278,6 +280,8 @@ module sp_node
         .home_rsp          (bank_home_rsp[bank]),
         .wb                (bank_wb[bank]),
         .engine            (bank_engine[bank]),
+        .snoop_in          (bank_snoop[bank]),
+        .snoop_rsp         (bank_snoop_rsp[bank]),
         .clean_victim_valid(clean_victim_valid[bank]),
         .clean_victim_addr (clean_victim_addr[bank]),
         .err               (bank_err[bank]),
@@ -344,11 +348,37 @@ module sp_node
       .rsp_out           (cache_rsp_out)
   );
 
-  // Answer no snoops until the snoop handler is wired in
-  assign snoop_rsp.valid = 1'b0;
-  assign snoop_rsp.hdr = '0;
-  assign snoop_rsp.data = '0;
-  assign cache_snp_in.ready = 1'b0;
+  // Snoops from homes. The responder stays up with the always-on domain and
+  // answers while the cache is reset, initialized or handed over for cache off.
+  sp_msg_if handler_snoop ();
+  sp_msg_if handler_rsp ();
+
+  logic cache_off;
+  assign cache_off = 1'b0;
+
+  sp_snoop_responder u_snoop_responder (
+      .clk          (clk),
+      .rst          (rst),
+      .node_id      (node_id),
+      .cache_reset  (rst_cache),
+      .cache_ready  (&bank_init_done),
+      .cache_off    (cache_off),
+      .snoop_in     (cache_snp_in),
+      .handler_snoop(handler_snoop),
+      .handler_rsp  (handler_rsp),
+      .snoop_rsp    (snoop_rsp)
+  );
+
+  sp_snoop_handler #(
+      .SIZE(SIZE)
+  ) u_snoop_handler (
+      .clk       (clk),
+      .rst       (rst_cache),
+      .snoop_in  (handler_snoop),
+      .bank_snoop(bank_snoop),
+      .bank_rsp  (bank_snoop_rsp),
+      .snoop_rsp (handler_rsp)
+  );
 
   // I/O agent, idle until the I/O port is wired in
   sp_msg_if io_req ();
@@ -585,7 +615,6 @@ module sp_node
       s_axi_arlock, s_axi_arvalid, s_axi_rready, apb_psel, apb_penable, apb_pwrite, apb_paddr,
       apb_pwdata, power_req_valid, power_req_on, bank_err, bank_gate_enable, core_err, home_err,
       mem_err, home_gate_enable, ring_gate_enable, io_rsp.valid, io_rsp.hdr, io_rsp.data,
-      io_req.ready, snoop_rsp.ready, cache_snp_in.valid, cache_snp_in.hdr, cache_snp_in.data,
-      engine_gate_enable};
+      io_req.ready, engine_gate_enable};
 
 endmodule
