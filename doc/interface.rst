@@ -132,6 +132,8 @@ clock gate open and is low in normal operation.
 
 .. include:: interface/coherence_engine.rst
 
+.. include:: interface/snoop_handler.rst
+
 .. include:: interface/home_agent.rst
 
 .. include:: interface/memory_port.rst

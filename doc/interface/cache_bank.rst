@@ -47,6 +47,10 @@ Parameters and ports
    * - ``engine``
      - out, in
      - Core snoops asked of the coherence engine, and their completion
+   * - ``snoop_in``, ``snoop_rsp``
+     - in, out
+     - Snoops from homes for this bank's lines, and their SnpRsp answers
+       (see Remote snoop handler)
    * - ``clean_victim_valid``, ``clean_victim_addr``
      - out
      - A clean line that has left the node, for the next request to its home
@@ -152,8 +156,10 @@ directory's own write port in the decide stage.
 
 Arbitration takes, in this order: the scrub of a corrected tag, tracker passes
 (fills, their replies, victim invalidations and engine results, round robin
-over the trackers), replays from the conflict queue (oldest first), new
-requests (round robin over the cores), and eviction hints.
+over the trackers), the finish pass of a snoop whose cores have answered,
+snoop lookups (round robin over the snoop table), replays from the conflict
+queue (oldest first), new requests (round robin over the cores), and eviction
+hints.
 
 Operations on one set never overlap between the read and decide stages. An
 operation is not chosen while an operation on the same set is in the read or
@@ -171,7 +177,9 @@ Directory and replacement
 
 Each way has a tag word (valid bit and tag) with SECDED in its own
 single-port RAM, so a fill or invalidation writes one way without reading
-the others. Each group of four ways has one directory RAM with one read and
+the others. A snoop invalidates a line by writing its directory word to zero
+(node state I) and leaves the tag alone. A way whose directory word reads I
+is empty for every lookup, unless the word has an uncorrectable error. Each group of four ways has one directory RAM with one read and
 one write port. A directory word holds the node state (S, E or M), an owner
 flag and eight core-valid bits, with SECDED. Every directory write rewrites
 the whole group word from the word read by the same operation.
@@ -182,7 +190,8 @@ bits are set, first snoop those cores through the engine.
 
 Replacement uses a tree pseudo-LRU over the 16 ways. A victim is chosen among
 the ways whose group is enabled in ``cfg.way_group_enable``, that are not
-disabled by a tag error and that no tracker holds, taking a free way first.
+disabled by a tag error and that no tracker or snoop worker holds, taking a
+free way first.
 Clearing a group's enable bit stops allocation into it. Lines already in the
 group still hit until a flush removes them.
 
@@ -243,10 +252,11 @@ Conflicts
 
 A lookup waits in the conflict queue (eight entries) when its line is held
 by a tracker, as its line or its victim, by a writeback buffer entry or the
-victim register, or by an older request in the conflict queue. An entry is
-woken only by the event it waits for: the completion of its tracker, a
-``wb.done`` for its line, or, when it found no free tracker or way, the
-completion of any tracker. Woken entries of one line replay oldest first, so
+victim register, by the snoop worker, or by an older request in the conflict
+queue. An entry is woken only by the event it waits for: the completion of
+its tracker, a ``wb.done`` for its line, or, when it found no free tracker or
+way or waits for the snoop worker, the completion of any tracker or of the
+worker's finish pass. Woken entries of one line replay oldest first, so
 requests to one line are served in their order of arrival at the bank. New
 requests are taken only while the conflict queue has room for every new
 request already in the pipeline.
@@ -313,14 +323,15 @@ idle cycles.
 After reset the walker writes every tag and directory word invalid, one set
 per cycle (512 cycles at full size), then sets ``init_done``.
 
-Not yet built
--------------
+Snoops from homes
+-----------------
 
-Snoops from homes have no port yet. A tracker will hold such a snoop as the
-protocol's requester table sets out, and the trackers' victim addresses will
-make a snoop wait for a back-invalidation.
+Snoops from homes enter on ``snoop_in`` and are answered on ``snoop_rsp``, as
+the section on the remote snoop handler sets out. A tracker whose request is
+in flight holds a snoop for its line until it completes or is retried, and it
+stays in Backoff until a snoop answered from that state has left. A SnpInv
+that takes the copy of an Upgrade in Backoff turns the resend into RdUnique.
 
-Until the coherence engine exists, requests that need a core snoop wait for
-it. Data for a miss whose dirty victim is still held by a core, or for an
+Data for a miss whose dirty victim is still held by a core, or for an
 Upgrade whose sharers are still being snooped, stays at the ``home_rsp``
 input, and the answers behind it wait too.

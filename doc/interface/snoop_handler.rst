@@ -1,0 +1,289 @@
+Remote snoop handler
+====================
+
+The remote snoop handler answers the SnpShared and SnpInv that homes send to
+this node's cache agent, the local home included. A snoop enters from the
+router's ``cache_snp_in``, passes the always-on snoop responder
+(``sp_snoop_responder``), and is steered by the handler (``sp_snoop_handler``)
+to the bank that holds its line. The bank keeps it in a snoop table, looks it
+up in its tag pipeline, and answers from the node state, its miss trackers and
+the writeback buffer. When cores hold the line, the bank snoops them through
+the coherence engine first. Every answer is one SnpRsp, which the handler
+collects from the banks and the responder passes to the cache agent's
+``snoop_rsp_in``. The cache agent puts it in the same ordered stream as the
+node's WBs.
+
+Snoops to different lines are answered in any order. A snoop that has to wait
+never blocks the snoops behind it while its bank has a free table entry.
+
+Ports
+-----
+
+The handler and the responder use ``sp_msg_if`` channels. A transfer moves one
+whole message when ``valid`` and ``ready`` are both high, and a source holds
+its message until it is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, port
+     - Direction
+     - Contents
+   * - ``sp_snoop_responder.snoop_in``
+     - in
+     - SnpShared and SnpInv from the router's ``cache_snp_in``
+   * - ``sp_snoop_responder.handler_snoop``
+     - out
+     - The same snoops, while the cache domain can answer them
+   * - ``sp_snoop_responder.handler_rsp``
+     - in
+     - SnpRsp from the handler
+   * - ``sp_snoop_responder.snoop_rsp``
+     - out
+     - Every SnpRsp of the node, to the cache agent's ``snoop_rsp_in``
+   * - ``sp_snoop_responder.cache_reset``, ``cache_ready``, ``cache_off``
+     - in
+     - The cache domain's reset, the banks' ``init_done``, and the power
+       manager's cache-off handover (tied low until the power manager exists)
+   * - ``sp_snoop_handler.snoop_in``
+     - in
+     - Snoops from the responder
+   * - ``sp_snoop_handler.bank_snoop[b]``, ``bank_rsp[b]``
+     - out, in
+     - Snoops of bank ``b`` and its answers
+   * - ``sp_snoop_handler.snoop_rsp``
+     - out
+     - Answers of every bank, one message register
+   * - ``sp_bank.snoop_in``, ``snoop_rsp``
+     - in, out
+     - A bank's snoops and answers
+
+The handler steers a snoop by the bank bits of its line (``addr[2:0]`` at
+full size, ``addr[0]`` at the layout size). ``snoop_in.ready`` is the ready of
+that bank. The handler takes one answer per cycle from the banks, round robin,
+into its output register.
+
+An answer is a SnpRsp header with ``src_node`` = this node, ``dst_node`` = the
+snoop's ``src_node``, ``home_txn`` and ``addr`` copied from the snoop,
+``state`` (``STATE_S`` or ``STATE_I``), ``has_data`` and, with data, the line
+and its ``poison`` bits. Every other field is zero. The data is always dirty
+data that the home must keep.
+
+Bank snoop table
+----------------
+
+Each bank has a table of 12 snoops (``SNOOP_ENTRIES``, the eight trackers
+plus four). ``snoop_in.ready`` is high while an entry is free and ``init_done``
+is set, and never during reset. An entry holds the line, the snoop type, the
+home and ``home_txn``, and the tracker that the snoop waits on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry state
+     - Meaning
+     - Leaves when
+   * - ready
+     - Waiting for a tag pipeline slot
+     - Chosen by arbitration
+   * - pipe
+     - Lookup in the tag pipeline
+     - Decide stage (table below)
+   * - held
+     - Held by the miss tracker of its line (T7)
+     - The tracker completes, or a Retry reaches it
+   * - sleep
+     - Waiting for a step that ends without the ring
+     - Any tracker completes or ends a pass, the victim register pushes, a
+       writeback buffer entry is freed, or the worker finishes
+   * - work
+     - The bank's worker is snooping the cores for it
+     - The worker's finish pass answers it
+
+Arbitration takes, in this order: the scrub of a corrected tag, tracker passes
+(fills and completions), the worker's finish pass, snoop lookups (round robin
+over ready entries), conflict queue replays, new core requests and eviction
+hints. A snoop lookup follows the same set rule as every other operation, so
+it reads what the operation ahead of it wrote. A bank therefore looks up one
+snoop per cycle, and a snoop that needs no core snoop is answered in the
+decide stage of its only pass. The decide stage answers only while the
+bank's four-entry answer queue has room for it and for the answers still in
+the two data stages, and the answer leaves the queue four cycles after the
+snoop was chosen.
+
+Outcomes of a snoop lookup
+--------------------------
+
+The decide stage of a snoop lookup reads the trackers, the victim register and
+the writeback buffer in that cycle and takes the first row that applies.
+"Tracker" means a tracker of this bank whose line is the snoop's line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Condition
+     - Outcome
+   * - Tag double-bit or corrected error in the set
+     - Way disabled or tag scrubbed as for a request, looked up again
+   * - Tracker with its request to send, sent, or answered and not complete
+       (Sent or Fill)
+     - Held (T7). Looked up again when the tracker completes (T11, T8) or
+       takes a Retry (T6)
+   * - Tracker with no home request (core snoops or directory recovery of
+       this node)
+     - Sleep until a tracker completes
+   * - A tracker's victim of this line being back-invalidated or retired, or
+       the line in the victim register
+     - Sleep until that step ends
+   * - Directory double-bit error in the set
+     - Recovery tracker allocated as for a request, sleep
+   * - Answer queue full
+     - Looked up again
+   * - Writeback buffer entry of this line
+     - SnpRsp I. The entry's data is taken one cycle later. If the WB was
+       sent in between, the answer has no data and follows the WB
+   * - Miss, or a tracker in Backoff on a line that is not in the array
+     - SnpRsp I (S2, T10)
+   * - Hit, SnpShared, no owner core
+     - SnpRsp S, with the array's data when the node state is M. The node
+       state becomes S (S4, S6, S8)
+   * - Hit, SnpInv, no core-valid bit
+     - SnpRsp I, with the array's data when M. The line is invalidated (S5,
+       S7, S9)
+   * - Hit, SnpShared with an owner core, or SnpInv with core-valid bits
+     - Worker, or sleep while the worker is busy
+
+A tracker in Backoff keeps its node copy, so a snoop for its line is answered
+from the array at once (T10). When a SnpInv takes the copy of an Upgrade in
+Backoff, the tracker is told in the same cycle. It then resends the request as
+RdUnique and fills the way with the data that the home sends. A tracker with a
+snoop bound to it does not leave Backoff until the snoop has been answered, so
+the resend can never hold its own answer.
+
+Worker and finish pass
+----------------------
+
+Each bank has one worker for a snoop whose cores must answer. It sends one
+engine request (``CORE_SNP_SHARED`` to the owner, or ``CORE_SNP_INV`` to every
+core with its core-valid bit set) on the bank's engine port, with the snoop
+flag set in ``request_tag`` (bit 4). When the engine's done arrives, the
+worker asks for a finish pass, which reads the directory word again and:
+
+- for SnpInv, invalidates the line and answers SnpRsp I, with the core's
+  dirty line or, when the node state was M, the array's line;
+- for SnpShared, writes the node state S with the cores that answered S,
+  writes a core's dirty line into the array, and answers SnpRsp S with that
+  line or, when the node state was M, the array's line.
+
+Core requests for the worker's line wait in the conflict queue from the
+lookup until the finish pass, and eviction hints for it are dropped. The
+worker's way is not chosen as a victim meanwhile, so a miss in the same set
+cannot start a back-invalidation of the line that the worker is collecting.
+
+The directory word of an invalidated line is written to zero (node state I)
+and its tag is left as it was. A lookup treats a way whose directory word
+reads I as empty, unless the word has an uncorrectable error.
+
+Where a snoop meets other work on its line
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Meeting
+     - Outcome
+   * - Snoop and this node's request in flight
+     - Held until the fill and the core's acknowledgment, then answered from
+       the new state, or answered when a Retry arrives
+   * - Snoop and a request backing off
+     - Answered at once. The resend waits for the answer and asks for data
+       if the copy was taken
+   * - Snoop and a core request arriving at the bank
+     - Served in tag pipeline order. A request behind a worker waits for its
+       finish pass
+   * - Snoop and a fill of a hit (core snoops of other cores)
+     - The snoop sleeps until the tracker completes
+   * - Snoop and a victim being back-invalidated or retired
+     - The snoop sleeps until the victim is in the writeback buffer or gone
+   * - Snoop and an unsent WB
+     - The snoop takes the data and cancels the WB (S3)
+   * - Snoop and a WB sent in the same cycle as the take
+     - The WB wins. The answer has no data and enters the response stream
+       after the WB
+   * - Snoop and a core's WbDirty of the same line
+     - The core answers the engine's snoop with its data, and the later
+       WbDirty finds the core no longer owner and is dropped
+   * - Snoop and directory error recovery
+     - The snoop sleeps until the line is in the writeback buffer, then takes
+       it (S3)
+
+Reset and cache off
+-------------------
+
+While the cache domain's reset is high, and after it until every bank has set
+``init_done``, the responder answers every snoop itself with SnpRsp I and no
+data, one snoop per two cycles. The answer is correct because the cache holds
+nothing in these states. From the cycle after ``init_done`` is set, snoops go
+to the handler. The responder's own answer, if any, leaves ahead of the
+handler's answers. The responder sits in the always-on domain and takes
+nothing while ``rst`` is high.
+
+The same path serves cache off. The power manager raises ``cache_off`` only
+when no miss tracker is in flight or holds a snoop, the writeback buffer is
+empty and the handler is idle, and from then on the responder answers.
+``cache_off`` is tied low until the power manager is built.
+
+A reset of the cache domain clears the handler, every snoop table and every
+answer queue, so the power manager must not reset it while any of them holds
+a snoop.
+
+Bound checkers
+--------------
+
+``sp_bank_snoop_checker`` asserts that a bank takes no snoop before
+``init_done`` or during reset, takes only SnpShared and SnpInv, holds each
+answer until it is taken, answers only SnpRsp S or I, has at most one snoop
+per line, and holds at most one snoop per tracker.
+``sp_snoop_responder_checker`` asserts that nothing is taken or sent during
+reset, that no snoop reaches the handler while the responder answers, and that
+the responder's answers are SnpRsp I without data.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Content
+   * - ``bank_snoops``
+     - One bank at full size with the bank testbench's models. SnpShared and
+       SnpInv to 24 lines the node does not hold, back to back, answered I
+       within 40 cycles. Snoops of lines held by the node alone (S, E and M)
+       and by a core in M, with the data checked against the reference
+       line and the invalidated lines missing again. A snoop held by a tracker
+       in flight and answered only after the fill, a snoop answered on a
+       Retry before the resend, and 200 snoops among random core traffic on
+       40 lines
+   * - ``top_remote_dirty_read``
+     - SnpShared and SnpInv of an owner whose core holds the line dirty
+   * - ``top_upgrade_cross``
+     - Upgrades crossing on the ring, a held snoop released by a Retry, and
+       the resend as RdUnique
+   * - ``top_core_wb_snoop``
+     - A snoop that meets a core's WbDirty whose data is held back
+   * - ``top_clean_victim_core``
+     - A SnpInv that meets the back-invalidation of a clean victim
+   * - ``top_hot_lines``
+     - Every core of every node on two lines, so snoops meet fills, retries,
+       reservations, victims and writebacks
+   * - ``top_reset``
+     - A reset of the complex in mid-traffic with snoops in flight
+
+The bank testbench has no writeback buffer take, so a snoop that takes an
+unsent WB is exercised only by the top-level tests. No test yet sends a snoop
+while the tags are initialized, so the responder's own answers are checked
+only by its bound checker.
