@@ -287,7 +287,10 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        fill is acknowledged, so a hit never waits for a hint. The figure is
        fill beats over 8 beats per cycle. Beside it, ``perf_stream_store``
        reports the RdUnique, store and WbDirty stream (fill and write data
-       beats) over 5,000 cycles.
+       beats) over 5,000 cycles. ``perf_stream_tag_slots`` and
+       ``perf_stream_store_tag_slots`` give the tag pipeline slots of node 0
+       per line read and per line stored, counting every operation in the
+       read stage except reply passes.
      - at least 80%
 
 Tests that snoop cores and nodes

@@ -10,6 +10,21 @@ localparam int STORE_STREAM_CYCLES = STREAM_CYCLES / 4;
 int banks = cfg_banks(SIZE);
 longint unsigned stats_start;
 
+// Tag pipeline slots used on node 0. A reply pass touches only the data array and is not counted.
+logic [MAX_BANKS-1:0] tag_slot_used;
+longint unsigned tag_slots;
+
+for (genvar b = 0; b < MAX_BANKS; b++) begin : tag_slot_probe
+  if (b < cfg_banks(SIZE)) begin : used
+    assign tag_slot_used[b] = nodes[0].dut.g_bank[b].u_bank.u_pipe.op_r.valid &&
+        (nodes[0].dut.g_bank[b].u_bank.u_pipe.op_r.kind != sp_bank_pkg::PASS_REPLY);
+  end else begin : unused
+    assign tag_slot_used[b] = 1'b0;
+  end
+end
+
+always @(posedge clk) tag_slots += longint'($countones(tag_slot_used));
+
 // Wait on falling edges, so stimulus never races the rising edge
 task automatic tick(int count = 1);
   repeat (count) @(negedge clk);
@@ -637,11 +652,21 @@ function automatic longint unsigned beats_total(bit writes);
   return total;
 endfunction
 
+function automatic longint unsigned data_fills();
+  longint unsigned total = 0;
+  for (int core = 0; core < NUM_CORES; core++) total += longint'(fills_done[slot_of(0, core)]);
+  return total;
+endfunction
+
 // Eight cores streaming hits, then a store stream beside it
 task automatic test_stream();
   longint unsigned start_beats;
   longint unsigned read_beats;
   longint unsigned write_beats;
+  longint unsigned start_slots;
+  longint unsigned read_slots;
+  longint unsigned store_slots;
+  longint unsigned store_lines;
   int percent;
   start_complex();
   make_stream_pools(32, 4096);
@@ -671,8 +696,10 @@ task automatic test_stream();
   end
   tick(500);
   start_beats = beats_total(0);
+  start_slots = tag_slots;
   tick(STREAM_CYCLES);
   read_beats = beats_total(0) - start_beats;
+  read_slots = tag_slots - start_slots;
   stop_random();
   wait_idle();
   if (memory_reads() != 0) tb_error($sformatf("%0d misses in the hit stream", memory_reads()));
@@ -688,16 +715,25 @@ task automatic test_stream();
         ));
 
   // Store stream beside it
-  store_stream(NUM_CORES, STORE_STREAM_CYCLES, write_beats);
+  store_stream(NUM_CORES, STORE_STREAM_CYCLES, write_beats, store_slots, store_lines);
   $display("FIGURE %s_store %0d %%", test_name,
            int'((write_beats * 100) / longint'(STORE_STREAM_CYCLES * NUM_CORES)));
   $display("FIGURE %s_store_bytes %0d bytes/cycle", test_name,
            int'(write_beats * BEAT_BYTES / longint'(STORE_STREAM_CYCLES)));
+
+  // Tag slots per line read, and per line taken unique, stored and written back
+  $display("FIGURE %s_tag_slots %0.2f per line", test_name,
+           real'(read_slots) * BEATS_PER_LINE / real'(read_beats));
+  $display("FIGURE %s_store_tag_slots %0.2f per line", test_name,
+           real'(store_slots) / real'(store_lines));
 endtask
 
 // RdUnique, store and WbDirty on each core's own lines, counting fill and write data beats
-task automatic store_stream(int cores, int cycles, output longint unsigned beats);
+task automatic store_stream(int cores, int cycles, output longint unsigned beats,
+                            output longint unsigned tag_uses, output longint unsigned lines);
   longint unsigned start_beats;
+  longint unsigned start_slots;
+  longint unsigned start_fills;
   clear_stats();
   for (int core = 0; core < cores; core++) begin
     int slot = slot_of(0, core);
@@ -711,8 +747,12 @@ task automatic store_stream(int cores, int cycles, output longint unsigned beats
   end
   tick(500);
   start_beats = beats_total(0) + beats_total(1);
+  start_slots = tag_slots;
+  start_fills = data_fills();
   tick(cycles);
   beats = beats_total(0) + beats_total(1) - start_beats;
+  tag_uses = tag_slots - start_slots;
+  lines = data_fills() - start_fills;
   stop_random();
   wait_idle();
 endtask
@@ -722,13 +762,18 @@ task automatic test_store_stream();
   int cores = NUM_CORES;
   int lines = 32;
   longint unsigned beats;
+  longint unsigned tag_uses;
+  longint unsigned stored;
   void'($value$plusargs("stream_cores=%d", cores));
   void'($value$plusargs("stream_lines=%d", lines));
   start_complex();
   make_stream_pools(lines, 5120);
-  store_stream(cores, 3000, beats);
+  store_stream(cores, 3000, beats, tag_uses, stored);
   $display("[%0d] store stream on %0d cores and %0d lines each: %0d beats in 3000 cycles", cycle,
            cores, lines, beats);
+  if (stored != 0)
+    $display("[%0d] %0d lines stored with %0.2f tag slots each", cycle, stored,
+             real'(tag_uses) / real'(stored));
 endtask
 
 // Dirty line at one node read by another, through a snoop of the owner
