@@ -1,0 +1,32 @@
+# The mutant changes the reset value of macro_read_group, which is read only while
+# macro_read_valid is set. Both registers are left unmatched so that one partition holds them and
+# the read path behind them, and that partition is proved sequentially with PDR.
+# Both designs start with macro_read_valid clear, its reset value, so the proof starts from reset.
+# The RAM macros are black boxes whose read data is shared by the two designs.
+
+[gold]
+read_slang -D SYNTHESIS --ignore-assertions -f gold.f --top sp_data_array_flat --blackboxed-module sp_ram_sp
+prep -flatten -top sp_data_array_flat
+setattr -set init 1'b0 w:u_data_array.macro_read_valid
+
+[gate]
+read_slang -D SYNTHESIS --ignore-assertions -f gate.f --top sp_data_array_flat --blackboxed-module sp_ram_sp
+prep -flatten -top sp_data_array_flat
+setattr -set init 1'b0 w:u_data_array.macro_read_valid
+
+[match sp_data_array_flat]
+gold-nomatch /u_data_array\.(macro_read_.*|read_row|decoded_.*|word_.*|gen_decode_beat.*)/
+
+[collect *]
+join *
+
+# Combinational partitions first, with a short time limit, then PDR for the read path
+[strategy sat]
+use sat
+depth 2
+timeout 10
+
+[strategy sby]
+use sby
+depth 5
+engine abc pdr
