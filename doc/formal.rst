@@ -19,6 +19,10 @@ undecided or timed-out task (600 s each, ``FORMAL_TIMEOUT``) fails the
 target. You run one proof with ``make <target>`` from the table below. The
 work folders are under ``build/formal``.
 
+One run of ``make formal`` took 546 s, with two proofs at a time on a shared
+machine whose load average stayed above 30 on 8 cores. The order task took
+406 s of it and the tracker proof 247 s.
+
 .. list-table::
    :header-rows: 1
 

@@ -17,8 +17,10 @@ module sp_ring_formal
     // Let only the ordered stream inject
     parameter bit ORDER_ONLY = 1'b0,
 
-    // Reset the ring again in mid-traffic, or only at the start
+    // Reset the ring again in mid-traffic, or only at the start, in proofs
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit RESET_AGAIN = 1'b1,
+    /* verilator lint_on UNUSEDPARAM */
 
     // Release the stops from reset at cycles of their own, or together
     parameter bit RELEASE_SKEW = 1'b1
@@ -45,7 +47,9 @@ module sp_ring_formal
   localparam int SIDES = 2;
   localparam int EAST = 0;
   localparam int WEST = 1;
+  /* verilator lint_off UNUSEDPARAM */
   localparam int CLASS_SLOTS[NUM_CLASSES] = '{REQ_SLOTS, SNP_SLOTS, RSP_SLOTS};
+  /* verilator lint_on UNUSEDPARAM */
   localparam int MAX_SLOTS = (REQ_SLOTS > SNP_SLOTS) ?
       ((REQ_SLOTS > RSP_SLOTS) ? REQ_SLOTS : RSP_SLOTS) :
       ((SNP_SLOTS > RSP_SLOTS) ? SNP_SLOTS : RSP_SLOTS);
@@ -177,12 +181,12 @@ module sp_ring_formal
         .west_out   (west_out[s]),
         .east_in    (east_in[s]),
         .west_in    (west_in[s]),
-        .inject_req (inject[s*NUM_CLASSES+CLASS_REQ]),
-        .inject_snp (inject[s*NUM_CLASSES+CLASS_SNP]),
-        .inject_rsp (inject[s*NUM_CLASSES+CLASS_RSP]),
-        .eject_req  (eject[s*NUM_CLASSES+CLASS_REQ]),
-        .eject_snp  (eject[s*NUM_CLASSES+CLASS_SNP]),
-        .eject_rsp  (eject[s*NUM_CLASSES+CLASS_RSP]),
+        .inject_req (inject[s*NUM_CLASSES+int'(CLASS_REQ)]),
+        .inject_snp (inject[s*NUM_CLASSES+int'(CLASS_SNP)]),
+        .inject_rsp (inject[s*NUM_CLASSES+int'(CLASS_RSP)]),
+        .eject_req  (eject[s*NUM_CLASSES+int'(CLASS_REQ)]),
+        .eject_snp  (eject[s*NUM_CLASSES+int'(CLASS_SNP)]),
+        .eject_rsp  (eject[s*NUM_CLASSES+int'(CLASS_RSP)]),
         .gate_enable(unused_gate_enable)
     );
 

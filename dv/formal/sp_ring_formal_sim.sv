@@ -110,15 +110,25 @@ module sp_ring_formal_sim
   phase_e phase;
 
   // Count what the properties saw
+  int header_now;
+  int full_now;
+
+  always_comb begin
+    header_now = 0;
+    full_now   = 0;
+    for (int s = 0; s < STOPS; s++) begin
+      for (int side = 0; side < 2; side++) begin
+        header_now += int'(u_harness.accept_header[s][side]);
+        full_now += int'(int'(u_harness.buffer_count[s][side][CLASS_RSP]) == RSP_SLOTS);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!u_harness.ring_reset) begin
-      for (int s = 0; s < STOPS; s++) begin
-        for (int side = 0; side < 2; side++) begin
-          headers += int'(u_harness.accept_header[s][side]);
-          full_seen += int'(int'(u_harness.buffer_count[s][side][CLASS_RSP]) == RSP_SLOTS);
-        end
-      end
-      pairs += int'(u_harness.order_eject && (u_harness.eject_tag == 2'd2));
+      headers   <= headers + header_now;
+      full_seen <= full_seen + full_now;
+      pairs     <= pairs + int'(u_harness.order_eject && (u_harness.eject_tag == 2'd2));
     end
   end
 

@@ -158,7 +158,8 @@ module sp_tracker_formal
     if (queue_eligible[queue_pick]) begin
       queue_oldest = cq_mask_t'(1) << queue_pick;
     end
-    rsp_count = (rsp_count_in > RSP_QUEUE_DEPTH) ? RSP_QUEUE_DEPTH : rsp_count_in;
+    rsp_count = (rsp_count_in > $bits(rsp_count)'(RSP_QUEUE_DEPTH)) ?
+        $bits(rsp_count)'(RSP_QUEUE_DEPTH) : rsp_count_in;
   end
 
   // Walk the sets after reset

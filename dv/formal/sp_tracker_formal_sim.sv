@@ -108,9 +108,9 @@ module sp_tracker_formal_sim
     return addr;
   endfunction
 
-  function automatic core_req_t random_request(int core);
+  function automatic core_req_t random_request(core_id_t core);
     core_req_t req;
-    req.core = core_id_t'(core);
+    req.core = core;
     req.txn  = core_txn_t'($urandom_range(15));
     req.addr = random_line();
     req.slot = wb_slot_t'($urandom_range(WB_SLOTS - 1));
@@ -178,10 +178,11 @@ module sp_tracker_formal_sim
   always @(posedge clk) begin
     busy_q <= u_harness.tracker_busy;
     if (!rst) begin
-      allocations += int'(u_harness.alloc_valid);
-      merges += int'(u_harness.merge_valid);
-      waits += int'(u_harness.queue_insert_valid && (u_harness.queue_insert_wait == WAIT_TRACKER));
-      completions += $countones(busy_q & ~u_harness.tracker_busy);
+      allocations <= allocations + int'(u_harness.alloc_valid);
+      merges <= merges + int'(u_harness.merge_valid);
+      waits <= waits + int'(u_harness.queue_insert_valid &&
+                            (u_harness.queue_insert_wait == WAIT_TRACKER));
+      completions <= completions + $countones(busy_q & ~u_harness.tracker_busy);
     end
   end
 
@@ -247,7 +248,7 @@ module sp_tracker_formal_sim
       for (int c = 0; c < NUM_CORES; c++) begin
         if (!head_valid[c] || head_taken[c]) begin
           head_valid[c] = $urandom_range(5) == 0;
-          head[c] = random_request(c);
+          head[c] = random_request(core_id_t'(c));
         end
         if (!hint_valid[c] || hint_taken[c]) begin
           hint_valid[c] = $urandom_range(31) == 0;
@@ -259,7 +260,7 @@ module sp_tracker_formal_sim
       for (int e = 0; e < CQ_ENTRIES; e++) begin
         if ($urandom_range(15) == 0) begin
           queue_valid[e] = $urandom_range(3) == 0;
-          queue_req[e]   = random_request($urandom_range(NUM_CORES - 1));
+          queue_req[e]   = random_request(core_id_t'($urandom_range(NUM_CORES - 1)));
         end
         queue_ready[e] = queue_valid[e] && ($urandom_range(3) == 0);
       end
