@@ -13,10 +13,11 @@ Running the proofs
 ------------------
 
 You run every proof with ``make formal``. It runs two proofs at a time and
-closes with the same ``N passed, N failed`` summary as ``make test``. A proof
-passes only when SymbiYosys reports ``PASS`` for its task. A failed,
-undecided or timed-out task (600 s each, ``FORMAL_TIMEOUT``) fails the
-target. You run one proof with ``make <target>`` from the table below. The
+closes with the same ``N passed, N failed`` summary as ``make test``. A task
+passes only when SymbiYosys returns the status that its file expects, which is
+``PASS`` for every task except the reach task, which must find its trace. A
+failed, undecided or timed-out task (600 s each, ``FORMAL_TIMEOUT``) fails
+the target. You run one proof with ``make <target>`` from the table below. The
 work folders are under ``build/formal``.
 
 One run of ``make formal`` took 546 s, with two proofs at a time on a shared
@@ -65,12 +66,12 @@ own. Every link signal is driven by the neighbouring stop, so the proofs
 assume nothing of the link bundle.
 
 The order task marks two messages of one stream, chosen at each ring reset
-from every class, source and destination. It proves that the first marked
-message leaves the destination's eject port once, that the second leaves
-only after the first, and that a marked message stays held in some stop or on
-some link until it leaves. Together these mean that messages of one class
-between one source and destination are neither reordered, lost nor
-duplicated.
+from every class, source and destination. It checks, up to its bound, that
+the first marked message leaves the destination's eject port once, that the
+second leaves only after the first, and that a marked message stays held in
+some stop or on some link until it leaves. Together these mean that messages
+of one class between one source and destination are neither reordered, lost
+nor duplicated within the bound.
 
 Miss tracker harness
 --------------------
@@ -106,8 +107,9 @@ property for every reachable state. The tracker proofs use k-induction with
 order task did not close under ``abc pdr`` in runs of three to six minutes,
 even with one stream, one reset and no release skew, so it is a bounded model
 check with ``abc bmc3``. A bounded result holds for every input sequence up to
-its depth, counted in clock cycles from the first reset. The reach and cover
-tasks show that each proof reaches the behaviour it speaks of.
+its depth, counted in clock cycles from the first reset. The reach task and
+the tracker cover task show that the order check and the tracker proofs
+reach the behaviour they speak of.
 
 .. list-table::
    :header-rows: 1
