@@ -28,8 +28,9 @@ known issues.
      - WrPtl sends SnpInv to every holder, like WrFull, and the masked write
        follows the responses.
      - ``make model`` (partial write merge check), ``home_io``.
-       ``top_io_partial_shared`` is written and fails until the I/O port is
-       built
+       ``top_io_partial_shared`` and ``top_io_partial_sharers`` (a line of
+       each home) are written and fail until the I/O port and the remote
+       snoop handler are built
    * - R2
      - A retry count kept per requester is cleared whenever another request of
        that requester is accepted, so a node starved on a hot line never

@@ -28,7 +28,11 @@ Testbench
      - One per core port, with its own private MESI cache
    * - I/O model
      - ``dv/top/sp_top_io_bfm.sv``
-     - AXI4 master per node on the I/O port, one line per burst
+     - AXI4 master per node on the I/O port, bursts of any kind, size and
+       length
+   * - I/O tests
+     - ``dv/top/sp_top_io_tests.svh``
+     - I/O port test tasks and the random burst generator
    * - Memory model
      - ``dv/top/sp_top_mem_model.sv``
      - AXI4 slave per node over a sparse line store
@@ -104,6 +108,37 @@ An I/O write becomes part of a line's order when a reader first sees its data
 or when its write response arrives, whichever comes first, and every older
 write of the same port and AXI ID is ordered ahead of it. An I/O read must
 return the value the line had when the read was issued or a later one.
+
+I/O model
+~~~~~~~~~
+
+Each node has an I/O master on ``s_axi_*``. A test queues bursts, each with
+its kind, ID, address, length, size, burst type, lock, write data and
+strobes, and the response it must get. The model issues them in queue order,
+each as soon as its address channel is free, so bursts of several IDs are in
+flight together, and a burst can be held until every earlier one has its
+response. Write data follows the write address, in address order, and
+strobes are sent as queued, including strobes outside the lanes of a narrow
+beat. The model checks each response code against the expected one, the
+order of responses per ID, ``RLAST``, zero read data on DECERR and on bursts
+that the port does not serve, and that no ready output is high during reset
+or in the first cycle after it. A burst queued while the node is in reset is
+offered in the cycle that the reset falls.
+
+The model splits each burst into line operations exactly as the I/O port
+specification does. Every write operation with a strobed byte enters the
+reference model when its address is issued, and its write response orders it.
+A read beat carries the whole half line that holds its address, so every read
+operation is checked on every byte of the halves it touched.
+
+When a reader sees data that no single pending write explains, the reference
+model looks for the shortest run of pending writes to that line, each after
+the older writes of its ID, that gives the data, and orders that run. Two
+pending writes of different IDs to one line can be ordered either way, and a
+reader that sees only the younger cannot tell which way they went, so the
+random generator never starts a write burst on a line that already has a
+pending or queued write. Directed tests that put several writes on one line
+use one ID.
 
 A failure prints the line's recent history. After a reset of the complex the
 model restarts from the memory contents.
@@ -289,6 +324,12 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        reports the RdUnique, store and WbDirty stream (fill and write data
        beats) over 5,000 cycles.
      - at least 80%
+   * - ``perf_io_bandwidth``, ``perf_sa_io_bandwidth``
+     - The I/O port of a node writes, then reads, one-line INCR bursts over
+       512 lines of its own home and all 16 IDs, four bursts always queued,
+       for 10,000 cycles each, with no core running. The figures are bytes
+       per cycle.
+     - reported, the requirements give no target
 
 Tests that snoop cores and nodes
 --------------------------------
@@ -367,6 +408,92 @@ Tests that need the I/O port
        new flag, its read of the data line must return the new data. Also
        needs the remote snoop handler.
      - R17 (counterexample C3)
+
+I/O port tests
+--------------
+
+These tests use bursts of every shape. Those marked with the remote snoop
+handler put I/O requests on lines that a cache holds, which the home snoops
+even in the standalone build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Serves
+   * - ``top_io_read_rows``, ``top_sa_io_read_rows``
+     - RdOnce from node 3 of a line that no node holds, that two nodes
+       share, that one node owns clean, dirty in a core or dirty in its
+       cache, and that the I/O port's own node owns, with the home remote and
+       local. No snoop for an unheld or shared line, a snoop of an owner.
+       Holders, the I/O port and a core then read the line. Needs the remote
+       snoop handler.
+     - I1, I2, H10, H11
+   * - ``top_io_write_rows``, ``top_sa_io_write_rows``
+     - WrFull and WrPtl for the same set of holders. Every holder reads the
+       written bytes afterwards. Needs the remote snoop handler.
+     - I1, I2, H12, H13
+   * - ``top_io_owned_partial``
+     - Node 0's I/O port writes part of a line that node 1 holds in M, in
+       the core, in the node's cache after WbDirty, or while the core's
+       WbDirty is on its way. Both nodes and the I/O port read it back.
+       Needs the remote snoop handler.
+     - requirements corner case, H13 merge, H18
+   * - ``top_io_partial_sharers``
+     - Nodes 1 and 2 share a line, node 3's I/O port writes part of it, and
+       both read it back, for a line of each home. Needs the remote snoop
+       handler.
+     - R1
+   * - ``top_io_posted_rounds``
+     - Eight rounds of a data line (whole or partial) and a flag line
+       written with one ID while nodes 1 and 2 hold the data line shared,
+       node 1 polling the flag. Needs the remote snoop handler.
+     - R17 (counterexample C3), ordering table
+   * - ``top_io_retry``
+     - Every I/O port reads one line while node 0's writes it, whole and
+       partly, and every core runs random traffic on it, so I/O requests are
+       retried and reserved. At least one Retry to an I/O agent must cross
+       the ring. Needs the remote snoop handler.
+     - I3, I4, H14, H22
+   * - ``top_io_bursts``, ``top_sa_io_bursts``
+     - For a 4 KiB page of each home: INCR bursts up to the page boundary,
+       narrow and unaligned INCR, WRAP of 2 to 16 beats starting inside the
+       wrap, random strobes, strobes outside narrow lanes and a burst with no
+       strobe. One node writes them all with one ID, then another node writes
+       them again while two nodes read them with every ID in flight, and a
+       core reads the page back.
+     - burst and line operation tables
+   * - ``top_io_axi_special``, ``top_sa_io_axi_special``
+     - FIXED bursts and beats above 32 bytes answer SLVERR, addresses at and
+       above 2\ :sup:`44` answer DECERR, both with zero read data and no
+       ring message or memory access, each in order among normal bursts of
+       its ID. Exclusive reads and writes answer OKAY and the write takes
+       effect.
+     - AXI response table
+   * - ``top_io_poison``, ``top_sa_io_poison``
+     - A line with one poisoned half answers SLVERR on that half's beats
+       only, and a line whose memory read fails answers SLVERR on every beat.
+     - I2, errors table
+   * - ``top_io_random``, ``top_io_random_seed2``, ``top_sa_io_random``
+     - Random bursts (INCR, WRAP, a few FIXED and outside memory, sizes 1 to
+       32 bytes, random strobes, 16 IDs, one in 20 exclusive) from every
+       node, mixed with random core traffic on the same 16 lines, under the
+       three backpressure phases on all five AXI channels. Every line is read
+       by a core and by an I/O port at the end. Needs the remote snoop
+       handler.
+     - ordering table, H10 to H14
+   * - ``top_io_reset``, ``top_sa_io_reset``
+     - The same traffic, a reset of every node in mid-traffic with release
+       up to 6 cycles apart, a burst offered in the first cycle after the
+       reset, which must be taken in the second, and traffic again. Needs the
+       remote snoop handler.
+     - reset rules of the I/O port and the requirements
+
+The agent row I5 (an answer that the I/O agent does not expect) cannot be
+produced from the ports of a correct complex and is left to the I/O port's
+unit testbench.
 
 Tests not written yet
 ---------------------

@@ -1,4 +1,4 @@
-// I/O master bus-functional model, one line per burst
+// I/O master bus-functional model
 
 module sp_top_io_bfm
   import sp_pkg::*;
@@ -47,29 +47,28 @@ module sp_top_io_bfm
 );
 
   localparam int IDS = 1 << IO_ID_BITS;
-  localparam int IO_BEATS = LINE_BITS / IO_DATA_BITS;
-  localparam int IO_BEAT_BYTES = IO_DATA_BITS / 8;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [2:0] SIZE_BEAT = 3'($clog2(IO_BEAT_BYTES));
+  localparam int LINE_BEATS = LINE_BITS / IO_DATA_BITS;
+  localparam int SIZE_BEAT = $clog2(IO_LANES);
 
   typedef struct {
-    line_addr_t addr;
-    int         first_version;
-    line_data_t data;
-    int         beats;
-  } read_t;
+    io_burst_t burst;
+    int        serial;
+    int        first_version[line_addr_t];
+    io_beat_t  data[$];
+    int        beats;
+  } open_t;
 
   typedef struct {
-    logic [IO_DATA_BITS-1:0]   data;
-    logic [IO_DATA_BITS/8-1:0] strb;
-    logic                      last;
+    io_beat_t data;
+    io_strb_t strb;
+    logic     last;
   } beat_t;
 
-  read_t reads[IDS][$];
-  line_addr_t writes[IDS][$];
+  open_t reads[IDS][$];
+  open_t writes[IDS][$];
   beat_t beats[$];
   beat_t next_beat;
+  int serial;
 
   function automatic void io_error(string message);
     tb_error($sformatf("I/O master of node %0d: %s", NODE, message));
@@ -84,6 +83,38 @@ module sp_top_io_bfm
     io_open[NODE] = 0;
   endfunction
 
+  // Turn a line command of the older tests into a two-beat INCR burst
+  function automatic io_burst_t from_command(io_cmd_t command);
+    io_burst_t burst;
+    burst.kind = command.kind;
+    burst.id = command.id;
+    burst.addr = {command.addr, LINE_OFFSET_BITS'(0)};
+    burst.len = LINE_BEATS;
+    burst.size = SIZE_BEAT;
+    burst.burst = AXI_INCR;
+    burst.lock = 0;
+    burst.resp = AXI_OKAY;
+    burst.dropped = 0;
+    burst.after_responses = 0;
+    for (int beat = 0; beat < LINE_BEATS; beat++) begin
+      burst.data.push_back(command.data[beat*IO_DATA_BITS+:IO_DATA_BITS]);
+      burst.strb.push_back(command.mask[beat*IO_LANES+:IO_LANES]);
+    end
+    return burst;
+  endfunction
+
+  // Check the bytes of a finished burst against the reference model, line by line
+  function automatic void check_read(open_t read);
+    io_line_op_t ops[$];
+    io_strb_t no_strobes[$];
+    io_split(read.burst, read.data, no_strobes, ops);
+    foreach (ops[i]) begin
+      ref_model.io_read_masked(NODE, ops[i].addr, ops[i].data, ops[i].mask,
+                               read.first_version[ops[i].addr]);
+      if (ops[i].mask == '1) io_last_read[NODE] = ops[i].data;
+    end
+  endfunction
+
   // Take the responses of the cycle that ends now
   function automatic void take_responses();
     if (bvalid && bready) begin
@@ -91,29 +122,51 @@ module sp_top_io_bfm
       if (writes[bid].size() == 0) begin
         io_error($sformatf("write response for ID %0d with no write open", bid));
       end else begin
-        line_addr_t addr = writes[bid].pop_front();
-        if (bresp != RESP_OKAY) io_error($sformatf("write of line %h answered %0d", addr, bresp));
-        ref_model.io_write_response(NODE, bid, addr);
+        open_t write = writes[bid].pop_front();
+        if (bresp != write.burst.resp)
+          io_error($sformatf(
+                   "write to %h (ID %0d, %0d beats) answered %0d, expected %0d",
+                   write.burst.addr,
+                   bid,
+                   write.burst.len,
+                   bresp,
+                   write.burst.resp
+                   ));
+        if (write.burst.dropped || bresp != AXI_OKAY)
+          ref_model.io_burst_drop(NODE, bid, write.serial);
+        else ref_model.io_burst_response(NODE, bid, write.serial);
         io_writes_done[NODE]++;
         io_open[NODE]--;
       end
     end
+
     if (rvalid && rready) begin
       progress_cycle = cycle;
       if (reads[rid].size() == 0) begin
         io_error($sformatf("read data for ID %0d with no read open", rid));
       end else begin
         int beat = reads[rid][0].beats;
-        reads[rid][0].data[beat*IO_DATA_BITS+:IO_DATA_BITS] = rdata;
+        io_burst_t burst = reads[rid][0].burst;
+        logic [1:0] expected = (beat < burst.beat_resp.size()) ? burst.beat_resp[beat] : burst.resp;
+        reads[rid][0].data.push_back(rdata);
         reads[rid][0].beats++;
-        if (rresp != RESP_OKAY)
-          io_error($sformatf("read of line %h answered %0d", reads[rid][0].addr, rresp));
-        if (rlast != (reads[rid][0].beats == IO_BEATS))
-          io_error($sformatf("RLAST %0d on beat %0d", rlast, beat));
-        if (rlast) begin
-          read_t read = reads[rid].pop_front();
-          ref_model.io_read(NODE, read.addr, read.data, read.first_version);
-          io_last_read[NODE] = read.data;
+        if (rresp != expected)
+          io_error($sformatf(
+                   "read of %h (ID %0d) beat %0d answered %0d, expected %0d",
+                   burst.addr,
+                   rid,
+                   beat,
+                   rresp,
+                   expected
+                   ));
+        if (io_expected_resp(burst) != AXI_OKAY && rdata != '0)
+          io_error($sformatf("read of %h (ID %0d) beat %0d has data with its error", burst.addr,
+                             rid, beat));
+        if (rlast != (reads[rid][0].beats == burst.len))
+          io_error($sformatf("RLAST %0d on beat %0d of %0d, ID %0d", rlast, beat, burst.len, rid));
+        if (reads[rid][0].beats == burst.len) begin
+          open_t read = reads[rid].pop_front();
+          if (burst.resp == AXI_OKAY && burst.beat_resp.size() == 0) check_read(read);
           io_reads_done[NODE]++;
           io_open[NODE]--;
         end
@@ -121,46 +174,89 @@ module sp_top_io_bfm
     end
   endfunction
 
-  // Start the next command when its address channel is free
-  function automatic void issue();
-    io_cmd_t command;
-    if (io_cmd_q[NODE].size() == 0) return;
-    command = io_cmd_q[NODE][0];
-    if (command.kind == IO_READ) begin
-      if (arvalid && !arready) return;
-      arvalid <= 1'b1;
-      arid <= command.id;
-      araddr <= {command.addr, LINE_OFFSET_BITS'(0)};
-      reads[command.id].push_back('{addr: command.addr,
-                                  first_version: ref_model.version_count(command.addr), data: '0,
-                                  beats: 0});
-    end else begin
-      if (awvalid && !awready) return;
-      awvalid <= 1'b1;
-      awid <= command.id;
-      awaddr <= {command.addr, LINE_OFFSET_BITS'(0)};
-      writes[command.id].push_back(command.addr);
-      for (int beat = 0; beat < IO_BEATS; beat++) begin
-        beats.push_back('{data: command.data[beat*IO_DATA_BITS+:IO_DATA_BITS],
-                        strb: command.mask[beat*IO_BEAT_BYTES+:IO_BEAT_BYTES],
-                        last: beat == IO_BEATS - 1});
-      end
-      ref_model.io_write_start(NODE, command.id, command.addr, command.data, command.mask);
-    end
-    io_open[NODE]++;
-    void'(io_cmd_q[NODE].pop_front());
+  function automatic bit stall_now();
+    return bp_phase == PHASE_RANDOM && $urandom_range(3, 0) == 0;
   endfunction
 
-  assign awlen   = 8'(IO_BEATS - 1);
-  assign awsize  = SIZE_BEAT;
-  assign awburst = BURST_INCR;
-  assign awlock  = 1'b0;
-  assign arlen   = 8'(IO_BEATS - 1);
-  assign arsize  = SIZE_BEAT;
-  assign arburst = BURST_INCR;
-  assign arlock  = 1'b0;
+  // Start the next burst when its address channel is free
+  function automatic void issue();
+    io_burst_t burst;
+    open_t open;
+    io_line_op_t ops[$];
+    if (io_burst_q[NODE].size() == 0 && io_cmd_q[NODE].size() != 0)
+      io_burst_q[NODE].push_back(from_command(io_cmd_q[NODE].pop_front()));
+    if (io_burst_q[NODE].size() == 0) return;
+    burst = io_burst_q[NODE][0];
+    if (burst.after_responses && io_open[NODE] != 0) return;
+    if (burst.kind == IO_READ && arvalid && !arready) return;
+    if (burst.kind == IO_WRITE && awvalid && !awready) return;
+    if (stall_now()) return;
+    serial++;
+    open.burst = burst;
+    open.beats = 0;
+    open.serial = serial;
+    io_split(burst, burst.data, burst.strb, ops);
+
+    if (burst.kind == IO_READ) begin
+      arvalid <= 1'b1;
+      arid <= burst.id;
+      araddr <= burst.addr;
+      arlen <= 8'(burst.len - 1);
+      arsize <= 3'(burst.size);
+      arburst <= burst.burst;
+      arlock <= burst.lock;
+      foreach (ops[i]) begin
+        if (!open.first_version.exists(ops[i].addr))
+          open.first_version[ops[i].addr] = ref_model.version_count(ops[i].addr);
+      end
+      reads[burst.id].push_back(open);
+    end else begin
+      awvalid <= 1'b1;
+      awid <= burst.id;
+      awaddr <= burst.addr;
+      awlen <= 8'(burst.len - 1);
+      awsize <= 3'(burst.size);
+      awburst <= burst.burst;
+      awlock <= burst.lock;
+      writes[burst.id].push_back(open);
+      for (int beat = 0; beat < burst.len; beat++) begin
+        beats.push_back('{data: burst.data[beat], strb: burst.strb[beat], last: beat == burst.len - 1
+                        });
+      end
+      foreach (ops[i]) begin
+        if (ops[i].mask != '0 && !burst.dropped && io_expected_resp(burst) == AXI_OKAY)
+          ref_model.io_write_start(NODE, burst.id, ops[i].addr, ops[i].data, ops[i].mask, serial);
+      end
+    end
+    io_open[NODE]++;
+    void'(io_burst_q[NODE].pop_front());
+  endfunction
+
+  // Check the reset rules, counting rising edges since the release
+  int edges_in_reset;
+  int edges_out_of_reset;
 
   always @(posedge clk) begin
+    if (rst) begin
+      edges_in_reset++;
+      edges_out_of_reset = 0;
+      io_first_take_edge[NODE] = 0;
+      if (edges_in_reset > 1 && (awready === 1'b1 || wready === 1'b1 || arready === 1'b1))
+        io_error("a ready output is high during reset");
+      if (edges_in_reset > 1 && (bvalid === 1'b1 || rvalid === 1'b1))
+        io_error("a response is valid during reset");
+    end else begin
+      edges_in_reset = 0;
+      edges_out_of_reset++;
+      if (edges_out_of_reset == 1 && (awready === 1'b1 || wready === 1'b1 || arready === 1'b1))
+        io_error("a ready output is high in the first cycle after reset");
+      if (io_first_take_edge[NODE] == 0 && ((awvalid && awready) || (arvalid && arready)))
+        io_first_take_edge[NODE] = edges_out_of_reset;
+    end
+  end
+
+  // Offer a queued burst in the cycle that the reset falls, then run on the rising edges
+  always @(posedge clk or negedge rst) begin
     if (rst) begin
       clear_all();
       awvalid <= 1'b0;
@@ -168,6 +264,8 @@ module sp_top_io_bfm
       arvalid <= 1'b0;
       bready  <= 1'b0;
       rready  <= 1'b0;
+    end else if (!clk) begin
+      issue();
     end else begin
       take_responses();
 
@@ -176,12 +274,9 @@ module sp_top_io_bfm
       if (arvalid && arready) arvalid <= 1'b0;
       issue();
 
-      // Write data, in address order
+      // Write data in address order, which goes on while responses are held
       if (!wvalid || wready) begin
-        if (beats.size() != 0 && bp_phase != PHASE_HOLD &&
-            !(bp_phase == PHASE_RANDOM && $urandom_range(
-                3, 0
-            ) == 0)) begin
+        if (beats.size() != 0 && !stall_now()) begin
           next_beat = beats.pop_front();
           wvalid <= 1'b1;
           wdata  <= next_beat.data;

@@ -478,6 +478,9 @@ module sp_top_tb
       link_messages[link]++;
       if (bundle.flit_class == CLASS_SNP) link_snoops[link]++;
       if (header.msg_type == MSG_RETRY) link_retries[link]++;
+      if (header.msg_type == MSG_RETRY && header.requester.io) link_io_retries[link]++;
+      if (header.msg_type == MSG_RETRY && header.requester.io && header.reserved)
+        link_io_reserved[link]++;
       if (header.msg_type == MSG_WB && int'(header.src_node) == link / 2)
         wb_lines_sent.push_back(header.addr);
       if (verbose)
@@ -522,6 +525,7 @@ module sp_top_tb
     for (int n = 0; n < NODES; n++) begin
       if (mem_reads_open[n] != 0 || mem_writes_open[n] != 0) return 1;
       if (io_cmd_q[n].size() != 0 || io_open[n] != 0) return 1;
+      if (io_burst_q[n].size() != 0) return 1;
     end
     return 0;
   endfunction
@@ -554,6 +558,8 @@ module sp_top_tb
             io_cmd_q[n].size(),
             io_open[n]
         );
+      if (io_burst_q[n].size() != 0)
+        $display("  I/O master of node %0d: %0d bursts queued", n, io_burst_q[n].size());
     end
   endfunction
 
@@ -572,5 +578,6 @@ module sp_top_tb
   end
 
   `include "sp_top_tests.svh"
+  `include "sp_top_io_tests.svh"
 
 endmodule

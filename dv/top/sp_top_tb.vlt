@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/top/*"
 
 // The reference model class sits in the testbench package
 lint_off -rule DECLFILENAME -file "*dv/top/sp_top_tb_pkg.sv"
+
+// The I/O master offers a queued burst on the falling edge of reset, so reset is also an edge there
+lint_off -rule SYNCASYNCNET -file "*dv/top/sp_top_tb.sv"

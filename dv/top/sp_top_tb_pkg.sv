@@ -134,6 +134,106 @@ package sp_top_tb_pkg;
   int io_writes_done[MAX_NODES];
   line_data_t io_last_read[MAX_NODES];
 
+  // AXI4 burst kinds and responses
+  localparam logic [1:0] AXI_FIXED = 2'b00;
+  localparam logic [1:0] AXI_INCR = 2'b01;
+  localparam logic [1:0] AXI_WRAP = 2'b10;
+  localparam logic [1:0] AXI_OKAY = 2'b00;
+  localparam logic [1:0] AXI_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_DECERR = 2'b11;
+  localparam int IO_LANES = IO_DATA_BITS / 8;
+  localparam int IO_SEARCH_DEPTH = 6;
+
+  typedef logic [IO_DATA_BITS-1:0] io_beat_t;
+  typedef logic [IO_LANES-1:0] io_strb_t;
+
+  // One AXI burst of any kind, size and length, with the response it must get
+  typedef struct {
+    io_kind_e              kind;
+    logic [IO_ID_BITS-1:0] id;
+    logic [PA_BITS-1:0]    addr;
+    int                    len;
+    int                    size;
+    logic [1:0]            burst;
+    bit                    lock;
+    io_beat_t              data[$];
+    io_strb_t              strb[$];
+    logic [1:0]            resp;
+    logic [1:0]            beat_resp[$];
+    bit                    dropped;
+    bit                    after_responses;
+  } io_burst_t;
+
+  // The part of a burst that falls in one line
+  typedef struct {
+    line_addr_t addr;
+    line_data_t data;
+    byte_mask_t mask;
+    int         first_version;
+  } io_line_op_t;
+
+  io_burst_t io_burst_q[MAX_NODES][$];
+  int io_first_take_edge[MAX_NODES];
+
+  // Address of beat n of a burst, as AXI4 defines it
+  function automatic logic [PA_BITS-1:0] io_beat_addr(io_burst_t burst, int n);
+    longint unsigned bytes = longint'(1) << burst.size;
+    longint unsigned start = longint'(burst.addr);
+    longint unsigned aligned = start & ~(bytes - 1);
+    longint unsigned wrap_bytes = bytes * longint'(burst.len);
+    longint unsigned lower = start & ~(wrap_bytes - 1);
+    longint unsigned addr;
+    if (burst.burst == AXI_FIXED || n == 0) return burst.addr;
+    addr = aligned + longint'(n) * bytes;
+    if (burst.burst == AXI_WRAP && addr >= lower + wrap_bytes) addr -= wrap_bytes;
+    return PA_BITS'(addr);
+  endfunction
+
+  // Byte lanes that beat n carries
+  function automatic io_strb_t io_beat_lanes(io_burst_t burst, int n);
+    longint unsigned bytes = longint'(1) << burst.size;
+    longint unsigned addr = longint'(io_beat_addr(burst, n));
+    int first = int'(addr % longint'(IO_LANES));
+    int last = int'(((addr & ~(bytes - 1)) + bytes - 1) % longint'(IO_LANES));
+    io_strb_t lanes = '0;
+    for (int lane = first; lane <= last; lane++) lanes[lane] = 1'b1;
+    return lanes;
+  endfunction
+
+  // Split a burst into its line operations in beat order. A read beat opens an operation on a new
+  // line or on a lower address (a wrap), a write beat on a new line, and a read beat carries the
+  // whole half line that holds its address.
+  function automatic void io_split(io_burst_t burst, io_beat_t data[$], io_strb_t strb[$],
+                                   ref io_line_op_t ops[$]);
+    logic [PA_BITS-1:0] previous = '0;
+    ops.delete();
+    for (int n = 0; n < burst.len; n++) begin
+      logic [PA_BITS-1:0] addr = io_beat_addr(burst, n);
+      logic [PA_BITS-1:0] base = addr & ~PA_BITS'(IO_LANES - 1);
+      io_strb_t lanes = (burst.kind == IO_READ) ? '1 : io_beat_lanes(burst, n);
+      line_addr_t line = base[PA_BITS-1:LINE_OFFSET_BITS];
+      bit open_new = n == 0 || line != ops[ops.size()-1].addr;
+      if (burst.kind == IO_READ && addr < previous) open_new = 1;
+      if (burst.kind == IO_WRITE && n < strb.size()) lanes &= strb[n];
+      if (open_new) ops.push_back('{addr: line, data: '0, mask: '0, first_version: 0});
+      for (int lane = 0; lane < IO_LANES; lane++) begin
+        int byte_index = int'(base[LINE_OFFSET_BITS-1:0]) + lane;
+        if (!lanes[lane]) continue;
+        ops[ops.size()-1].mask[byte_index] = 1'b1;
+        if (n < data.size()) ops[ops.size()-1].data[byte_index*8+:8] = data[n][lane*8+:8];
+      end
+      previous = addr;
+    end
+  endfunction
+
+  // Whether the port serves a burst, or answers it with an error and no ring message
+  function automatic logic [1:0] io_expected_resp(io_burst_t burst);
+    if (burst.addr >= (PA_BITS'(1) << MEM_PA_BITS)) return AXI_DECERR;
+    if (burst.burst == AXI_FIXED || burst.size > $clog2(IO_LANES))
+      return AXI_SLVERR;
+    return AXI_OKAY;
+  endfunction
+
   // Memory model contents, controls and logs, indexed by node
   line_data_t mem_data[MAX_NODES][line_addr_t];
   poison_t mem_poison[MAX_NODES][line_addr_t];
@@ -153,6 +253,8 @@ package sp_top_tb_pkg;
   int link_flits[2 * MAX_NODES];
   int link_snoops[2 * MAX_NODES];
   int link_retries[2 * MAX_NODES];
+  int link_io_retries[2 * MAX_NODES];
+  int link_io_reserved[2 * MAX_NODES];
   line_addr_t wb_lines_sent[$];
 
   // Report a check that failed
@@ -443,20 +545,33 @@ package sp_top_tb_pkg;
       line_addr_t            addr;
       line_data_t            data;
       byte_mask_t            mask;
+      int                    serial;
+      int                    number;
     } io_write_t;
 
     io_write_t io_pending[$];
     int checked_io_reads;
+    int checked_io_bytes;
+    int io_writes_started;
 
     function line_data_t merged(line_addr_t addr, line_data_t data, byte_mask_t mask);
-      line_data_t line = value(addr);
+      return merge_into(value(addr), data, mask);
+    endfunction
+
+    function line_data_t merge_into(line_data_t line, line_data_t data, byte_mask_t mask);
       for (int b = 0; b < LINE_BYTES; b++) if (mask[b]) line[b*8+:8] = data[b*8+:8];
       return line;
     endfunction
 
     function void io_write_start(int node, logic [IO_ID_BITS-1:0] id, line_addr_t addr,
-                                 line_data_t data, byte_mask_t mask);
-      io_pending.push_back('{node: node, id: id, addr: addr, data: data, mask: mask});
+                                 line_data_t data, byte_mask_t mask, int serial = 0);
+
+      // Pin the line's value now, because the write can reach memory before the model orders it
+      if (!latest.exists(addr)) latest[addr] = value(addr);
+      if (!versions.exists(addr)) versions[addr].push_back(latest[addr]);
+      io_writes_started++;
+      io_pending.push_back('{node: node, id: id, addr: addr, data: data, mask: mask,
+                             serial: serial, number: io_writes_started});
       note(addr, $sformatf("I/O write from node %0d ID %0d accepted, mask %h", node, id, mask));
     endfunction
 
@@ -487,30 +602,99 @@ package sp_top_tb_pkg;
       apply_io_write(write, why);
     endfunction
 
-    // A reader that sees the oldest pending I/O write of a line orders it
-    function bit io_write_seen(line_addr_t addr, line_data_t data, poison_t poison);
-      foreach (io_pending[i]) begin
-        line_data_t candidate;
-        if (io_pending[i].addr != addr) continue;
-        candidate = merged(addr, io_pending[i].data, io_pending[i].mask);
-        for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
-          if (poison[beat]) continue;
-          if (data[beat*BEAT_BITS+:BEAT_BITS] != candidate[beat*BEAT_BITS+:BEAT_BITS]) return 0;
+    function bit same_bytes(line_data_t a, line_data_t b, byte_mask_t mask);
+      for (int i = 0; i < LINE_BYTES; i++) if (mask[i] && a[i*8+:8] != b[i*8+:8]) return 0;
+      return 1;
+    endfunction
+
+    function byte_mask_t unpoisoned(poison_t poison);
+      byte_mask_t mask = '1;
+      for (int beat = 0; beat < BEATS_PER_LINE; beat++)
+      if (poison[beat]) mask[beat*BEAT_BYTES+:BEAT_BYTES] = '0;
+      return mask;
+    endfunction
+
+    // Find the shortest run of pending writes to a line, each after the older writes of its ID,
+    // that turns the line into what the reader saw
+    function bit io_search(line_data_t line, line_data_t data, byte_mask_t mask, int candidates[$],
+                           int depth, ref int chosen[$]);
+      if (same_bytes(line, data, mask)) return 1;
+      if (depth == 0) return 0;
+      foreach (candidates[k]) begin
+        int index = candidates[k];
+        bit ready = 1;
+        bit used = 0;
+        foreach (chosen[c]) if (chosen[c] == index) used = 1;
+        if (used) continue;
+        for (int j = 0; j < k; j++) begin
+          int older = candidates[j];
+          bit taken = 0;
+          if (io_pending[older].node != io_pending[index].node ||
+              io_pending[older].id != io_pending[index].id)
+            continue;
+          foreach (chosen[c]) if (chosen[c] == older) taken = 1;
+          if (!taken) ready = 0;
         end
-        io_write_commit(i, "seen by a reader");
-        return 1;
+        if (!ready) continue;
+        chosen.push_back(index);
+        if (io_search(merge_into(line, io_pending[index].data, io_pending[index].mask), data, mask,
+                      candidates, depth - 1, chosen))
+          return 1;
+        void'(chosen.pop_back());
       end
       return 0;
     endfunction
 
-    // The write response orders the port's oldest pending write with that ID
-    function void io_write_response(int node, logic [IO_ID_BITS-1:0] id, line_addr_t addr);
+    // A reader that sees pending I/O writes orders them, oldest of each ID first
+    function bit io_write_seen_masked(line_addr_t addr, line_data_t data, byte_mask_t mask);
+      int candidates[$];
+      int chosen[$];
+      int order[$];
+      if (same_bytes(value(addr), data, mask)) return 0;
       foreach (io_pending[i]) begin
-        if (io_pending[i].node == node && io_pending[i].id == id) begin
-          if (io_pending[i].addr != addr)
-            fail(addr, $sformatf("I/O write response for ID %0d out of order", id));
+        if (io_pending[i].addr == addr && candidates.size() < IO_SEARCH_DEPTH)
+          candidates.push_back(i);
+      end
+      if (candidates.size() == 0) return 0;
+      for (int depth = 1; depth <= candidates.size(); depth++) begin
+        chosen.delete();
+        if (io_search(value(addr), data, mask, candidates, depth, chosen)) break;
+      end
+      if (chosen.size() == 0) return 0;
+      foreach (chosen[c]) order.push_back(io_pending[chosen[c]].number);
+      foreach (order[c]) begin
+        foreach (io_pending[i]) begin
+          if (io_pending[i].number == order[c]) begin
+            io_write_commit(i, "seen by a reader");
+            break;
+          end
+        end
+      end
+      return 1;
+    endfunction
+
+    function bit io_write_seen(line_addr_t addr, line_data_t data, poison_t poison);
+      return io_write_seen_masked(addr, data, unpoisoned(poison));
+    endfunction
+
+    // The write response of a burst orders every line of it, in burst order
+    function void io_burst_response(int node, logic [IO_ID_BITS-1:0] id, int serial);
+      for (int i = 0; i < io_pending.size(); i++) begin
+        if (io_pending[i].node == node && io_pending[i].id == id && io_pending[i].serial == serial)
+        begin
           io_write_commit(i, "write response");
-          return;
+          i = -1;
+        end
+      end
+    endfunction
+
+    // Drop the lines of a write that must not take effect
+    function void io_burst_drop(int node, logic [IO_ID_BITS-1:0] id, int serial);
+      for (int i = io_pending.size() - 1; i >= 0; i--) begin
+        if (io_pending[i].node == node && io_pending[i].id == id && io_pending[i].serial == serial)
+        begin
+          note(io_pending[i].addr, "I/O write answered with an error, not applied");
+          io_pending.delete(i);
         end
       end
     endfunction
@@ -520,14 +704,17 @@ package sp_top_tb_pkg;
       return versions.exists(addr) ? versions[addr].size() : 1;
     endfunction
 
-    function void io_read(int node, line_addr_t addr, line_data_t data, int first_version);
-      note(addr, $sformatf("I/O read at node %0d returns", node));
+    // Bytes of one line read by the I/O port, which must come from a value no older than the read
+    function void io_read_masked(int node, line_addr_t addr, line_data_t data, byte_mask_t mask,
+                                 int first_version);
+      note(addr, $sformatf("I/O read at node %0d returns, mask %h", node, mask));
       checked_io_reads++;
-      if (io_write_seen(addr, data, '0)) return;
+      for (int b = 0; b < LINE_BYTES; b++) checked_io_bytes += int'(mask[b]);
+      if (io_write_seen_masked(addr, data, mask)) return;
       if (versions.exists(addr)) begin
         for (int i = versions[addr].size() - 1; i >= first_version - 1 && i >= 0; i--)
-        if (versions[addr][i] == data) return;
-      end else if (data == value(addr)) begin
+        if (same_bytes(versions[addr][i], data, mask)) return;
+      end else if (same_bytes(value(addr), data, mask)) begin
         return;
       end
       fail(addr, $sformatf(

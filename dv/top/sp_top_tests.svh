@@ -994,6 +994,18 @@ initial begin
     "top_io_basic", "top_sa_io_basic": test_io_basic();
     "top_io_partial_shared": test_io_partial_shared();
     "top_io_posted_order": test_io_posted_order();
+    "top_io_read_rows", "top_sa_io_read_rows": test_io_read_rows();
+    "top_io_write_rows", "top_sa_io_write_rows": test_io_write_rows();
+    "top_io_owned_partial": test_io_owned_partial();
+    "top_io_partial_sharers": test_io_partial_sharers();
+    "top_io_posted_rounds": test_io_posted_rounds();
+    "top_io_retry": test_io_retry();
+    "top_io_bursts", "top_sa_io_bursts": test_io_bursts();
+    "top_io_axi_special", "top_sa_io_axi_special": test_io_axi_special();
+    "top_io_poison", "top_sa_io_poison": test_io_poison();
+    "top_io_random", "top_io_random_seed2", "top_sa_io_random": test_io_random();
+    "top_io_reset", "top_sa_io_reset": test_io_reset();
+    "perf_io_bandwidth", "perf_sa_io_bandwidth": test_io_bandwidth();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -38,17 +38,28 @@ TOP_SA_TESTS := top_sa_local_read top_sa_read_hit top_sa_read_unique top_sa_bank
 	top_sa_random top_sa_reset top_sa_memory_errors top_sa_wb_reread top_sa_core_snoop \
 	top_sa_core_wb_snoop top_sa_io_basic top_sa_store_stream
 
+# Tests of the I/O port
+TOP_RING_TESTS += top_io_read_rows top_io_write_rows top_io_owned_partial top_io_partial_sharers \
+	top_io_posted_rounds top_io_retry top_io_bursts top_io_axi_special top_io_poison \
+	top_io_random top_io_random_seed2 top_io_reset
+TOP_SA_TESTS += top_sa_io_read_rows top_sa_io_write_rows top_sa_io_bursts top_sa_io_axi_special \
+	top_sa_io_poison top_sa_io_random top_sa_io_reset
+
 $(foreach t,$(TOP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
 $(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
 
 top_random_seed2_ARGS := +test=top_random_seed2 +seed=2 +verilator+seed+2
+top_io_random_seed2_ARGS := +test=top_io_random_seed2 +seed=2 +verilator+seed+2
 
 # Figures
 perf_hit_latency_BUILD := perf_ring
 perf_sa_hit_latency_BUILD := perf_sa
 perf_stream_BUILD := perf_ring
 TOP_PERF_TESTS := perf_hit_latency perf_sa_hit_latency perf_stream
+perf_io_bandwidth_BUILD := perf_ring
+perf_sa_io_bandwidth_BUILD := perf_sa
+TOP_PERF_TESTS += perf_io_bandwidth perf_sa_io_bandwidth
 $(foreach t,$(TOP_PERF_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
 perf_stream_TIMEOUT := 1800
 
