@@ -125,6 +125,13 @@ that the port does not serve, and that no ready output is high during reset
 or in the first cycle after it. A burst queued while the node is in reset is
 offered in the cycle that the reset falls.
 
+The I/O master takes part in the three backpressure phases on all five
+channels. In the random phase it holds back each address and write beat one
+cycle in four and drops ``BREADY`` and ``RREADY`` one cycle in four. In the
+hold phase it takes no response but goes on offering addresses and write data,
+so the port fills every queue and tracker and stops taking them. In the last
+phase it sends and takes at full rate.
+
 The model splits each burst into line operations exactly as the I/O port
 specification does. Every write operation with a strobed byte enters the
 reference model when its address is issued, and its write response orders it.
