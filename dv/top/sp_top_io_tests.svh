@@ -572,6 +572,9 @@ endfunction
 // Random I/O bursts and core traffic on shared lines under the three backpressure phases
 task automatic test_io_random();
   start_complex();
+
+  // Bursts outside memory, FIXED and exclusive ones are logged as errors
+  irq_expected = 1;
   make_shared_pool(16, 3300);
   io_clear_stats();
   start_mixed_traffic(15, 40);
@@ -596,6 +599,7 @@ endtask
 // cycle after the reset, which must be taken in the second
 task automatic test_io_reset();
   start_complex();
+  irq_expected = 1;
   make_shared_pool(12, 3400);
   start_mixed_traffic(20, 60);
   bp_phase = PHASE_RANDOM;
