@@ -473,7 +473,8 @@ even in the standalone build.
        core reads the page back.
      - burst and line operation tables
    * - ``top_io_axi_special``, ``top_sa_io_axi_special``
-     - FIXED bursts and beats above 32 bytes answer SLVERR, addresses at and
+     - FIXED bursts, WRAP bursts of 3 and 32 beats, the reserved burst type
+       and beats above 32 bytes answer SLVERR, addresses at and
        above 2\ :sup:`44` answer DECERR, both with zero read data and no
        ring message or memory access, each in order among normal bursts of
        its ID. Exclusive reads and writes answer OKAY and the write takes

@@ -371,15 +371,18 @@ task automatic test_io_axi_special();
   int node = 0;
   start_complex();
   irq_expected = 1;
-  io_write_line(node, 1, line, '1);
-  wait_idle();
 
-  // FIXED and oversized beats, answered SLVERR with no ring message and no memory access
+  // FIXED, oversized beats, odd WRAP lengths and the reserved type, answered SLVERR with no ring
+  // message and no memory access
   io_clear_stats();
   io_send(node, io_burst(IO_WRITE, 2, byte_addr(line), 4, 5, AXI_FIXED));
   io_send(node, io_burst(IO_READ, 2, byte_addr(line), 4, 5, AXI_FIXED));
   io_send(node, io_burst(IO_WRITE, 3, byte_addr(line), 2, 6, AXI_INCR));
   io_send(node, io_burst(IO_READ, 3, byte_addr(line), 1, 7, AXI_INCR));
+  io_send(node, io_burst(IO_WRITE, 4, byte_addr(line), 3, 5, AXI_WRAP));
+  io_send(node, io_burst(IO_READ, 4, byte_addr(line), 32, 2, AXI_WRAP));
+  io_send(node, io_burst(IO_WRITE, 5, byte_addr(line), 2, 5, 2'b11));
+  io_send(node, io_burst(IO_READ, 5, byte_addr(line), 2, 5, 2'b11));
   wait_idle();
   if (ring_messages() != 0 || memory_reads() != 0 || memory_writes() != 0)
     tb_error($sformatf(
@@ -398,7 +401,9 @@ task automatic test_io_axi_special();
   if (ring_messages() != 0 || memory_reads() != 0 || memory_writes() != 0)
     tb_error("bursts outside memory reached the ring or memory");
 
-  // Unserved bursts keep their place among normal ones of the same ID
+  // A served write, then unserved bursts among served ones of the same ID
+  io_write_line(node, 1, line, '1);
+  wait_idle();
   for (int k = 0; k < 3; k++) begin
     io_write_line(node, 6, line, io_partial_mask());
     io_send(node, io_burst(IO_WRITE, 6, byte_addr(line), 2, 5, AXI_FIXED));

@@ -229,8 +229,9 @@ package sp_top_tb_pkg;
   // Whether the port serves a burst, or answers it with an error and no ring message
   function automatic logic [1:0] io_expected_resp(io_burst_t burst);
     if (burst.addr >= (PA_BITS'(1) << MEM_PA_BITS)) return AXI_DECERR;
-    if (burst.burst == AXI_FIXED || burst.size > $clog2(IO_LANES))
+    if (burst.burst == AXI_FIXED || burst.burst == 2'b11 || burst.size > $clog2(IO_LANES))
       return AXI_SLVERR;
+    if (burst.burst == AXI_WRAP && !(burst.len inside {2, 4, 8, 16})) return AXI_SLVERR;
     return AXI_OKAY;
   endfunction
 
