@@ -51,8 +51,10 @@ known issues.
        with 64 ways, so it covers the four caches exactly. Clean victims are
        reported in request headers. Eviction remains as a fallback.
      - ``home_filter`` (filter exact under clean-victim traffic, evictions
-       counted). ``top_random_footprint``, reporting ring messages per remote
-       miss, is not written yet
+       counted). ``top_snp_set_evict`` (no snoop reaches a node for a line it
+       dropped clean or dirty) is written and fails until the remote snoop
+       handler is built. ``top_random_footprint``, reporting ring messages per
+       remote miss, is not written yet
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -60,7 +62,9 @@ known issues.
      - serious
      - A WB for a line whose tracker waits on that node's writeback count
        merges into the tracker.
-     - ``make model``, ``home_wb_merge``, ``top_wb_reread``
+     - ``make model``, ``home_wb_merge``, ``top_wb_reread``.
+       ``top_snp_wb_overtake`` (the reread reaches the home ahead of its WB)
+       is written and fails until the remote snoop handler is built
    * - R5
      - A core evicts a modified line while a snoop for it is in flight. The
        WbDirty beats hold the core's write data channel and the snoop data
@@ -69,8 +73,10 @@ known issues.
      - Snoop data uses room reserved when the snoop is sent, apart from the
        writeback credits.
      - ``coreport_snoop`` (snoop data sent with no write data credits),
-       ``top_sa_core_wb_snoop``. ``top_core_wb_snoop`` in the ring build is
-       written and fails until the remote snoop handler is built
+       ``top_sa_core_wb_snoop``. ``top_core_wb_snoop`` and
+       ``top_snp_wb_credits`` (snoop data sent while the core holds no write
+       data credit) in the ring build are written and fail until the remote
+       snoop handler is built
    * - R6
      - A double-bit error in the directory word of a line held M by one core
        turns the lookup into a miss. The home does not snoop the requester,

@@ -342,6 +342,147 @@ fail until the remote snoop handler is part of the node.
      - remote snoop handler
      - R15 (counterexample C1)
 
+Snoop handler tests
+-------------------
+
+These tests drive the snoop table (rows S1 to S9 of the protocol
+specification) and the snoop rows of the cache agent tracker table (T6, T7,
+T10, T11) from the core ports alone. Each directed case uses a fresh line and
+three distinct nodes: the line's home, the node that is snooped and the node
+whose core sends the request. The row tests use three such trios, in two of
+which the home is one hop away from both other nodes and in one of which it is
+two hops away from the snooped node. The sweeps rotate over four or six
+trios. All tests run on the ``top_ring`` build. They fail until
+the remote snoop handler is part of the node, and each is listed in
+``dv/known_issues.txt`` until it passes.
+
+Besides the reference model, the tests check the ring itself. The testbench
+records every message as it leaves its source node and as it reaches its
+destination node (``sp_top_snoop_tests.svh``), and follows the node-level
+state of every line from the messages leaving their sources: Data and GrantE
+set the granted state, SnpRsp sets the state it carries, and WB and the
+clean-victim addresses of a request clear the node. When a home grants E or M
+to a node while another node that is not the home still holds the line by this
+record, or grants S while another node owns it, the test fails, because the
+home's filter did not show that holder. This check covers every message that
+crosses the ring. Lines held by the home's own node, and requests from the
+home's own node, do not cross the ring and are checked by the reference model
+alone.
+
+A sweep test repeats one race with a different delay between the two
+requests in each trial and sorts every snoop by what the ring shows of the
+snooped node's request at that moment. A snoop that arrives after the node's
+request left it and before any answer came back is held in Sent, and the test
+fails if the node answers it before the answer to its request arrives. A
+snoop that arrives more than four cycles after a Retry and before the resend
+is in Backoff. The test prints how often each row was reached and fails when
+a row it targets was never reached. After a snoop invalidated the copy of a
+node whose Upgrade was retried, the resend must be a RdUnique.
+
+The tests use three controls of their own. A core model can hold back its
+fill acknowledgments, a node's memory model can stop accepting reads or
+writes, and a directed command that a race has made illegal (an Upgrade of a
+line that is no longer in S, a store or WbDirty of a line that is no longer
+writable) is skipped and counted instead of failing the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Rows and cases
+   * - ``top_snp_shared_rows``
+     - The snooped node holds the line in E (core clean or dirty) or in M
+       (dirty in the array alone or in a core) and another node reads it.
+       The snooped node must answer SnpShared with SnpRsp S, with data
+       exactly when a core or the array held the line dirty.
+     - S6, S8
+   * - ``top_snp_inv_rows``
+     - The same states and node S (shared with the fourth node), and another
+       node takes the line with RdUnique. Every holder must answer SnpInv
+       with SnpRsp I, with data exactly when the line was dirty.
+     - S5, S7, S9
+   * - ``top_snp_lost_victim``
+     - A node fills one cache set with lines that its cores hold, one more
+       than the ways, so one line is back-invalidated and its address waits
+       in the clean-victim queue with no later request to carry it. Another
+       node then takes that line, and the snooped node must answer SnpRsp I
+       without data.
+     - S2
+   * - ``top_snp_wb_buffer``
+     - Memory writes are held at the home while a node overfills one set with
+       dirty lines, until its WBs stop leaving the node. Another node then
+       takes every stored line whose WB has not left. Each line's dirty data
+       must leave the node exactly once, as a WB or as snoop data, and more
+       lines must be answered with data than the set holds.
+     - S3, dirty eviction racing a snoop at node level
+   * - ``top_snp_held_fill``
+     - The requester's core holds back its fill acknowledgment while another
+       node's RdUnique or RdShared snoops it. No SnpRsp may leave the node
+       for 300 cycles, and it must leave after the acknowledgment, with the
+       stored data when the core wrote the line.
+     - S1 and T7 in Fill, T11
+   * - ``top_snp_upgrade_cross``
+     - Two nodes hold a line in S and upgrade it, the second 0 to 15 cycles
+       after the first, over 16 trials. Both must end with the stored data,
+       and the loser's resend must be a RdUnique.
+     - Upgrades crossing on the ring, S1 in Sent, T6, T9
+   * - ``top_snp_backoff``
+     - A held memory read at the home keeps a shared line busy while two
+       sharers upgrade it, so both are retried and one is snooped while it
+       backs off.
+     - T10 (with S5)
+   * - ``top_snp_before_fill``
+     - A node has 15 misses to one home in flight and the last one's line is
+       taken by another node right after, so the snoop can overtake the Data
+       waiting behind the others.
+     - snoop before the requester's fill, S1 in Sent
+   * - ``top_snp_backinv_upgrade``
+     - The four oldest ways of a full set, shared with another node, are
+       upgraded by four cores while a fifth core's miss evicts one of them.
+       A core must be snooped for a line whose Upgrade it has in flight, and
+       the Upgrade must end in E or M with the current data.
+     - back-invalidation meets an Upgrade
+   * - ``top_snp_core_wb_race``
+     - A core holding a line in M sends WbDirty 0 to 30 cycles after another
+       node's RdUnique for it, over 16 trials.
+     - dirty eviction racing a snoop at core level
+   * - ``top_snp_wb_credits``
+     - As above, with three more WbDirty requests of the same core ahead of
+       it, so the core's four write data credits are spent while its snoop
+       data is sent.
+     - R5
+   * - ``top_snp_wb_overtake``
+     - Memory writes are held at a home two hops from the node, which
+       overfills one set with dirty lines until its WBs back up on the ring,
+       then reads every line whose WB has left. A read must reach the home
+       ahead of its WB, and every read must return the stored data.
+     - R4
+   * - ``top_snp_set_evict``
+     - A node overfills one set by eight lines, first with lines its cores
+       drop with EvictClean, then with dirty lines, then with lines its cores
+       keep, and sends three more requests to the home. Another node then
+       takes all 24 lines. Exactly 16 snoops (one per way) must reach the
+       node, so none reaches it for a line that it dropped.
+     - R3, clean and dirty victims
+   * - ``top_snp_random``, ``top_snp_random_seed2``
+     - Random traffic on seeds 1 and 2 under the three backpressure phases.
+       Each core has 12 private lines and 8 of 16 lines that every node
+       uses, and also drops lines silently. The run prints the rows reached.
+     - every row that random traffic meets
+   * - ``top_snp_reset``
+     - Random traffic on shared lines, then every node reset together and
+       released up to 6 cycles apart, one read per port of a line that all
+       nodes read, which must leave in the first cycle it can, and random
+       shared traffic again.
+     - reset in mid-traffic with snoops in flight
+
+Row S4 (node S, SnpShared) is not reached from the ports. A home sends
+SnpShared only to an owner, and a node in S is never the owner, except in a
+filter set marked unknown after a filter double-bit error, which no port can
+inject.
+
 Tests that need the I/O port
 ----------------------------
 

@@ -414,6 +414,8 @@ module sp_top_core_bfm
     else node_snoop_credits--;
     if (snoop_beats_left.exists(int'(snp_id)))
       bfm_error($sformatf("snoop id %0d reused while outstanding", snp_id));
+    if (line_busy(snp_addr) && txn_op[line_txn[snp_addr]] == CORE_UPGRADE)
+      snoops_on_upgrade[SLOT]++;
     if (fill_unacked.exists(snp_addr) && fill_unacked[snp_addr])
       bfm_error($sformatf("snoop for line %h before the fill was acknowledged", snp_addr));
     else if (ack_edge.exists(snp_addr) && edge_count < ack_edge[snp_addr] + 1)
@@ -452,6 +454,7 @@ module sp_top_core_bfm
       with_data = 1;
       data = wb_data[snoop.addr];
       wb_given[snoop.addr] = 1;
+      snoops_from_wb[SLOT]++;
     end else if (state != STATE_I) begin
       if (snoop.op == CORE_SNP_SHARED && $urandom_range(3, 0) != 0) next = STATE_S;
       if (state == STATE_M) begin
@@ -481,6 +484,7 @@ module sp_top_core_bfm
     if (bp_phase == PHASE_RANDOM && $urandom_range(3, 0) == 0) return;
     foreach (responses[i]) begin
       if (responses[i].op == CORE_RSP_FILL_ACK && bp_phase == PHASE_HOLD) continue;
+      if (responses[i].op == CORE_RSP_FILL_ACK && ack_hold[SLOT]) continue;
       if (responses[i].due <= edge_count) begin
         chosen = i;
         break;
@@ -496,6 +500,7 @@ module sp_top_core_bfm
     if (responses[chosen].op == CORE_RSP_FILL_ACK) begin
       fill_unacked.delete(responses[chosen].addr);
       ack_edge[responses[chosen].addr] = edge_count;
+      last_ack_cycle[SLOT] = cycle;
       txn_acked[int'(responses[chosen].txn)] = 1;
     end else begin
       snoop_answered[int'(responses[chosen].txn)] = 1;
@@ -513,6 +518,7 @@ module sp_top_core_bfm
     if (snoop_beats.size() == 0 && !wb_ready) return;
     use_snoop = snoop_beats.size() != 0 && (!wb_ready || $urandom_range(1, 0) == 1);
     if (use_snoop) begin
+      if (wdata_credits == 0 && wb_beats.size() != 0) snoop_beats_no_credit[SLOT]++;
       beat = snoop_beats.pop_front();
       snoop_beats_left[int'(beat.txn)]--;
       close_snoop(int'(beat.txn));
@@ -628,7 +634,9 @@ module sp_top_core_bfm
       CMD_STORE, CMD_LOAD, CMD_DROP: begin
         if (line_busy(command.addr) && !txn_filled[line_txn[command.addr]]) return 0;
         if (command.kind == CMD_STORE) begin
-          if (state != STATE_E && state != STATE_M) begin
+          if ((state != STATE_E && state != STATE_M) && skip_illegal[SLOT]) begin
+            commands_skipped[SLOT]++;
+          end else if (state != STATE_E && state != STATE_M) begin
             bfm_error($sformatf(
                       "directed store to line %h held in %s", command.addr, state_name(state)));
           end else do_store(command.addr);
@@ -655,6 +663,11 @@ module sp_top_core_bfm
             CMD_WB_DIRTY: legal = state == STATE_M;
             default: legal = state == STATE_S || state == STATE_E;
           endcase
+          if (!legal && skip_illegal[SLOT]) begin
+            commands_skipped[SLOT]++;
+            void'(cmd_q[SLOT].pop_front());
+            return 0;
+          end
           if (!legal) begin
             bfm_error($sformatf(
                       "directed command %0d for line %h held in %s",

@@ -328,9 +328,9 @@ module sp_top_mem_model
       bid <= write_now.id;
       bresp <= write_now.resp;
 
-      awready <= ready_now();
-      wready <= ready_now();
-      arready <= ready_now();
+      awready <= ready_now() && !mem_write_hold[NODE];
+      wready <= ready_now() && !mem_write_hold[NODE];
+      arready <= ready_now() && !mem_read_hold[NODE];
     end
   end
 

@@ -572,5 +572,6 @@ module sp_top_tb
   end
 
   `include "sp_top_tests.svh"
+  `include "sp_top_snoop_tests.svh"
 
 endmodule

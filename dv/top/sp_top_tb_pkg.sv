@@ -155,6 +155,17 @@ package sp_top_tb_pkg;
   int link_retries[2 * MAX_NODES];
   line_addr_t wb_lines_sent[$];
 
+  // Snoop test controls and counters, indexed by core slot or node
+  bit ack_hold[CORE_SLOTS];
+  longint unsigned last_ack_cycle[CORE_SLOTS];
+  int snoops_on_upgrade[CORE_SLOTS];
+  int snoops_from_wb[CORE_SLOTS];
+  int snoop_beats_no_credit[CORE_SLOTS];
+  bit mem_read_hold[MAX_NODES];
+  bit mem_write_hold[MAX_NODES];
+  bit skip_illegal[CORE_SLOTS];
+  int commands_skipped[CORE_SLOTS];
+
   // Report a check that failed
   function automatic void tb_error(string message);
     errors++;

@@ -994,6 +994,12 @@ initial begin
     "top_io_basic", "top_sa_io_basic": test_io_basic();
     "top_io_partial_shared": test_io_partial_shared();
     "top_io_posted_order": test_io_posted_order();
+    "top_snp_shared_rows", "top_snp_inv_rows", "top_snp_lost_victim", "top_snp_wb_buffer",
+        "top_snp_held_fill", "top_snp_upgrade_cross", "top_snp_backoff", "top_snp_before_fill",
+        "top_snp_backinv_upgrade", "top_snp_core_wb_race", "top_snp_wb_credits",
+        "top_snp_wb_overtake", "top_snp_set_evict", "top_snp_random", "top_snp_random_seed2",
+        "top_snp_reset":
+    run_snoop_test(test_name);
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -33,6 +33,14 @@ TOP_RING_TESTS := top_remote_read top_local_read top_read_hit top_read_unique to
 	top_remote_dirty_read top_core_snoop top_upgrade_cross top_hot_lines top_core_wb_snoop \
 	top_clean_victim_core top_io_basic top_io_partial_shared top_io_posted_order top_store_stream
 
+# Snoop handler tests on the four-node ring
+TOP_SNOOP_TESTS := top_snp_shared_rows top_snp_inv_rows top_snp_lost_victim top_snp_wb_buffer \
+	top_snp_held_fill top_snp_upgrade_cross top_snp_backoff top_snp_before_fill \
+	top_snp_backinv_upgrade top_snp_core_wb_race top_snp_wb_credits top_snp_wb_overtake \
+	top_snp_set_evict top_snp_random top_snp_random_seed2 top_snp_reset
+TOP_RING_TESTS += $(TOP_SNOOP_TESTS)
+$(foreach t,$(TOP_SNOOP_TESTS),$(eval $(t)_TIMEOUT := 2400))
+
 # Tests of the standalone node
 TOP_SA_TESTS := top_sa_local_read top_sa_read_hit top_sa_read_unique top_sa_bank_multi \
 	top_sa_random top_sa_reset top_sa_memory_errors top_sa_wb_reread top_sa_core_snoop \
@@ -43,6 +51,7 @@ $(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
 $(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
 
 top_random_seed2_ARGS := +test=top_random_seed2 +seed=2 +verilator+seed+2
+top_snp_random_seed2_ARGS := +test=top_snp_random_seed2 +seed=2 +verilator+seed+2
 
 # Figures
 perf_hit_latency_BUILD := perf_ring

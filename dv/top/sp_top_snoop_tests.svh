@@ -1,0 +1,1207 @@
+// Snoop handler and race tests, included in sp_top_tb
+
+localparam int SWEEP_TRIALS = 8;
+localparam int HOLD_WAIT = 300;
+localparam int BACKUP_QUIET = 300;
+
+// Ring events, each message seen once leaving its source and once arriving at its destination
+typedef struct {
+  longint unsigned cycle;
+  int              node;
+  bit              at_input;
+  msg_hdr_t        header;
+} ring_event_t;
+
+ring_event_t ring_log[$];
+bit ring_log_on;
+bit snoop_checks_on;
+bit point_in_message[4*MAX_NODES];
+
+// Node-level state of every node as the ring shows it, two bits per node
+logic [2*MAX_NODES-1:0] node_record[line_addr_t];
+
+// Rows and cases reached, by name
+int row_hits[string];
+
+// Lines handed out so far, so every trial starts on a line nobody holds
+int fresh_count;
+
+function automatic state_e record_of(line_addr_t addr, int node);
+  if (!node_record.exists(addr)) return STATE_I;
+  return state_e'(node_record[addr][2*node+:2]);
+endfunction
+
+function automatic void set_record(line_addr_t addr, int node, state_e state);
+  if (!node_record.exists(addr)) node_record[addr] = '0;
+  node_record[addr][2*node+:2] = state;
+endfunction
+
+// A grant must find every other node that the ring shows as a holder already snooped
+function automatic void check_grant(msg_hdr_t header);
+  int home = int'(header.src_node);
+  int node = int'(header.dst_node);
+  state_e granted = (header.msg_type == MSG_GRANT_E) ? STATE_E : header.state;
+  for (int other = 0; other < MAX_NODES; other++) begin
+    state_e held;
+    if (other == home || other == node) continue;
+    held = record_of(header.addr, other);
+    if ((granted == STATE_E || granted == STATE_M) && held != STATE_I)
+      tb_error($sformatf(
+               "line %h: home %0d granted %s to node %0d while node %0d still holds it in %s",
+               header.addr,
+               home,
+               state_name(
+                   granted
+               ),
+               node,
+               other,
+               state_name(
+                   held
+               )
+               ));
+    else if (granted == STATE_S && (held == STATE_E || held == STATE_M))
+      tb_error($sformatf(
+               "line %h: home %0d granted S to node %0d while node %0d still owns it in %s",
+               header.addr,
+               home,
+               node,
+               other,
+               state_name(
+                   held
+               )
+               ));
+  end
+  set_record(header.addr, node, granted);
+endfunction
+
+// Follow node states from messages leaving their source
+function automatic void update_record(msg_hdr_t header);
+  int source = int'(header.src_node);
+  case (header.msg_type)
+    MSG_DATA, MSG_GRANT_E: if (!header.requester.io) check_grant(header);
+    MSG_SNP_RSP: set_record(header.addr, source, header.state);
+    MSG_WB: set_record(header.addr, source, STATE_I);
+    MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE: begin
+      if (header.victim0.valid) set_record(header.victim0.addr, source, STATE_I);
+      if (header.victim1.valid) set_record(header.victim1.addr, source, STATE_I);
+    end
+    default: ;
+  endcase
+endfunction
+
+function automatic void take_ring_event(int node, bit at_input, msg_hdr_t header);
+  if (ring_log_on)
+    ring_log.push_back('{cycle: cycle, node: node, at_input: at_input, header: header});
+  if (!at_input && snoop_checks_on) update_record(header);
+endfunction
+
+function automatic void watch_point(int point, int node, bit at_input, link_bundle_t bundle,
+                                    bit in_reset);
+  msg_hdr_t header;
+  if (in_reset) begin
+    point_in_message[point] = 0;
+    return;
+  end
+  if (bundle.valid !== 1'b1) return;
+  if (!point_in_message[point]) begin
+    header = msg_hdr_t'(bundle.flit[HDR_BITS-1:0]);
+    if (at_input ? int'(header.dst_node) == node : int'(header.src_node) == node)
+      take_ring_event(node, at_input, header);
+  end
+  point_in_message[point] = !bundle.last;
+endfunction
+
+always @(posedge clk) begin
+  if (RING_EN && NODES == MAX_NODES) begin
+    for (int n = 0; n < NODES; n++) begin
+      watch_point(4 * n, n, 0, east_out[n], node_rst[n]);
+      watch_point(4 * n + 1, n, 0, west_out[n], node_rst[n]);
+      watch_point(4 * n + 2, n, 1, east_in[n], node_rst[n]);
+      watch_point(4 * n + 3, n, 1, west_in[n], node_rst[n]);
+    end
+  end
+  if (node_rst != '0) node_record.delete();
+end
+
+function automatic void hit(string row);
+  if (!row_hits.exists(row)) row_hits[row] = 0;
+  row_hits[row]++;
+endfunction
+
+function automatic int hits_of(string row);
+  return row_hits.exists(row) ? row_hits[row] : 0;
+endfunction
+
+function automatic void report_rows();
+  int skipped = 0;
+  for (int slot = 0; slot < CORE_SLOTS; slot++) skipped += commands_skipped[slot];
+  $display("[%0d] rows and cases reached, %0d directed commands skipped after a race:", cycle,
+           skipped);
+  foreach (row_hits[row]) $display("  %s: %0d", row, row_hits[row]);
+endfunction
+
+// Fail the test for every named row that no trial reached
+function automatic void require_rows(string rows[$]);
+  foreach (rows[i]) begin
+    if (hits_of(rows[i]) == 0) tb_error($sformatf("%s was never reached", rows[i]));
+  end
+endfunction
+
+function automatic void snoop_setup();
+  ring_log.delete();
+  ring_log_on = 1;
+  snoop_checks_on = 1;
+  node_record.delete();
+  row_hits.delete();
+  for (int slot = 0; slot < CORE_SLOTS; slot++) begin
+    skip_illegal[slot] = 1;
+    commands_skipped[slot] = 0;
+    ack_hold[slot] = 0;
+    snoops_on_upgrade[slot] = 0;
+    snoops_from_wb[slot] = 0;
+    snoop_beats_no_credit[slot] = 0;
+  end
+  for (int n = 0; n < MAX_NODES; n++) begin
+    mem_read_hold[n]  = 0;
+    mem_write_hold[n] = 0;
+  end
+endfunction
+
+// Line that no earlier trial touched, in the sets below 40, which set_lines never uses
+function automatic line_addr_t fresh_line(int home);
+  line_addr_t line = make_line(home, fresh_count % banks, (fresh_count / banks) % 40,
+                               6000 + fresh_count / (banks * 40));
+  fresh_count++;
+  return line;
+endfunction
+
+// Lines that share one cache set of every node, with a set never used by fresh_line
+function automatic void set_lines(int home, int set_free, int count, int tag_base,
+                                  ref line_addr_t lines[$]);
+  lines.delete();
+  for (int k = 0; k < count; k++) lines.push_back(make_line(home, 1 % banks, set_free, tag_base + k));
+endfunction
+
+// Index of the first event after a cycle that matches a line, a type and a node
+function automatic int find_event(line_addr_t addr, msg_type_e kind, int node, bit at_input,
+                                  longint unsigned after);
+  foreach (ring_log[i]) begin
+    if (ring_log[i].cycle < after) continue;
+    if (ring_log[i].header.addr == addr && ring_log[i].header.msg_type == kind &&
+        ring_log[i].node == node && ring_log[i].at_input == at_input)
+      return i;
+  end
+  return -1;
+endfunction
+
+function automatic int count_events(line_addr_t addr, msg_type_e kind, int node, bit at_input,
+                                    longint unsigned after);
+  int count = 0;
+  foreach (ring_log[i]) begin
+    if (ring_log[i].cycle < after) continue;
+    if (ring_log[i].header.addr == addr && ring_log[i].header.msg_type == kind &&
+        ring_log[i].node == node && ring_log[i].at_input == at_input)
+      count++;
+  end
+  return count;
+endfunction
+
+// The snoop that reached a node after a cycle, and its answer, against one row of the snoop table
+function automatic void expect_answer(string row, line_addr_t addr, int node, msg_type_e snoop,
+                                      state_e state, bit has_data, longint unsigned since);
+  int arrived = find_event(addr, snoop, node, 1, since);
+  int answered = find_event(addr, MSG_SNP_RSP, node, 0, since);
+  if (arrived < 0) begin
+    tb_error($sformatf("%s: no %s for line %h reached node %0d", row, snoop.name(), addr, node));
+    return;
+  end
+  if (answered < 0) begin
+    tb_error($sformatf("%s: node %0d never answered the snoop for line %h", row, node, addr));
+    return;
+  end
+  if (ring_log[answered].header.state != state || ring_log[answered].header.has_data != has_data
+      ) begin
+    tb_error($sformatf(
+             "%s: node %0d answered %s for line %h with %s%s, expected %s%s",
+             row,
+             node,
+             snoop.name(),
+             addr,
+             state_name(
+                 ring_log[answered].header.state
+             ),
+             pick(
+                 ring_log[answered].header.has_data, " and data", ""
+             ),
+             state_name(
+                 state
+             ),
+             pick(
+                 has_data, " and data", ""
+             )
+             ));
+    return;
+  end
+  hit(row);
+  $display("[%0d] %s: node %0d answered %s for line %h with SnpRsp %s%s", cycle, row, node,
+           snoop.name(), addr, state_name(state), pick(has_data, " and data", ""));
+endfunction
+
+// Sort every snoop of a line at one node by the state of that node's request, from the ring alone
+function automatic void classify(line_addr_t addr, int node);
+  longint unsigned request_out = 0;
+  longint unsigned answer_in = 0;
+  longint unsigned snoop_in = 0;
+  msg_type_e answer_kind = MSG_DATA;
+  msg_type_e request_kind = MSG_RD_SHARED;
+  msg_type_e snoop_kind = MSG_SNP_INV;
+  bit request_open = 0;
+  bit backing_off = 0;
+  bit snoop_open = 0;
+  bit held_in_sent = 0;
+  bit in_backoff = 0;
+  bit copy_gone = 0;
+  foreach (ring_log[i]) begin
+    ring_event_t event_now = ring_log[i];
+    msg_hdr_t header = event_now.header;
+    if (header.addr != addr || event_now.node != node) continue;
+
+    // Request leaving the node, a resend when it follows a Retry
+    if (!event_now.at_input && (header.msg_type == MSG_RD_SHARED ||
+        header.msg_type == MSG_RD_UNIQUE || header.msg_type == MSG_UPGRADE)) begin
+      if (backing_off && copy_gone && header.msg_type == MSG_UPGRADE)
+        tb_error($sformatf(
+                 "line %h: node %0d resent its Upgrade after a snoop invalidated its copy",
+                 addr,
+                 node
+                 ));
+      else if (backing_off && copy_gone && request_kind == MSG_UPGRADE) hit("T9 Upgrade resent as RdUnique");
+      if (snoop_open && in_backoff) in_backoff = 0;
+      request_out = event_now.cycle;
+      request_kind = header.msg_type;
+      request_open = 1;
+      backing_off = 0;
+      copy_gone = 0;
+    end
+
+    // Answer to the node's own request
+    if (event_now.at_input && !header.requester.io && (header.msg_type == MSG_DATA ||
+        header.msg_type == MSG_GRANT_E || header.msg_type == MSG_RETRY ||
+        header.msg_type == MSG_COMP)) begin
+      answer_in = event_now.cycle;
+      answer_kind = header.msg_type;
+      request_open = 0;
+      backing_off = header.msg_type == MSG_RETRY;
+    end
+
+    // Snoop arriving, sorted by the request's state at that moment
+    if (event_now.at_input && (header.msg_type == MSG_SNP_SHARED ||
+        header.msg_type == MSG_SNP_INV)) begin
+      snoop_in = event_now.cycle;
+      snoop_kind = header.msg_type;
+      snoop_open = 1;
+      held_in_sent = request_open && request_out < snoop_in;
+      in_backoff = backing_off && answer_in + 4 < snoop_in;
+    end
+
+    // Answer to the snoop
+    if (!event_now.at_input && header.msg_type == MSG_SNP_RSP && snoop_open) begin
+      snoop_open = 0;
+      if (snoop_kind == MSG_SNP_INV || header.state == STATE_I) copy_gone = 1;
+      if (held_in_sent) begin
+        if (request_open || answer_in < snoop_in)
+          tb_error($sformatf(
+                   "line %h: node %0d answered a snoop at cycle %0d while its request was in flight",
+                   addr,
+                   node,
+                   event_now.cycle
+                   ));
+        else begin
+          hit("S1 held in Sent");
+          if (answer_kind == MSG_RETRY) hit("T6 held snoop answered at Retry");
+          else hit("snoop reached requester before its fill");
+        end
+      end else if (in_backoff && backing_off) begin
+        hit("T10 snoop answered in Backoff");
+      end
+      held_in_sent = 0;
+      in_backoff = 0;
+    end
+  end
+endfunction
+
+function automatic void classify_lines(line_addr_t lines[$]);
+  foreach (lines[i]) for (int n = 0; n < NODES; n++) classify(lines[i], n);
+endfunction
+
+// Node trios for directed rows: home, snooped node and requester, with the fourth node left over
+int trio_home[6] = '{2, 0, 1, 3, 0, 1};
+int trio_node[6] = '{1, 3, 0, 2, 2, 3};
+int trio_requester[6] = '{3, 1, 2, 0, 1, 2};
+
+// Two trios with the home one hop from both nodes and one with the snooped node two hops away
+int row_trios[3] = '{0, 1, 4};
+
+function automatic int fourth_node(int trio);
+  return 6 - trio_home[trio] - trio_node[trio] - trio_requester[trio];
+endfunction
+
+typedef enum int {
+  SETUP_E_CLEAN,
+  SETUP_E_DIRTY,
+  SETUP_M_ARRAY,
+  SETUP_M_CORE,
+  SETUP_S
+} setup_e;
+
+// Bring a fresh line into a node state at the snooped node, with its cores clean or dirty
+task automatic setup_line(setup_e setup, int node, int other, line_addr_t line);
+  case (setup)
+    SETUP_E_CLEAN: issue(node, 1, CMD_RD_SHARED, line);
+    SETUP_E_DIRTY: begin
+      issue(node, 1, CMD_RD_UNIQUE, line);
+      issue(node, 1, CMD_STORE, line);
+    end
+    SETUP_M_ARRAY: begin
+      issue(node, 1, CMD_RD_UNIQUE, line);
+      issue(node, 1, CMD_STORE, line);
+      issue(node, 1, CMD_WB_DIRTY, line);
+    end
+    SETUP_M_CORE: begin
+      issue(node, 1, CMD_RD_UNIQUE, line);
+      issue(node, 1, CMD_STORE, line);
+      issue(node, 1, CMD_WB_DIRTY, line);
+      wait_idle();
+      issue(node, 2, CMD_RD_UNIQUE, line);
+      issue(node, 2, CMD_STORE, line);
+    end
+    default: begin
+      issue(node, 1, CMD_RD_SHARED, line);
+      wait_idle();
+      issue(other, 5, CMD_RD_SHARED, line);
+    end
+  endcase
+  wait_idle();
+endtask
+
+function automatic bit core_dirty(int node, line_addr_t line);
+  for (int core = 0; core < NUM_CORES; core++)
+  if (ref_model.state_of(line, slot_of(node, core)) == STATE_M) return 1;
+  return 0;
+endfunction
+
+function automatic string setup_row(setup_e setup, bit invalidate, bit dirty_core);
+  case (setup)
+    SETUP_E_CLEAN, SETUP_E_DIRTY:
+    return $sformatf("%s node E, core %s", pick(invalidate, "S7", "S6"), pick(
+                     dirty_core, "dirty", "clean"));
+    SETUP_M_ARRAY, SETUP_M_CORE:
+    return $sformatf("%s node M, %s", pick(invalidate, "S9", "S8"), pick(
+                     setup == SETUP_M_CORE, "core dirty", "array only"));
+    default: return "S5 node S";
+  endcase
+endfunction
+
+// One row of the snoop table: set the line up, send the request from the requester, check the answer
+task automatic snoop_row(int trio, setup_e setup, bit invalidate);
+  int home = trio_home[trio];
+  int node = trio_node[trio];
+  int requester = trio_requester[trio];
+  int other = fourth_node(trio);
+  line_addr_t line = fresh_line(home);
+  longint unsigned since;
+  bit dirty;
+  string row;
+  setup_line(setup, node, other, line);
+  dirty = core_dirty(node, line) || setup == SETUP_M_ARRAY || setup == SETUP_M_CORE;
+  row = setup_row(setup, invalidate, core_dirty(node, line));
+  since = cycle;
+  issue(requester, 3, invalidate ? CMD_RD_UNIQUE : CMD_RD_SHARED, line);
+  wait_idle();
+  expect_answer(row, line, node, invalidate ? MSG_SNP_INV : MSG_SNP_SHARED,
+                invalidate ? STATE_I : STATE_S, dirty, since);
+  if (setup == SETUP_S) expect_answer("S5 node S", line, other, MSG_SNP_INV, STATE_I, 0, since);
+
+  // Read it back everywhere it may still be held
+  if (invalidate) issue(requester, 3, CMD_STORE, line);
+  issue(requester, 3, CMD_LOAD, line);
+  wait_idle();
+  issue(node, 1, CMD_READ, line);
+  issue(node, 2, CMD_READ, line);
+  wait_idle();
+endtask
+
+// Rows S6 and S8, a read from another node snooping an owner with SnpShared
+task automatic test_snoop_shared_rows();
+  start_complex();
+  snoop_setup();
+  foreach (row_trios[i]) begin
+    int trio = row_trios[i];
+    $display("[%0d] home %0d, snooped node %0d, requester %0d", cycle, trio_home[trio],
+             trio_node[trio], trio_requester[trio]);
+    snoop_row(trio, SETUP_E_CLEAN, 0);
+    snoop_row(trio, SETUP_E_DIRTY, 0);
+    snoop_row(trio, SETUP_M_ARRAY, 0);
+    snoop_row(trio, SETUP_M_CORE, 0);
+  end
+  report_rows();
+  require_rows('{"S6 node E, core clean", "S6 node E, core dirty", "S8 node M, array only",
+               "S8 node M, core dirty"});
+endtask
+
+// Rows S5, S7 and S9, a RdUnique from another node invalidating every holder
+task automatic test_snoop_inv_rows();
+  start_complex();
+  snoop_setup();
+  foreach (row_trios[i]) begin
+    int trio = row_trios[i];
+    $display("[%0d] home %0d, snooped node %0d, requester %0d", cycle, trio_home[trio],
+             trio_node[trio], trio_requester[trio]);
+    snoop_row(trio, SETUP_S, 1);
+    snoop_row(trio, SETUP_E_CLEAN, 1);
+    snoop_row(trio, SETUP_E_DIRTY, 1);
+    snoop_row(trio, SETUP_M_ARRAY, 1);
+    snoop_row(trio, SETUP_M_CORE, 1);
+  end
+  report_rows();
+  require_rows('{"S5 node S", "S7 node E, core clean", "S7 node E, core dirty",
+               "S9 node M, array only", "S9 node M, core dirty"});
+endtask
+
+// Row S2: a clean victim held by a core leaves the cache, and its address is still queued
+task automatic test_snoop_lost_victim();
+  start_complex();
+  snoop_setup();
+  for (int trio = 0; trio < 2; trio++) begin
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    int requester = trio_requester[trio];
+    line_addr_t lines[$];
+    line_addr_t victims[$];
+    longint unsigned since;
+
+    // Every line of one set held by a core, one more than the ways
+    set_lines(home, 40 + trio, WAYS + 1, 7000 + 100 * trio, lines);
+    foreach (lines[k]) begin
+      issue(node, k % NUM_CORES, CMD_RD_SHARED, lines[k]);
+      wait_idle();
+    end
+
+    // The victim is the line whose core was back-invalidated
+    foreach (lines[k])
+    if (ref_model.state_of(lines[k], slot_of(node, k % NUM_CORES)) == STATE_I)
+      victims.push_back(lines[k]);
+    if (victims.size() != 1) begin
+      tb_error($sformatf("node %0d: %0d lines of a full set left the cores, expected 1", node,
+                         victims.size()));
+      continue;
+    end
+    $display("[%0d] node %0d dropped line %h, its address waits for the next request to home %0d",
+             cycle, node, victims[0], home);
+
+    since = cycle;
+    issue(requester, 6, CMD_RD_UNIQUE, victims[0]);
+    issue(requester, 6, CMD_STORE, victims[0]);
+    wait_idle();
+    expect_answer("S2 node I", victims[0], node, MSG_SNP_INV, STATE_I, 0, since);
+    issue(node, 0, CMD_READ, victims[0]);
+    wait_idle();
+  end
+  report_rows();
+  require_rows('{"S2 node I"});
+endtask
+
+// Dirty lines of one set, one per core, until a WB from the node stops showing on the ring
+task automatic fill_until_backed_up(int node, int home, line_addr_t lines[$], ref int used);
+  int last_wbs = -1;
+  int quiet = 0;
+  while (used < lines.size() && quiet < 3) begin
+    int wbs;
+    for (int core = 0; core < NUM_CORES && used < lines.size(); core++) begin
+      issue(node, core, CMD_RD_UNIQUE, lines[used]);
+      issue(node, core, CMD_STORE, lines[used]);
+      issue(node, core, CMD_WB_DIRTY, lines[used]);
+      used++;
+    end
+    tick(BACKUP_QUIET);
+    wbs = 0;
+    foreach (lines[k]) wbs += count_events(lines[k], MSG_WB, node, 0, 0);
+    if (wbs == last_wbs) quiet++;
+    else quiet = 0;
+    last_wbs = wbs;
+  end
+  $display("[%0d] node %0d: %0d lines dirtied, %0d WBs left the node", cycle, node, used,
+           last_wbs);
+endtask
+
+// Row S3: with memory writes held at the home, dirty victims back up in the writeback buffer
+task automatic test_snoop_wb_buffer();
+  start_complex();
+  snoop_setup();
+  for (int trio = 0; trio < 1; trio++) begin
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    int requester = trio_requester[trio];
+    line_addr_t lines[$];
+    line_addr_t taken[$];
+    int used = 0;
+    int with_data = 0;
+    longint unsigned since;
+
+    set_lines(home, 44 + trio, 6 * WAYS, 8000 + 200 * trio, lines);
+    for (int k = 0; k < WAYS; k++) begin
+      issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+      issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
+      issue(node, k % NUM_CORES, CMD_WB_DIRTY, lines[k]);
+    end
+    used = WAYS;
+    wait_idle();
+    $display("[%0d] node %0d holds a full set of dirty lines, memory writes at home %0d held",
+             cycle, node, home);
+    mem_write_hold[home] = 1;
+    fill_until_backed_up(node, home, lines, used);
+
+    // Take every stored line whose WB has not left
+    since = cycle;
+    for (int k = 0; k < used; k++) begin
+      if (ref_model.version_count(lines[k]) < 2) continue;
+      if (count_events(lines[k], MSG_WB, node, 0, 0) != 0) continue;
+      taken.push_back(lines[k]);
+      issue(requester, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+    end
+    tick(HOLD_WAIT);
+    mem_write_hold[home] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+    tick(200);
+
+    // Dirty data leaves the node once, as a WB or as snoop data
+    foreach (taken[k]) begin
+      int wbs = count_events(taken[k], MSG_WB, node, 0, 0);
+      int answer = find_event(taken[k], MSG_SNP_RSP, node, 0, since);
+      bit data = answer >= 0 && ring_log[answer].header.has_data;
+      if (data) with_data++;
+      if (wbs + int'(data) != 1)
+        tb_error($sformatf(
+                 "line %h: node %0d sent %0d WBs and %0d snoop answers with data",
+                 taken[k],
+                 node,
+                 wbs,
+                 int'(data)
+                 ));
+    end
+
+    // A set holds at most WAYS lines, so the rest of the answers with data came from the buffer
+    $display("[%0d] node %0d answered %0d snoops with data, %0d more than the set holds", cycle,
+             node, with_data, with_data - WAYS);
+    for (int k = WAYS; k < with_data; k++) hit("S3 writeback buffer entry not sent");
+    for (int k = 0; k < used; k++) begin
+      if (ref_model.version_count(lines[k]) < 2) continue;
+      issue(requester, k % NUM_CORES, CMD_READ, lines[k]);
+    end
+    wait_idle();
+  end
+  report_rows();
+  require_rows('{"S3 writeback buffer entry not sent"});
+endtask
+
+// Rows S1 and T7 in Fill and T11: the requester's core holds back its fill acknowledgment
+task automatic held_in_fill(int trio, cmd_kind_e first, bit store, cmd_kind_e second);
+  int home = trio_home[trio];
+  int node = trio_node[trio];
+  int requester = trio_requester[trio];
+  int slot = slot_of(node, 4);
+  line_addr_t line = fresh_line(home);
+  int fills_before = fills_done[slot];
+  longint unsigned since;
+  int answered;
+  bit invalidate = second == CMD_RD_UNIQUE;
+  ack_hold[slot] = 1;
+  issue(node, 4, first, line);
+  if (store) issue(node, 4, CMD_STORE, line);
+  for (int i = 0; i < IDLE_TIMEOUT && fills_done[slot] == fills_before; i++) tick();
+  tick(10);
+  since = cycle;
+  issue(requester, 2, second, line);
+  tick(HOLD_WAIT);
+  if (find_event(line, invalidate ? MSG_SNP_INV : MSG_SNP_SHARED, node, 1, since) < 0)
+    tb_error($sformatf("line %h: no snoop reached node %0d while its fill was open", line, node));
+  if (find_event(line, MSG_SNP_RSP, node, 0, since) >= 0)
+    tb_error($sformatf("line %h: node %0d answered before its core acknowledged the fill", line,
+                       node));
+  ack_hold[slot] = 0;
+  wait_idle();
+  answered = find_event(line, MSG_SNP_RSP, node, 0, since);
+  if (answered >= 0 && ring_log[answered].cycle > last_ack_cycle[slot]) begin
+    hit("S1 and T7 held in Fill");
+    hit("T11 answered after the acknowledgment");
+    $display("[%0d] node %0d held the snoop for line %h until cycle %0d, then answered %s%s",
+             cycle, node, line, ring_log[answered].cycle, state_name(
+             ring_log[answered].header.state), pick(ring_log[answered].header.has_data,
+                                                     " and data", ""));
+  end else begin
+    tb_error($sformatf("line %h: node %0d did not answer after the acknowledgment", line, node));
+  end
+  if (store && answered >= 0 && !ring_log[answered].header.has_data)
+    tb_error($sformatf("line %h: node %0d answered without the stored data", line, node));
+  if (invalidate) issue(requester, 2, CMD_STORE, line);
+  issue(requester, 2, CMD_LOAD, line);
+  issue(node, 4, CMD_READ, line);
+  wait_idle();
+endtask
+
+task automatic test_snoop_held_fill();
+  start_complex();
+  snoop_setup();
+  foreach (row_trios[i]) begin
+    int trio = row_trios[i];
+    held_in_fill(trio, CMD_RD_SHARED, 0, CMD_RD_UNIQUE);
+    held_in_fill(trio, CMD_RD_UNIQUE, 1, CMD_RD_UNIQUE);
+    held_in_fill(trio, CMD_RD_UNIQUE, 1, CMD_RD_SHARED);
+  end
+  report_rows();
+  require_rows('{"S1 and T7 held in Fill", "T11 answered after the acknowledgment"});
+endtask
+
+// First Data, GrantE or Retry that reached a node for a line after a cycle
+function automatic int first_answer_at(line_addr_t line, int node, longint unsigned after);
+  foreach (ring_log[i]) begin
+    if (ring_log[i].cycle < after || ring_log[i].header.addr != line || !ring_log[i].at_input ||
+        ring_log[i].node != node)
+      continue;
+    if (ring_log[i].header.msg_type inside {MSG_GRANT_E, MSG_DATA, MSG_RETRY}) return i;
+  end
+  return -1;
+endfunction
+
+// Two sharers upgrade one line, the second some cycles after the first
+task automatic upgrade_pair(int home, int first, int second, int offset, line_addr_t line,
+                            ref int crossed);
+  longint unsigned start;
+  int first_out;
+  int second_out;
+  issue(first, 1, CMD_RD_SHARED, line);
+  wait_idle();
+  issue(second, 6, CMD_RD_SHARED, line);
+  wait_idle();
+  start = cycle;
+  issue(first, 1, CMD_UPGRADE, line);
+  issue(first, 1, CMD_STORE, line);
+  tick(offset);
+  issue(second, 6, CMD_UPGRADE, line);
+  issue(second, 6, CMD_STORE, line);
+  wait_idle();
+
+  // Both Upgrades on the ring before either was answered
+  first_out  = find_event(line, MSG_UPGRADE, first, 0, start);
+  second_out = find_event(line, MSG_UPGRADE, second, 0, start);
+  if (first_out >= 0 && second_out >= 0) begin
+    int first_answer = first_answer_at(line, first, start);
+    int second_answer = first_answer_at(line, second, start);
+    if (first_answer >= 0 && second_answer >= 0 &&
+        ring_log[first_answer].cycle > ring_log[second_out].cycle &&
+        ring_log[second_answer].cycle > ring_log[first_out].cycle) begin
+      crossed++;
+      hit("Upgrades crossing on the ring");
+    end
+  end
+  classify(line, first);
+  classify(line, second);
+  issue(6 - home - first - second, 0, CMD_READ, line);
+  wait_idle();
+endtask
+
+// Rows S1 in Sent, T6 and T9: Upgrades of one line from two sharers, crossing on the ring
+task automatic test_snoop_upgrade_cross();
+  int crossed = 0;
+  start_complex();
+  snoop_setup();
+  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+    int trio = trial % 4;
+    int home = trio_home[trio];
+    int offset = (trial / 4) * 5;
+    line_addr_t line = fresh_line(home);
+    if (trial % 2 == 0) upgrade_pair(home, trio_node[trio], trio_requester[trio], offset, line, crossed);
+    else upgrade_pair(home, trio_requester[trio], trio_node[trio], offset, line, crossed);
+  end
+  $display("[%0d] %0d of %0d pairs of Upgrades crossed on the ring", cycle, crossed,
+           2 * SWEEP_TRIALS);
+  report_rows();
+  require_rows('{"Upgrades crossing on the ring", "S1 held in Sent",
+               "T6 held snoop answered at Retry", "T9 Upgrade resent as RdUnique"});
+endtask
+
+// Row T10: a line kept busy at its home by a held memory read, while two sharers upgrade it
+task automatic test_snoop_backoff();
+  start_complex();
+  snoop_setup();
+  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+    int trio = trial % 4;
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    int sharer = trio_requester[trio];
+    int reader = fourth_node(trio);
+    int offset = (trial / 4) * 5;
+    line_addr_t line = fresh_line(home);
+    issue(node, 1, CMD_RD_SHARED, line);
+    wait_idle();
+    issue(sharer, 6, CMD_RD_SHARED, line);
+    wait_idle();
+
+    // The third reader's memory read keeps the line busy while both Upgrades are retried
+    mem_read_hold[home] = 1;
+    issue(reader, 3, CMD_RD_SHARED, line);
+    tick(30);
+    issue(node, 1, CMD_UPGRADE, line);
+    issue(node, 1, CMD_STORE, line);
+    tick(offset);
+    issue(sharer, 6, CMD_UPGRADE, line);
+    issue(sharer, 6, CMD_STORE, line);
+    tick(40 + 7 * (trial % 5));
+    mem_read_hold[home] = 0;
+    wait_idle();
+    classify(line, node);
+    classify(line, sharer);
+    classify(line, reader);
+    issue(reader, 3, CMD_READ, line);
+    wait_idle();
+  end
+  report_rows();
+  require_rows('{"T10 snoop answered in Backoff"});
+endtask
+
+// A snoop overtakes the requester's Data, which waits behind Data for the node's other misses
+task automatic test_snoop_before_fill();
+  start_complex();
+  snoop_setup();
+  for (int trial = 0; trial < SWEEP_TRIALS; trial++) begin
+    int trio = trial % 6;
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    int requester = trio_requester[trio];
+    line_addr_t line = fresh_line(home);
+    line_addr_t lines[$];
+    longint unsigned start = cycle;
+    for (int core = 1; core < NUM_CORES; core++) begin
+      for (int k = 0; k < 2; k++) begin
+        line_addr_t load = fresh_line(home);
+        lines.push_back(load);
+        issue(node, core, CMD_RD_SHARED, load);
+      end
+    end
+    issue(node, 0, CMD_RD_SHARED, line);
+
+    // Send the RdUnique once the RdShared is on the ring, so it reaches the home second
+    for (int i = 0; i < IDLE_TIMEOUT && find_event(line, MSG_RD_SHARED, node, 0, start) < 0; i++)
+    tick();
+    tick(trial % 6);
+    issue(requester, 3, CMD_RD_UNIQUE, line);
+    issue(requester, 3, CMD_STORE, line);
+    wait_idle();
+    classify(line, node);
+    issue(node, 0, CMD_READ, line);
+    foreach (lines[k]) issue(node, 1 + (k / 2), CMD_DROP, lines[k]);
+    wait_idle();
+  end
+  report_rows();
+  require_rows('{"snoop reached requester before its fill"});
+endtask
+
+function automatic int upgrade_core(int way);
+  case (way)
+    0: return 2;
+    1: return 3;
+    2: return 4;
+    3: return 6;
+    default: return 2;
+  endcase
+endfunction
+
+function automatic int upgrade_snoops(int node);
+  int total = 0;
+  for (int core = 0; core < NUM_CORES; core++) total += snoops_on_upgrade[slot_of(node, core)];
+  return total;
+endfunction
+
+// A back-invalidation of a victim reaches a core whose Upgrade for that line is in flight
+task automatic test_snoop_backinv_upgrade();
+  int reached = 0;
+  start_complex();
+  snoop_setup();
+  for (int trial = 0; trial < 4; trial++) begin
+    int trio = trial % 4;
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    int other = trio_requester[trio];
+    int count_before = upgrade_snoops(node);
+    line_addr_t lines[$];
+    set_lines(home, 48 + trial, WAYS + 1, 9000 + 100 * trial, lines);
+
+    // Every way of the set shared with another node, the first four held in S by cores 2, 3, 4 and 6
+    for (int k = 0; k < WAYS; k++) issue(other, k % NUM_CORES, CMD_RD_SHARED, lines[k]);
+    wait_idle();
+    for (int k = 0; k < WAYS; k++) begin
+      issue(node, upgrade_core(k), CMD_RD_SHARED, lines[k]);
+      if (k < 4) wait_idle();
+    end
+    wait_idle();
+
+    // Upgrade the oldest ways around the miss that picks one of them as its victim
+    if (trial % 2 == 1) begin
+      issue(node, 5, CMD_RD_SHARED, lines[WAYS]);
+      tick(trial);
+    end
+    for (int k = 0; k < 4; k++) begin
+      issue(node, upgrade_core(k), CMD_UPGRADE, lines[k]);
+      issue(node, upgrade_core(k), CMD_STORE, lines[k]);
+    end
+    if (trial % 2 == 0) begin
+      tick(trial / 2);
+      issue(node, 5, CMD_RD_SHARED, lines[WAYS]);
+    end
+    wait_idle();
+    if (upgrade_snoops(node) > count_before) begin
+      reached++;
+      hit("back-invalidation meets an Upgrade in flight");
+    end
+    foreach (lines[k]) issue(other, k % NUM_CORES, CMD_READ, lines[k]);
+    wait_idle();
+  end
+  $display("[%0d] %0d of 4 trials snooped a core with its Upgrade in flight", cycle, reached);
+  report_rows();
+  require_rows('{"back-invalidation meets an Upgrade in flight"});
+endtask
+
+// A core writes back a modified line while the snoop for it is on its way
+task automatic test_snoop_core_wb_race();
+  start_complex();
+  snoop_setup();
+  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+    int trio = trial % 6;
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    int requester = trio_requester[trio];
+    int slot = slot_of(node, 7);
+    int count_before = snoops_from_wb[slot];
+    line_addr_t line = fresh_line(home);
+    issue(node, 7, CMD_RD_UNIQUE, line);
+    issue(node, 7, CMD_STORE, line);
+    wait_idle();
+    issue(requester, 1, CMD_RD_UNIQUE, line);
+    tick(2 * trial);
+    issue(node, 7, CMD_WB_DIRTY, line);
+    wait_idle();
+    if (snoops_from_wb[slot] > count_before) hit("snoop meets a core WbDirty");
+    issue(requester, 1, CMD_STORE, line);
+    issue(requester, 1, CMD_LOAD, line);
+    issue(node, 7, CMD_READ, line);
+    wait_idle();
+  end
+  report_rows();
+  require_rows('{"snoop meets a core WbDirty"});
+endtask
+
+// R5: the core's write data credits are spent on writebacks while snoop data must get through
+task automatic test_snoop_wb_credits();
+  start_complex();
+  snoop_setup();
+  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+    int trio = trial % 6;
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    int requester = trio_requester[trio];
+    int slot = slot_of(node, 6);
+    int count_before = snoop_beats_no_credit[slot];
+    int wb_before = snoops_from_wb[slot];
+    line_addr_t line = fresh_line(home);
+    line_addr_t others[$];
+    for (int k = 0; k < 3; k++) others.push_back(fresh_line(trio_node[trio]));
+    issue(node, 6, CMD_RD_UNIQUE, line);
+    issue(node, 6, CMD_STORE, line);
+    foreach (others[k]) begin
+      issue(node, 6, CMD_RD_UNIQUE, others[k]);
+      issue(node, 6, CMD_STORE, others[k]);
+    end
+    wait_idle();
+    issue(requester, 1, CMD_RD_UNIQUE, line);
+    tick(2 * trial);
+    foreach (others[k]) issue(node, 6, CMD_WB_DIRTY, others[k]);
+    issue(node, 6, CMD_WB_DIRTY, line);
+    wait_idle();
+    if (snoop_beats_no_credit[slot] > count_before) hit("snoop data sent with no write data credit");
+    if (snoops_from_wb[slot] > wb_before) hit("snoop meets a core WbDirty");
+    issue(requester, 1, CMD_STORE, line);
+    issue(requester, 1, CMD_LOAD, line);
+    issue(node, 6, CMD_READ, line);
+    foreach (others[k]) issue(node, 0, CMD_READ, others[k]);
+    wait_idle();
+  end
+  report_rows();
+  require_rows('{"snoop data sent with no write data credit"});
+endtask
+
+// R4: a node reads its own dirty victim again while the WB waits behind held memory writes
+task automatic test_snoop_wb_overtake();
+  start_complex();
+  snoop_setup();
+  for (int trio = 4; trio < 5; trio++) begin
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    line_addr_t lines[$];
+    int used = 0;
+    int overtaken = 0;
+    longint unsigned since;
+    set_lines(home, 52 + trio, 6 * WAYS, 9500 + 200 * trio, lines);
+    for (int k = 0; k < WAYS; k++) begin
+      issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+      issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
+      issue(node, k % NUM_CORES, CMD_WB_DIRTY, lines[k]);
+    end
+    used = WAYS;
+    wait_idle();
+    mem_write_hold[home] = 1;
+    fill_until_backed_up(node, home, lines, used);
+
+    // Read again every line whose WB has left the node
+    since = cycle;
+    for (int k = 0; k < used; k++) begin
+      if (count_events(lines[k], MSG_WB, node, 0, 0) == 0) continue;
+      issue(node, (k + 3) % NUM_CORES, CMD_RD_SHARED, lines[k]);
+    end
+    tick(HOLD_WAIT);
+    mem_write_hold[home] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+    tick(200);
+
+    // The request reached the home before the WB it waits for
+    for (int k = 0; k < used; k++) begin
+      int request = find_event(lines[k], MSG_RD_SHARED, home, 1, since);
+      int writeback = find_event(lines[k], MSG_WB, home, 1, 0);
+      if (request >= 0 && writeback >= 0 && ring_log[request].cycle < ring_log[writeback].cycle)
+      begin
+        overtaken++;
+        hit("R4 request reaches the home before its WB");
+      end
+    end
+    $display("[%0d] node %0d: %0d rereads reached home %0d ahead of their WB", cycle, node,
+             overtaken, home);
+    for (int k = 0; k < used; k++) issue(node, (k + 3) % NUM_CORES, CMD_READ, lines[k]);
+    wait_idle();
+  end
+  report_rows();
+  require_rows('{"R4 request reaches the home before its WB"});
+endtask
+
+// Snoops that reached a node for a list of lines after a cycle
+function automatic int snoops_at(int node, line_addr_t lines[$], longint unsigned since);
+  int total = 0;
+  foreach (lines[k]) begin
+    total += count_events(lines[k], MSG_SNP_INV, node, 1, since);
+    total += count_events(lines[k], MSG_SNP_SHARED, node, 1, since);
+  end
+  return total;
+endfunction
+
+// One set overfilled at a node in one way, then every line taken by another node
+task automatic evict_phase(string name, int home, int node, int requester, int set_free,
+                           int tag_base);
+  line_addr_t lines[$];
+  line_addr_t flush[$];
+  longint unsigned since;
+  int snoops;
+  set_lines(home, set_free, WAYS + 8, tag_base, lines);
+  foreach (lines[k]) begin
+    int core = k % NUM_CORES;
+    case (name)
+      "clean": begin
+        issue(node, core, CMD_RD_SHARED, lines[k]);
+        issue(node, core, CMD_EVICT_CLEAN, lines[k]);
+      end
+      "dirty": begin
+        issue(node, core, CMD_RD_UNIQUE, lines[k]);
+        issue(node, core, CMD_STORE, lines[k]);
+        issue(node, core, CMD_WB_DIRTY, lines[k]);
+      end
+      default: issue(node, core, CMD_RD_SHARED, lines[k]);
+    endcase
+    wait_idle();
+  end
+
+  // Send queued victim addresses home with a few more requests
+  for (int k = 0; k < 3; k++) begin
+    line_addr_t extra = fresh_line(home);
+    flush.push_back(extra);
+    issue(node, 0, CMD_RD_SHARED, extra);
+    wait_idle();
+  end
+  tick(100);
+
+  since = cycle;
+  foreach (lines[k]) begin
+    issue(requester, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+    issue(requester, k % NUM_CORES, CMD_STORE, lines[k]);
+  end
+  wait_idle();
+  snoops = snoops_at(node, lines, since);
+  $display("[%0d] %s victims: node %0d held %0d of %0d lines of one set, %0d snoops reached it",
+           cycle, name, node, WAYS, lines.size(), snoops);
+  if (snoops > WAYS)
+    tb_error($sformatf(
+             "%s victims: %0d snoops reached node %0d, which holds at most %0d lines of the set",
+             name,
+             snoops,
+             node,
+             WAYS
+             ));
+  else if (snoops < WAYS)
+    tb_error($sformatf(
+             "%s victims: only %0d snoops reached node %0d, which held %0d lines of the set",
+             name,
+             snoops,
+             node,
+             WAYS
+             ));
+  else hit($sformatf("%s victims leave the filter exact", name));
+  foreach (lines[k]) issue(node, k % NUM_CORES, CMD_READ, lines[k]);
+  wait_idle();
+endtask
+
+// R3: evictions forced by lines of one set, with no snoop for a line the node has dropped
+task automatic test_snoop_set_evict();
+  start_complex();
+  snoop_setup();
+  for (int trio = 0; trio < 1; trio++) begin
+    evict_phase("clean", trio_home[trio], trio_node[trio], trio_requester[trio], 56 + 3 * trio,
+                10000 + 300 * trio);
+    evict_phase("dirty", trio_home[trio], trio_node[trio], trio_requester[trio], 57 + 3 * trio,
+                10100 + 300 * trio);
+    evict_phase("core-held", trio_home[trio], trio_node[trio], trio_requester[trio],
+                58 + 3 * trio, 10200 + 300 * trio);
+  end
+  report_rows();
+  require_rows('{"clean victims leave the filter exact", "dirty victims leave the filter exact",
+               "core-held victims leave the filter exact"});
+endtask
+
+// Pools with private lines and a share of lines used by every node
+function automatic void make_shared_pools(int private_lines, int shared_lines, int tag_base);
+  line_addr_t shared[$];
+  make_private_pools(private_lines, tag_base);
+  for (int k = 0; k < shared_lines; k++)
+  shared.push_back(make_line(k % NODES, k % banks, 62 - (k / banks) % 4, tag_base + 500 + k));
+  for (int slot = 0; slot < slots(); slot++) begin
+    for (int k = 0; k < shared_lines / 2; k++)
+    pool[slot].push_back(shared[(slot + 3 * k) % shared_lines]);
+  end
+endfunction
+
+function automatic void classify_pools();
+  line_addr_t seen[line_addr_t];
+  line_addr_t lines[$];
+  for (int slot = 0; slot < slots(); slot++) foreach (pool[slot][k]) seen[pool[slot][k]] = 1;
+  foreach (seen[line]) lines.push_back(line);
+  classify_lines(lines);
+endfunction
+
+// Random traffic on shared and private lines under the three backpressure phases
+task automatic test_snoop_random();
+  start_complex();
+  snoop_setup();
+  make_shared_pools(12, 16, 11000);
+  for (int slot = 0; slot < slots(); slot++) begin
+    random_mix(slot, 30);
+    weight[slot][ACT_DROP] = 5;
+  end
+  clear_stats();
+  backpressure_phases(3000, 2000);
+  stop_random();
+  wait_idle();
+  tick(200);
+  report_random();
+  classify_pools();
+  report_rows();
+  if (ring_snoops() == 0) tb_error("random traffic sent no snoop on the ring");
+  if (total_fills() < 20 * slots())
+    tb_error($sformatf("random traffic made little progress, %0d fills", total_fills()));
+endtask
+
+// Reset of every node in mid-traffic on shared lines, then a request in the first cycle it can go
+task automatic test_snoop_reset();
+  start_complex();
+  snoop_setup();
+  make_shared_pools(8, 16, 12000);
+  for (int slot = 0; slot < slots(); slot++) random_mix(slot, 40);
+  bp_phase = PHASE_RANDOM;
+  tick(2000);
+  if (ring_snoops() == 0) tb_error("no snoop on the ring before the reset");
+  $display("[%0d] resetting every node in mid-traffic, %0d snoops so far", cycle, ring_snoops());
+  watchdog_on = 0;
+  stop_random();
+  for (int slot = 0; slot < slots(); slot++) begin
+    first_credit_cycle[slot]  = 0;
+    first_request_cycle[slot] = 0;
+  end
+  reset_complex(6);
+  bp_phase = PHASE_FULL_RATE;
+  ring_log.delete();
+
+  // One read per port of a line that the other nodes also read
+  for (int n = 0; n < NODES; n++) begin
+    for (int core = 0; core < NUM_CORES; core++)
+    issue(n, core, CMD_RD_SHARED, make_line(core % NODES, core % banks, 63, 12900 + core));
+  end
+  wait_active();
+  watchdog_on = 1;
+  progress_cycle = cycle;
+  wait_idle();
+  for (int slot = 0; slot < slots(); slot++) begin
+    if (first_credit_cycle[slot] != active_rise_cycle[slot])
+      tb_error($sformatf(
+               "%s: first request credit %0d cycles after core_active rose",
+               slot_name(
+                   slot
+               ),
+               first_credit_cycle[slot] - active_rise_cycle[slot]
+               ));
+    if (first_request_cycle[slot] != first_credit_cycle[slot])
+      tb_error($sformatf("%s: first request not sent in the cycle after its credit", slot_name(slot)
+               ));
+  end
+  $display("[%0d] every port took a request in its first cycle after the credit", cycle);
+
+  // Shared traffic again after the reset
+  for (int slot = 0; slot < slots(); slot++) random_mix(slot, 40);
+  clear_stats();
+  bp_phase = PHASE_RANDOM;
+  tick(2000);
+  stop_random();
+  bp_phase = PHASE_FULL_RATE;
+  wait_idle();
+  report_random();
+  if (ring_snoops() == 0) tb_error("no snoop on the ring after the reset");
+  if (total_fills() < 10 * slots())
+    tb_error($sformatf("little progress after the reset, %0d fills", total_fills()));
+endtask
+
+task automatic run_snoop_test(string name);
+  if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
+  case (name)
+    "top_snp_shared_rows": test_snoop_shared_rows();
+    "top_snp_inv_rows": test_snoop_inv_rows();
+    "top_snp_lost_victim": test_snoop_lost_victim();
+    "top_snp_wb_buffer": test_snoop_wb_buffer();
+    "top_snp_held_fill": test_snoop_held_fill();
+    "top_snp_upgrade_cross": test_snoop_upgrade_cross();
+    "top_snp_backoff": test_snoop_backoff();
+    "top_snp_before_fill": test_snoop_before_fill();
+    "top_snp_backinv_upgrade": test_snoop_backinv_upgrade();
+    "top_snp_core_wb_race": test_snoop_core_wb_race();
+    "top_snp_wb_credits": test_snoop_wb_credits();
+    "top_snp_wb_overtake": test_snoop_wb_overtake();
+    "top_snp_set_evict": test_snoop_set_evict();
+    "top_snp_random", "top_snp_random_seed2": test_snoop_random();
+    "top_snp_reset": test_snoop_reset();
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+endtask
