@@ -587,5 +587,6 @@ module sp_top_tb
   `include "sp_top_tests.svh"
   `include "sp_top_regs_tests.svh"
   `include "sp_top_io_tests.svh"
+  `include "sp_top_snoop_tests.svh"
 
 endmodule

@@ -1056,6 +1056,12 @@ initial begin
     "top_io_random", "top_io_random_seed2", "top_sa_io_random": test_io_random();
     "top_io_reset", "top_sa_io_reset": test_io_reset();
     "perf_io_bandwidth", "perf_sa_io_bandwidth": test_io_bandwidth();
+    "top_snp_shared_rows", "top_snp_inv_rows", "top_snp_lost_victim", "top_snp_wb_buffer",
+        "top_snp_held_fill", "top_snp_upgrade_cross", "top_snp_backoff", "top_snp_before_fill",
+        "top_snp_backinv_upgrade", "top_snp_core_wb_race", "top_snp_wb_credits",
+        "top_snp_wb_overtake", "top_snp_set_evict", "top_snp_random", "top_snp_random_seed2",
+        "top_snp_reset":
+    run_snoop_test(test_name);
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
