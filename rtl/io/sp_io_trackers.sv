@@ -60,8 +60,6 @@ module sp_io_trackers
   io_tracker_mask_t                   read_order_wait;
   io_tracker_mask_t                   write_issue_wait;
   io_tracker_mask_t                   write_order_wait;
-  io_tracker_t                        read_fill;
-  io_tracker_t                        write_fill;
   logic                               write_opens;
   logic                               read_opens;
 
@@ -124,23 +122,6 @@ module sp_io_trackers
       read_issue_wait = read_issue_wait | write_alloc;
     end
     read_order_wait = same_id_read;
-  end
-
-  // Remember the operation that each walk is filling
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      read_fill  <= '0;
-      write_fill <= '0;
-    end else begin
-      for (int t = 0; t < IO_TRACKERS; t++) begin
-        if (read_alloc[t]) begin
-          read_fill <= io_tracker_t'(t);
-        end
-        if (write_alloc[t]) begin
-          write_fill <= io_tracker_t'(t);
-        end
-      end
-    end
   end
 
   // Request register
@@ -275,9 +256,11 @@ module sp_io_trackers
     logic     answer_here;
     io_beat_t fill_beat;
 
-    assign read_fills = read_alloc[t] || (read_take && !read_beat.open && (read_fill == t));
-    assign fill = read_fills || write_alloc[t] ||
-        (write_take && !write_beat.open && (write_fill == t));
+    // Each walk has at most one operation that is not yet closed
+    assign read_fills = read_alloc[t] || (read_take && !read_beat.open && ops[t].valid &&
+        !ops[t].write && !ops[t].closed);
+    assign fill = read_fills || write_alloc[t] || (write_take && !write_beat.open &&
+        ops[t].valid && ops[t].write && !ops[t].closed);
     assign fill_beat = read_fills ? read_beat : write_beat;
     assign answer_here = answer_valid && answer_expected && (answer_index == t);
 
