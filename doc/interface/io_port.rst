@@ -46,9 +46,10 @@ The port is an AXI4 slave with 256-bit data and 4-bit IDs. It has no
      - ``s_axi_rid``, ``rdata``, ``rresp``, ``rlast``
      - Held until ``s_axi_rready``
 
-Every ready output can depend on the valid input of its channel. The port
-waits for a burst's write address before it takes that burst's data, so you
-must not make the write address wait for the write data. ``WLAST`` is not used
+No ready output depends on the valid input of its channel. The port waits
+for a burst's write address, and for the beats of every earlier write burst,
+before it takes that burst's data, so you must not make the write address wait
+for the write data. ``WLAST`` is not used
 to end a burst, because the port counts the beats from ``AWLEN``. The bound
 checker flags a ``WLAST`` that disagrees with that count.
 
