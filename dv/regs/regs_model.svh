@@ -199,10 +199,10 @@ always @(posedge clk) begin
     compare("irq", 32'(irq), 32'(expect_irq));
     compare("power_accept", 32'(power_accept), 32'(expect_accept));
     compare("power_deny", 32'(power_deny), 32'(expect_deny));
-    compare("cfg.retry_limit", 32'(cfg.retry_limit), model_retry[3:0]);
-    compare("cfg.retry_backoff", 32'(cfg.retry_backoff), model_retry[15:8]);
-    compare("cfg.gate_idle", 32'(cfg.gate_idle), model_gate[7:0]);
-    compare("cfg.sleep_idle", 32'(cfg.sleep_idle), model_gate[27:16]);
+    compare("cfg.retry_limit", 32'(cfg.retry_limit), 32'(model_retry[3:0]));
+    compare("cfg.retry_backoff", 32'(cfg.retry_backoff), 32'(model_retry[15:8]));
+    compare("cfg.gate_idle", 32'(cfg.gate_idle), 32'(model_gate[7:0]));
+    compare("cfg.sleep_idle", 32'(cfg.sleep_idle), 32'(model_gate[27:16]));
     compare("cfg.way_group_enable", 32'(cfg.way_group_enable), model_way);
   end
 

@@ -82,7 +82,7 @@ function automatic err_report_t make_report(err_kind_e kind, line_addr_t addr);
 endfunction
 
 function automatic line_addr_t random_line();
-  return {$urandom(), $urandom()};
+  return line_addr_t'({$urandom(), $urandom()});
 endfunction
 
 task automatic clear_errors();

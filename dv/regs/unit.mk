@@ -7,7 +7,7 @@ REGS_PKG := $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 $(REGS_PKG): $(REGS_HEADER) scripts/regs_pkg.sh
 	@scripts/regs_pkg.sh $(REGS_HEADER) $@
 
-REGS_SOURCES := rtl/pkg/sp_pkg.sv -f rtl/regs/regs.f $(REGS_PKG) dv/regs/regs_apb_master.sv \
+REGS_SOURCES := dv/regs/regs_tb.vlt rtl/pkg/sp_pkg.sv -f rtl/regs/regs.f $(REGS_PKG) dv/regs/regs_apb_master.sv \
 	dv/regs/tb_regs.sv
 
 regs_unit_TOP := tb_regs

@@ -4,7 +4,7 @@ TOP_TB_FILES := dv/top/sp_top_tb.vlt dv/top/sp_top_tb_pkg.sv dv/top/sp_top_core_
 	dv/top/sp_top_io_bfm.sv dv/top/sp_top_mem_model.sv dv/top/sp_top_link_model.sv dv/top/sp_top_tb.sv
 
 # The register tests read the offsets from the C header
-TOP_TB_FILES := $(BUILD_DIR)/gen/sp_node_regs_pkg.sv $(TOP_TB_FILES)
+TOP_TB_FILES := dv/regs/regs_tb.vlt $(BUILD_DIR)/gen/sp_node_regs_pkg.sv $(TOP_TB_FILES)
 
 TOP_BUILDS := top_ring top_sa perf_ring perf_sa
 
