@@ -342,10 +342,11 @@ map, and the following is what they do in this release:
   arbiter between SoC requests and ``POWER_CTRL`` writes, because no request
   can change the cache state yet.
 
-Not built: the flush walker and way shutdown, the cache-off and cache-on
-sequences with the cache domain reset and the snoop responder, the hold
-check, and the arbiter that orders a SoC request against a power register
-write in the same cycle.
+Not built: the flush walker and way shutdown with the group's RAMs put to
+sleep, the cache-off and cache-on sequences (core port quiesce, cache domain
+reset held by the power manager, RAM shutdown, the snoop responder and the tag
+walk on the way back on), the hold check, and the arbiter that orders a SoC
+request against a power register write in the same cycle.
 
 SoC handshake
 ~~~~~~~~~~~~~
@@ -542,11 +543,15 @@ The settings and power registers have no hardware updates.
 Verification
 ------------
 
-``make regs_unit`` runs the block alone against an APB master model. It reads
-the register offsets from the C header, checks every register's reset value
-and access type, PSLVERR on unmapped addresses, the first access after reset,
-reports from several sources in one cycle, each log's overflow, the
-same-cycle cases above, the counter limit, the interrupt raised and cleared,
+``make regs_unit`` runs the block alone against an APB master model, in the
+ring build at full size, and ``make regs_unit_layout`` runs it in the
+standalone build at layout size. A reference model written from this section
+checks every APB answer, ``irq``, ``cfg`` and the SoC answers in every cycle.
+The tests read the register offsets from the C header and check every
+register's reset value and access type, PSLVERR on unmapped addresses, the
+first access after reset, reports from several sources in one cycle, each
+log's overflow, the same-cycle cases above, the counter limit, the interrupt
+raised and cleared, a reset in mid-traffic, random traffic on every offset,
 and the SoC handshake. ``make top_regs`` reaches the block through
 ``sp_node`` in the four-node ring build. It reads the identification and
 settings registers, writes a setting, checks PSLVERR, and follows an illegal
