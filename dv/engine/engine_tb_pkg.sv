@@ -7,7 +7,7 @@ package engine_tb_pkg;
   localparam int ENTRIES_PER_BANK = 2;
   localparam int PORT_SLOTS = 4;
 
-  localparam int TAG_BITS = 4;
+  localparam int TAG_BITS = sp_bank_pkg::ENGINE_TAG_BITS;
   localparam int TAGS = 2 ** TAG_BITS;
   localparam int LINES_PER_BANK = 24;
   localparam int LINE_BASE = 4096;
