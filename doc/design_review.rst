@@ -118,8 +118,10 @@ known issues.
      - serious
      - Node state moves to the directory word with its own write port, and
        EvictClean becomes a hint that is dropped when no slot is free.
-     - ``perf_stream`` and ``bank_hits`` (one tag slot per hit). The store
-       stream hangs, so ``top_store_stream`` fails and is listed
+     - ``perf_stream`` and ``bank_hits`` (one tag slot per hit).
+       ``perf_stream`` prints tag slots per line for the read and store
+       streams. ``top_sa_store_stream`` passes, and ``top_store_stream`` and
+       ``perf_stream`` stay listed until they are rerun
    * - R11
      - The ring budget left out writebacks, which add 3d flits per remote
        miss, so links saturate at a dirty fraction of 0.24.
