@@ -1,6 +1,6 @@
 # The mutant changes only the default of bank_selected, a combinational select that is seen
-# only through select_hdr while a grant is present. bank_selected is left unmatched, so the proof
-# is combinational between matched registers.
+# only through select_hdr while a grant is present. bank_selected and the accept signal are left
+# unmatched, so accept is derived from the grant inside the partition that loads select_hdr.
 
 [gold]
 read_slang -D SYNTHESIS --ignore-assertions -f gold.f --top sp_cache_agent_flat
@@ -15,11 +15,16 @@ memory_map
 opt_clean
 
 [match sp_cache_agent_flat]
-gold-nomatch u_cache_agent.bank_selected
+gold-nomatch /u_cache_agent\.(bank_selected|select_accept|u_request_arb\.accept)/
 
 [collect *]
 join *
 
 [strategy sat]
 use sat
-depth 1
+depth 2
+
+[strategy sby]
+use sby
+depth 5
+engine abc pdr
