@@ -120,8 +120,8 @@ known issues.
        EvictClean becomes a hint that is dropped when no slot is free.
      - ``perf_stream`` and ``bank_hits`` (one tag slot per hit).
        ``perf_stream`` prints tag slots per line for the read and store
-       streams. ``top_sa_store_stream`` passes, and ``top_store_stream`` and
-       ``perf_stream`` stay listed until they are rerun
+       streams. ``top_sa_store_stream`` passes, and ``top_store_stream``
+       stays listed until it is rerun
    * - R11
      - The ring budget left out writebacks, which add 3d flits per remote
        miss, so links saturate at a dirty fraction of 0.24.
