@@ -158,8 +158,7 @@ known issues.
        invalid.
      - ``make model`` (counterexample C1), the bank checker's
        ``clean_victim_first`` assertion in every bank test.
-       ``top_clean_victim_core`` is written and fails until the remote snoop
-       handler is built
+       ``top_clean_victim_core``
    * - R16
      - Standalone build: the home's writeback wait depends on the filter's
        owner field, which this build does not have. A WB waits behind a full

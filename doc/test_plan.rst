@@ -294,7 +294,7 @@ Tests that snoop cores and nodes
 --------------------------------
 
 These tests share lines between cores or nodes. Those that snoop another node
-fail until the remote snoop handler is part of the node.
+go through the remote snoop handler.
 
 .. list-table::
    :header-rows: 1
