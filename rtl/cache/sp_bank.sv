@@ -294,6 +294,8 @@ module sp_bank
 
   logic             victim_free;
   logic             victim_reserve;
+  logic             take_valid;
+  line_addr_t       take_addr;
   logic             pipe_victim_valid;
   line_addr_t       pipe_victim_addr;
   line_data_t       pipe_victim_data;
@@ -348,6 +350,8 @@ module sp_bank
       .engine_load_addr (engine_victim_addr),
       .engine_load_data (engine_victim_data),
       .engine_free      (engine_victim_free),
+      .take_valid       (take_valid),
+      .take_addr        (take_addr),
       .wb               (wb),
       .hold_valid       (victim_hold_valid),
       .hold_addr        (victim_hold_addr),
@@ -510,8 +514,8 @@ module sp_bank
       .snoop_push_hdr        (snoop_push_hdr),
       .snoop_push_data       (snoop_push_data),
       .snoop_rsp_count       (snoop_rsp_count),
-      .take_valid            (wb.take_valid),
-      .take_addr             (wb.take_addr),
+      .take_valid            (take_valid),
+      .take_addr             (take_addr),
       .take_hit              (wb.take_hit),
       .take_data             (wb.take_data),
       .take_poison           (wb.take_poison),

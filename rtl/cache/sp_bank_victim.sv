@@ -21,6 +21,10 @@ module sp_bank_victim
     input  line_data_t engine_load_data,
     output logic       engine_free,
 
+    // Snoop take of an unsent writeback, passed to the buffer
+    input logic       take_valid,
+    input line_addr_t take_addr,
+
     sp_wb_if.bank wb,
 
     // Lines held here, and the one pushed last cycle, for the conflict check
@@ -82,6 +86,9 @@ module sp_bank_victim
   assign wb.push_addr = addr;
   assign wb.push_data = data;
   assign wb.push_poison = poison;
+
+  assign wb.take_valid = take_valid;
+  assign wb.take_addr = take_addr;
 
   assign hold_valid = {pushed_valid, valid};
   assign hold_addr = {pushed_addr, addr};
