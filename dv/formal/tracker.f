@@ -18,6 +18,7 @@ sp_tag_pipe_array.sv
 sp_tag_pipe_arb.sv
 sp_tag_pipe_compare.sv
 sp_tag_pipe_decide.sv
+sp_tag_pipe_snoop.sv
 sp_tag_pipe.sv
 sp_miss_tracker_entry.sv
 sp_miss_tracker.sv

@@ -37,6 +37,7 @@ rtl/cache/sp_tag_pipe_array.sv
 rtl/cache/sp_tag_pipe_arb.sv
 rtl/cache/sp_tag_pipe_compare.sv
 rtl/cache/sp_tag_pipe_decide.sv
+rtl/cache/sp_tag_pipe_snoop.sv
 rtl/cache/sp_tag_pipe.sv
 rtl/cache/sp_miss_tracker_entry.sv
 rtl/cache/sp_miss_tracker.sv
