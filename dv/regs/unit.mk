@@ -20,7 +20,8 @@ regs_unit_layout_FLAGS := -Idv/regs -GRING_EN=0 -GLAYOUT=1
 
 REGS_TESTS := regs_unit regs_unit_layout
 
-regs_unit regs_unit_layout: $(REGS_PKG)
+# The build, not only the run, needs the generated package
+regs_unit regs_unit_layout regs_unit_build regs_unit_layout_build: $(REGS_PKG)
 
 VERILATOR_TESTS += $(REGS_TESTS)
 TEST_TARGETS += $(REGS_TESTS)
