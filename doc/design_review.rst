@@ -29,8 +29,7 @@ known issues.
        follows the responses.
      - ``make model`` (partial write merge check), ``home_io``.
        ``top_io_partial_shared`` and ``top_io_partial_sharers`` (a line of
-       each home) are written and fail until the I/O port and the remote
-       snoop handler are built
+       each home)
    * - R2
      - A retry count kept per requester is cleared whenever another request of
        that requester is accepted, so a node starved on a hot line never
@@ -53,9 +52,8 @@ known issues.
        reported in request headers. Eviction remains as a fallback.
      - ``home_filter`` (filter exact under clean-victim traffic, evictions
        counted). ``top_snp_set_evict`` (no snoop reaches a node for a line it
-       dropped clean or dirty) is written and fails until the remote snoop
-       handler is built. ``top_random_footprint``, reporting ring messages per
-       remote miss, is not written yet
+       dropped clean or dirty). ``top_random_footprint``, reporting ring
+       messages per remote miss, is not written yet
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -65,7 +63,8 @@ known issues.
        merges into the tracker.
      - ``make model``, ``home_wb_merge``, ``top_wb_reread``.
        ``top_snp_wb_overtake`` (the reread reaches the home ahead of its WB)
-       is written and fails until the remote snoop handler is built
+       is written and fails, because its stimulus has not yet made the reread
+       overtake the WB
    * - R5
      - A core evicts a modified line while a snoop for it is in flight. The
        WbDirty beats hold the core's write data channel and the snoop data
@@ -74,10 +73,10 @@ known issues.
      - Snoop data uses room reserved when the snoop is sent, apart from the
        writeback credits.
      - ``coreport_snoop`` (snoop data sent with no write data credits),
-       ``top_sa_core_wb_snoop``. ``top_core_wb_snoop`` and
+       ``top_sa_core_wb_snoop``, ``top_core_wb_snoop``.
        ``top_snp_wb_credits`` (snoop data sent while the core holds no write
-       data credit) in the ring build are written and fail until the remote
-       snoop handler is built
+       data credit) in the ring build is written and fails, because its
+       stimulus has not yet reached that state
    * - R6
      - A double-bit error in the directory word of a line held M by one core
        turns the lookup into a miss. The home does not snoop the requester,
@@ -127,8 +126,7 @@ known issues.
        EvictClean becomes a hint that is dropped when no slot is free.
      - ``perf_stream`` and ``bank_hits`` (one tag slot per hit).
        ``perf_stream`` prints tag slots per line for the read and store
-       streams. ``top_sa_store_stream`` passes, and ``top_store_stream``
-       stays listed until it is rerun
+       streams. ``top_store_stream`` and ``top_sa_store_stream``
    * - R11
      - The ring budget left out writebacks, which add 3d flits per remote
        miss, so links saturate at a dirty fraction of 0.24.
@@ -188,8 +186,7 @@ known issues.
        and the memory write is queued, and the I/O port issues a write only
        after the Comp of the earlier one with the same ID.
      - ``make model`` (counterexample C3), ``home_io`` (Comp after every snoop
-       response). ``top_io_posted_order`` is written and fails until the I/O
-       port is built
+       response), ``top_io_posted_order``, ``top_io_posted_rounds``
    * - R18
      - Cache off keeps ``core_active`` high during the flush, because cores
        must answer back-invalidations. Cores can still send requests, and

@@ -308,9 +308,9 @@ sends RdShared, RdUnique, Upgrade, WbDirty and EvictClean and makes stores and
 loads (weights 30, 20, 15, 15, 10, 40, 40) under the three backpressure
 phases, and the reference model checks every fill, load and memory write.
 Each run also reports the flits per cycle on every link direction. Lines are
-not shared between cores or nodes, because the remote snoop handler is not yet
-part of the node. The pools also stay within
-one way per cache set, so no victim needs a back-invalidation.
+not shared between cores or nodes in these tests, and the pools stay within
+one way per cache set, so no victim needs a back-invalidation. Shared lines
+and evictions are driven by the snoop tests below.
 
 Figures
 ~~~~~~~
@@ -412,9 +412,9 @@ three distinct nodes: the line's home, the node that is snooped and the node
 whose core sends the request. The row tests use three such trios, in two of
 which the home is one hop away from both other nodes and in one of which it is
 two hops away from the snooped node. The sweeps rotate over four or six
-trios. All tests run on the ``top_ring`` build. They fail until
-the remote snoop handler is part of the node, and each is listed in
-``dv/known_issues.txt`` until it passes.
+trios. All tests run on the ``top_ring`` build. A test whose stimulus does
+not reach its row fails, and it stays listed in ``dv/known_issues.txt`` until
+it does.
 
 Besides the reference model, the tests check the ring itself. The testbench
 records every message as it leaves its source node and as it reaches its

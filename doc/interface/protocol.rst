@@ -1183,8 +1183,7 @@ found by the model in the protocol as first written.
        still holds X, so a later writer is not made to snoop A.
      - A victim address is sent only after every core has dropped the line
        (``FIX_CLEAN_VICTIM``, ``cx_clean_victim``)
-     - ``top_clean_victim_core`` (written, fails until the remote snoop
-       handler is built)
+     - ``top_clean_victim_core``
    * - C2
      - Standalone build. The cache agent writes X, evicts it and sends WB,
        then misses on X. The RdShared reaches the home ahead of the WB, the
@@ -1199,8 +1198,7 @@ found by the model in the protocol as first written.
        value.
      - Comp only after every snoop response and the queued memory write
        (``FIX_COMP``, ``cx_comp``)
-     - ``home_io``, ``top_io_posted_order`` (written, fails until the I/O
-       port is built)
+     - ``home_io``, ``top_io_posted_order``
    * - C4
      - Node A holds X in E. Node B's RdShared sends SnpShared to A, and A
        answers S. A directory error at A then marks X as M, and the home
