@@ -223,3 +223,17 @@ known issues.
        requester's presence bit is set, not only for the owner.
      - ``make model`` (counterexamples C4 and C5), ``home_counterexamples``
        (C5). ``top_dir_error_shared`` is not written yet
+   * - R21
+     - Ring build, found by reading the RTL. Node 0 holds Data for a miss
+       whose dirty victim waits for a writeback buffer entry, and its oldest
+       WB is for node 1's home. That WB waits on the ring behind an answer for
+       node 1's cache agent, which holds Data for a miss in the same state
+       whose oldest WB is for node 0's home. A full snoop answer queue closes
+       the same cycle through a worker's dirty engine done.
+     - serious
+     - A miss whose victim may be dirty reserves a writeback buffer entry
+       before its request leaves, and every line in the victim register holds
+       a reservation. While a bank's worker is active, one answer queue slot is
+       kept for its finish pass.
+     - ``bank_wb_full`` (every home answer taken within 200 cycles while no WB
+       leaves), ``wb_buffer_basic`` (reservations)

@@ -173,9 +173,19 @@ poison bits and the bank that pushed it.
    * - Signal of ``sp_wb_if``
      - Direction at the buffer
      - Meaning
+   * - ``reserve_allow``
+     - out
+     - The bank may take one entry reservation this cycle
+   * - ``reserve_valid``
+     - in
+     - The bank takes a reservation, only while ``reserve_allow`` is high
+   * - ``release_valid``
+     - in
+     - The bank gives back one reservation that it will not push
    * - ``push_valid``, ``push_addr``, ``push_data``, ``push_poison``
      - in
-     - A dirty victim. The bank holds it until ``push_ready``
+     - A dirty victim, for which the bank holds a reservation. The bank
+       holds it until ``push_ready``
    * - ``push_ready``
      - out
      - The push is taken this cycle
@@ -193,10 +203,18 @@ poison bits and the bank that pushed it.
      - out
      - In the same cycle, the line was held and unsent, with its data
 
+A bank reserves an entry before it pushes a line, and every push uses one of
+its reservations. Let ``room`` be the free entries less the reservations
+held, both as registered at the start of the cycle. Each cycle the buffer
+allows ``min(room, banks)`` banks to reserve, taking bank ``(turn + i) mod
+banks`` for ``i`` below ``room``, where ``turn`` advances by one every cycle
+from 0 after reset. A bank takes at most one reservation a cycle and may
+give one back in any cycle. The count of reservations never exceeds the free
+entries, so a push always finds a free entry.
+
 One push is taken per cycle, round-robin over the pushing banks, into the
-lowest free entry, and only while an entry is free. The entry is visible on
-``entry_valid`` from the next cycle. A bank must not push a line that the
-buffer already holds.
+lowest free entry. The entry is visible on ``entry_valid`` from the next
+cycle. A bank must not push a line that the buffer already holds.
 
 The oldest entry is offered on ``wb_out`` as a WB with ``msg_type`` =
 ``MSG_WB``, ``src_node`` = ``node_id``, ``dst_node`` = ``home_of(addr)`` (or
@@ -229,10 +247,11 @@ Resets
    * - Reset
      - Effect
    * - ``rst`` (cache domain)
-     - Clears the writeback buffer, the select register and output queue of
-       the requests, the victim queues and staging, the answer register and
-       the record of unanswered requests. Held WBs and queued addresses are lost. The ports of these
-       parts take nothing while it is high
+     - Clears the writeback buffer and its reservations, the select
+       register and output queue of the requests, the victim queues and
+       staging, the answer register and the record of unanswered requests.
+       Held WBs and queued addresses are lost. The ports of these parts take
+       nothing while it is high
    * - ``rst_always_on`` (node)
      - Clears the WB counters, the response stream and its arbiter
 
@@ -249,7 +268,8 @@ models in their testbenches, with random stalls, a phase with the outputs
 stopped until every buffer is full, and a phase draining at full rate.
 
 - ``wb_buffer_basic`` checks the entries every bank sees, oldest-first sending
-  and the WB header, push arbitration, takes from every bank including takes
+  and the WB header, the number of banks allowed to reserve in every cycle,
+  reservations given back, push arbitration, takes from every bank including takes
   of the entry being sent in the same cycle and takes that hold the WB back,
   ``done`` pulses, a reset in mid-traffic with a push in the first cycle after
   it, and the standalone ``dst_node``.

@@ -43,7 +43,8 @@ Parameters and ports
      - Data, GrantE, Retry and Comp for this bank's trackers
    * - ``wb``
      - out, in
-     - Dirty victims into the writeback buffer, its entries and done events
+     - Entry reservations, dirty victims into the writeback buffer, its
+       entries and done events
    * - ``engine``
      - out, in
      - Core snoops asked of the coherence engine, and their completion
@@ -199,7 +200,8 @@ Misses and trackers
 -------------------
 
 A miss allocates one of the bank's eight trackers and sends its request at
-allocation. ``txn`` is ``BANK`` times eight plus the tracker index,
+allocation, or, when its victim may be dirty, as soon as it holds a writeback
+buffer entry reservation. ``txn`` is ``BANK`` times eight plus the tracker index,
 ``requester`` and ``src_node`` are this node, ``dst_node`` is the line's home
 in the ring build and this node in the standalone build, and ``retry_count``
 counts the Retries of this request. A read that finds a RdShared miss of the
@@ -226,7 +228,8 @@ request for a line held by a tracker waits in the conflict queue.
      - none, snoop, wait, retire, done
      - SnpInv to the victim's cores, then a retire pass that invalidates the
        tag and moves dirty data to the writeback buffer or reports a clean
-       victim
+       victim. A victim that may be dirty first waits for a writeback buffer
+       entry reservation (see Held Data answers)
    * - Fill
      - open, installed, replies, acknowledgments
      - The install pass writes tag, directory and data and answers the first
@@ -274,8 +277,11 @@ Held Data answers
 
 Data for a miss stays at the ``home_rsp`` input until the miss's install pass
 writes it, and the cache agent steers answers to all banks through one
-register, so a held Data answer stops every answer to the node behind it. The
-install pass of a tracker waits only for the following:
+register, so a held Data answer stops every answer to the node behind it. In
+the ring build those answers share the response class with the WBs and snoop
+answers that other homes wait for. An install must therefore never wait for
+anything that needs the ring to move. The install pass of a tracker waits
+only for the following, and each wait ends without the ring:
 
 .. list-table::
    :header-rows: 1
@@ -292,39 +298,51 @@ install pass of a tracker waits only for the following:
      - None is needed. Without room the install pass still writes the line and
        frees the input, and the answer goes out later in a reply pass.
    * - The tracker's own core snoop
-     - The cores' snoop responses, and room in the engine done queue. A dirty
-       victim's done at the head of that queue waits for the victim register,
-       as in the next row. A request snoop's dirty done at the head waits for
-       its own install, which belongs to a hit with no home request.
+     - The cores' snoop responses, and the dones ahead of its own in the
+       engine done queue. A victim's dirty done waits for the victim register,
+       as in the next row. A request snoop's dirty done waits for its own
+       install, which belongs to a hit with no home request. A home snoop's
+       dirty done waits for the worker's finish pass, which always finds room
+       in the answer queue.
    * - Retire pass of a dirty victim whose only copy is in the array
-     - A free victim register, which needs a free writeback buffer entry,
-       which needs the oldest WB to be taken by its home.
+     - The victim register, which holds only lines with a reserved writeback
+       buffer entry, so it pushes within one turn of the buffer's round robin.
 
-In the standalone build the last wait always ends. A WB reaches the home on a
-router input that carries no answers, and the home takes it once a writeback
-slot is free, which depends only on the memory port. The same holds in the
-ring build while the oldest WB is for the node's own home.
+Two rules keep the ring out of these waits.
 
-A WB to a remote home can close a cycle across nodes in the ring build. It
-arrives at the home's node on the ring's response class, behind answers for
-that node's cache agent, and a held eject message keeps the slots behind it.
-The following cycle was found by reading the RTL and has not been run:
+Writeback buffer reservation. A miss whose victim may be dirty (node state M,
+or an owner core that may have written it) reserves a writeback buffer entry
+before it sends its request or starts the back-invalidation of its victim.
+The retire pass then either pushes the victim into the reserved entry or,
+when the victim turned out clean, gives the reservation back. Every line that
+enters the victim register holds a reservation. Dirty data that a core returns
+for a victim that had none, which a core can only do against the protocol,
+takes a reservation before it leaves the head of the engine done queue, and a
+pass that loads the victim register for any other reason must also reserve
+first. The buffer allows reservations while it has free entries beyond those
+already reserved, one bank per spare entry, and the banks take turns. A miss
+that is not allowed one keeps its tracker and holds its request back, so no
+answer for it can arrive. Its wait can last until homes take the oldest WBs,
+but nothing that those WBs need waits for it.
 
-1. Node 0, bank 2, holds Data for a miss whose dirty victim still waits for
-   its retire pass, because the writeback buffer is full and its oldest WB is
-   for node 1's home.
-2. That WB waits on the ring behind an answer that node 1 ejects for its cache
-   agent.
-3. Node 1's cache agent holds an answer for its bank 5, which holds Data for a
-   miss in the same state as step 1, with its oldest WB for node 0's home.
-4. That WB waits behind an answer for node 0's cache agent, which waits for
-   bank 2 (step 1).
+Worker answer slot. While the bank's worker is active, snoop lookups leave
+one slot of the four-entry answer queue free for the worker's finish pass, so
+the finish pass never waits for answers to drain onto the ring while its dirty
+done blocks the engine done queue.
 
-The cycle needs a full writeback buffer in every node of the cycle, so it can
-only form under sustained dirty evictions to remote homes. It can be broken by
-reserving a writeback buffer entry when a miss with a dirty victim is
-allocated, so that a retire pass waits only for its own bank's victim register.
-This is not built.
+Without the reservation, two nodes could wait on each other under sustained
+dirty evictions to remote homes. Node 0 holds Data for a miss whose retire pass
+waits for a writeback buffer entry, and the oldest WB is for node 1's home. It
+waits on the ring behind an answer for node 1's cache agent, which holds Data
+for a bank in the same state whose oldest WB is for node 0's home, behind
+node 0's held answer. The worker slot removes the same cycle with snoop
+answers in place of WBs.
+
+The bank test ``bank_wb_full`` warms two sets with dirty lines, then leaves
+the bank two writeback buffer entries and lets no WB leave for 6,000 cycles
+of traffic while every queue of the bank fills. It checks that the bank takes
+every home answer within 200 cycles, and that every request completes with the
+right data once the WBs drain.
 
 Errors
 ------

@@ -109,7 +109,8 @@ snoop per cycle, and a snoop that needs no core snoop is answered in the
 decide stage of its only pass. The decide stage answers only while the
 bank's four-entry answer queue has room for it and for the answers still in
 the two data stages, and the answer leaves the queue four cycles after the
-snoop was chosen.
+snoop was chosen. While the worker is active, a lookup also leaves one slot
+for the worker's finish pass, which needs only room for itself.
 
 Outcomes of a snoop lookup
 --------------------------

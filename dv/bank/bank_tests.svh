@@ -866,3 +866,67 @@ task automatic test_snoops();
   snoop_answers.delete();
   report_counts();
 endtask
+
+// ---------------------------------------------------------------------
+// Writeback buffer full: no WB leaves, yet every home answer is taken
+
+task automatic test_wb_full();
+  int waiting_max;
+  int queue_max;
+  int full_cycles;
+
+  unique_pct     = 60;
+  upgrade_pct    = 20;
+  grant_m_pct    = 60;
+  write_pct      = 30;
+  writeback_pct  = 20;
+  rsp_ready_pct  = 100;
+  home_ready_pct = 100;
+  count_events   = 1'b1;
+  make_pool(300, 2, 40);
+
+  // Warm the sets with dirty lines
+  $display("[%0d] filling two sets with dirty lines", cycle);
+  run_traffic(6000);
+  report_counts();
+
+  // Leave this bank two entries and send no WB, as when every other bank
+  // fills the buffer and the remote homes take nothing
+  $display("[%0d] writeback buffer held full, answers must still be taken", cycle);
+  wb_capacity     = 2;
+  wb_stall        = 1'b1;
+  home_hold_limit = 200;
+  waiting_max     = 0;
+  queue_max       = 0;
+  full_cycles     = 0;
+  issuing         = '1;
+  issue_pct       = 60;
+  repeat (6000) begin
+    int waiting;
+    @(posedge clk);
+    waiting = 0;
+    for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+      waiting += (u_bank.trackers[t].busy && u_bank.trackers[t].wb_wait) ? 1 : 0;
+    end
+    waiting_max = (waiting > waiting_max) ? waiting : waiting_max;
+    queue_max   = ($countones(u_bank.queue_valid) > queue_max) ? $countones(u_bank.queue_valid) :
+        queue_max;
+    full_cycles += (($countones(wb_valid) + wb_reserved) >= wb_capacity) ? 1 : 0;
+  end
+  issuing = '0;
+  $display("  trackers waiting for an entry: up to %0d, conflict queue up to %0d of %0d", waiting_max,
+           queue_max, CQ_ENTRIES);
+  $display("  buffer full for %0d cycles, longest answer wait %0d cycles", full_cycles,
+           home_wait_max);
+
+  // Let the WBs go and finish everything
+  $display("[%0d] writeback buffer released", cycle);
+  home_hold_limit = 0;
+  wb_stall        = 1'b0;
+  wb_capacity     = WB_ENTRIES;
+  drain(20000);
+  report_counts();
+  require(waiting_max > 0, "miss waiting for a writeback buffer entry");
+  require(full_cycles > 1000, "writeback buffer held full");
+  require(queue_max == CQ_ENTRIES, "full conflict queue");
+endtask

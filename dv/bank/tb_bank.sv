@@ -625,8 +625,26 @@ module tb_bank;
   line_addr_t txn_addr    [txn_t];
   msg_type_e  txn_type    [txn_t];
 
+  // Cycles the presented answer has waited, and the limit while one is set
+  int home_wait;
+  int home_wait_max;
+  int home_hold_limit;
+
   task automatic home_step();
     home_req.ready <= chance(home_ready_pct);
+
+    if (home_rsp.valid && !home_rsp.ready) begin
+      home_wait++;
+      if (home_wait > home_wait_max) begin
+        home_wait_max = home_wait;
+      end
+      if ((home_hold_limit > 0) && (home_wait == home_hold_limit)) begin
+        fail($sformatf("%s for %h held %0d cycles at the bank input", home_rsp.hdr.msg_type.name(),
+                       home_rsp.hdr.addr, home_wait));
+      end
+    end else begin
+      home_wait = 0;
+    end
 
     if (home_req.valid && home_req.ready) begin
       msg_hdr_t hdr;
@@ -787,12 +805,23 @@ module tb_bank;
   line_addr_t                  wb_addr  [WB_ENTRIES];
   longint                      wb_free  [WB_ENTRIES];
 
+  // Entries left to this bank, entries held without sending, and reservations
+  int                          wb_capacity;
+  bit                          wb_stall;
+  int                          wb_reserved;
+
   task automatic wb_step();
+    int room;
 
     if (wb.push_valid && wb.push_ready) begin
       line_addr_t line;
       line = wb.push_addr;
       last_activity = cycle;
+      if (wb_reserved == 0) begin
+        fail($sformatf("writeback of %h pushed without a reservation", line));
+      end else begin
+        wb_reserved--;
+      end
       if ((wb.push_poison == '0) && (wb.push_data != golden_of(line))) begin
         fail($sformatf("writeback of %h carries stale data", line));
       end
@@ -817,8 +846,22 @@ module tb_bank;
         wb_valid[e] = 1'b0;
       end
     end
+    if (wb.release_valid) begin
+      if (wb_reserved == 0) begin
+        fail("writeback reservation released but none held");
+      end else begin
+        wb_reserved--;
+      end
+    end
+    if (wb.reserve_valid) begin
+      if (!wb.reserve_allow) begin
+        fail("writeback reservation taken while not allowed");
+      end
+      wb_reserved++;
+    end
+
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      if (wb_valid[e] && !wb_done[e] && (wb_free[e] <= cycle)) begin
+      if (wb_valid[e] && !wb_done[e] && !wb_stall && (wb_free[e] <= cycle)) begin
         wb_done[e] = 1'b1;
         wb.done_valid <= 1'b1;
         wb.done_addr  <= wb_addr[e];
@@ -827,7 +870,9 @@ module tb_bank;
       end
     end
 
-    wb.push_ready <= chance(wb_ready_pct) && (wb_valid != '1);
+    wb.push_ready <= chance(wb_ready_pct) && ($countones(wb_valid) < wb_capacity);
+    room = wb_capacity - $countones(wb_valid) - wb_reserved;
+    wb.reserve_allow <= (room > 0) && chance(wb_ready_pct);
     for (int e = 0; e < WB_ENTRIES; e++) begin
       wb.entry_valid[e] <= wb_valid[e];
       wb.entry_addr[e]  <= wb_addr[e];
@@ -1021,6 +1066,8 @@ module tb_bank;
     home_rsp.hdr         = '0;
     home_rsp.data        = '0;
     wb.push_ready        = 1'b0;
+    wb.reserve_allow     = 1'b0;
+    wb_reserved          = 0;
     wb.entry_valid       = '0;
     wb.entry_addr        = '0;
     wb.done_valid        = 1'b0;
@@ -1143,6 +1190,11 @@ module tb_bank;
     wb_ready_pct     = 80;
     wb_hold_min      = 2;
     wb_hold_max      = 20;
+    wb_capacity      = WB_ENTRIES;
+    home_wait        = 0;
+    home_wait_max    = 0;
+    home_hold_limit  = 0;
+    wb_stall         = 1'b0;
     measure_next     = 1'b0;
     check_mru        = 1'b0;
     cfg              = CFG_DEFAULT;
@@ -1235,6 +1287,7 @@ module tb_bank;
       "bank_lru":       test_lru();
       "bank_gate":      test_gate();
       "bank_snoops":    test_snoops();
+      "bank_wb_full":   test_wb_full();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
 

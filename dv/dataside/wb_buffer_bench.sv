@@ -52,6 +52,9 @@ module wb_buffer_bench
   line_addr_t             done_addr         [BANKS];
   line_addr_t             entry_addr_sample [BANKS] [PORT_ENTRIES];
   logic                   entry_valid_sample[BANKS] [PORT_ENTRIES];
+  logic       [BANKS-1:0] reserve_valid;
+  logic       [BANKS-1:0] release_valid;
+  logic       [BANKS-1:0] reserve_allow;
 
   for (genvar b = 0; b < BANKS; b++) begin : gen_bank
     assign bank_wb[b].push_valid  = push_valid[b];
@@ -60,6 +63,9 @@ module wb_buffer_bench
     assign bank_wb[b].push_poison = push_poison[b];
     assign bank_wb[b].take_valid  = take_valid[b];
     assign bank_wb[b].take_addr   = take_addr[b];
+    assign bank_wb[b].reserve_valid = reserve_valid[b];
+    assign bank_wb[b].release_valid = release_valid[b];
+    assign reserve_allow[b]       = bank_wb[b].reserve_allow;
     assign push_ready[b]          = bank_wb[b].push_ready;
     assign take_hit[b]            = bank_wb[b].take_hit;
     assign take_data[b]           = bank_wb[b].take_data;
@@ -96,6 +102,11 @@ module wb_buffer_bench
 
   // Lines in the buffer or waiting to enter it
   bit                 busy_lines  [line_addr_t];
+
+  // Reservations held by each bank, and how many were taken and given back
+  int                 held        [      BANKS];
+  int                 reserves;
+  int                 releases;
 
   task automatic fail(string message);
     errors++;
@@ -134,10 +145,27 @@ module wb_buffer_bench
     return -1;
   endfunction
 
-  // Give each idle bank a new dirty victim
+  function automatic int reserved_total();
+    int total;
+    total = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      total += held[b];
+    end
+    return total;
+  endfunction
+
+  // Take reservations where allowed, and give some back unused
+  task automatic new_reservations(int percent);
+    for (int b = 0; b < BANKS; b++) begin
+      reserve_valid[b] = reserve_allow[b] && ($urandom_range(99) < percent);
+      release_valid[b] = (held[b] > (push_valid[b] ? 1 : 0)) && ($urandom_range(99) < percent / 4);
+    end
+  endtask
+
+  // Give each idle bank that holds a reservation a new dirty victim
   task automatic new_pushes(int percent);
     for (int b = 0; b < BANKS; b++) begin
-      if (!push_valid[b] && $urandom_range(99) < percent) begin
+      if (!push_valid[b] && (held[b] > 0) && $urandom_range(99) < percent) begin
         line_addr_t addr;
         do begin
           addr = bank_line(b);
@@ -190,7 +218,8 @@ module wb_buffer_bench
 
     // Outputs stay quiet in reset
     if (rst) begin
-      if (wb_out.valid || push_ready != '0 || take_hit != '0 || done_valid != '0) begin
+      if (wb_out.valid || push_ready != '0 || take_hit != '0 || done_valid != '0 ||
+          reserve_allow != '0) begin
         fail("buffer active in reset");
       end
       return;
@@ -300,8 +329,22 @@ module wb_buffer_bench
       end
     end
 
-    // One push per cycle while an entry is free
+    // Free entries beyond the reservations are offered, one bank per entry
     free_count = ENTRIES - model.size();
+    begin
+      int room;
+      int expect_allowed;
+      room = free_count - reserved_total();
+      expect_allowed = (room < BANKS) ? room : BANKS;
+      if (room < 0) begin
+        fail($sformatf("%0d reservations with %0d free entries", reserved_total(), free_count));
+      end else if ($countones(reserve_allow) != expect_allowed) begin
+        fail($sformatf("%0d banks allowed to reserve with %0d entries to spare",
+                       $countones(reserve_allow), room));
+      end
+    end
+
+    // One push per cycle while an entry is free
     accepted   = $countones(push_ready);
     if ((push_ready & ~push_valid) != '0) begin
       fail("push ready to a bank that is not pushing");
@@ -331,8 +374,17 @@ module wb_buffer_bench
       end
     end
     for (int b = 0; b < BANKS; b++) begin
+      if (release_valid[b]) begin
+        held[b]--;
+        releases++;
+      end
+      if (reserve_valid[b]) begin
+        held[b]++;
+        reserves++;
+      end
       if (push_valid[b] && push_ready[b]) begin
         entry_t entry;
+        held[b]--;
         entry.addr   = push_addr[b];
         entry.data   = push_data[b];
         entry.poison = push_poison[b];
@@ -358,6 +410,8 @@ module wb_buffer_bench
     new_takes(take_percent);
     wb_out.ready = ready;
     #1;
+    new_reservations(push_percent);
+    #1;
     check_cycle(ready);
   endtask
 
@@ -370,12 +424,17 @@ module wb_buffer_bench
       push_valid &= ~push_taken;
       push_taken   = '0;
       take_valid   = '0;
+      reserve_valid = '0;
+      release_valid = '0;
       wb_out.ready = 1'b1;
       #1;
       check_cycle(1'b1);
     end
     model.delete();
     busy_lines.delete();
+    for (int b = 0; b < BANKS; b++) begin
+      held[b] = 0;
+    end
     push_valid = '0;
     push_taken = '0;
   endtask
@@ -399,7 +458,12 @@ module wb_buffer_bench
     push_valid = '0;
     push_taken = '0;
     take_valid = '0;
+    reserve_valid = '0;
+    release_valid = '0;
+    reserves = 0;
+    releases = 0;
     for (int b = 0; b < BANKS; b++) begin
+      held[b]        = 0;
       push_addr[b]   = '0;
       push_data[b]   = '0;
       push_poison[b] = '0;
@@ -441,8 +505,9 @@ module wb_buffer_bench
     $display(
         "  %s: %0d pushes, %0d sends, %0d take hits, %0d misses, %0d races, %0d holds, %0d full cycles",
         NAME, pushes, sends, take_hits, take_misses, races, holds, full_cycles);
-    if (races == 0 || holds == 0 || full_cycles == 0) begin
-      fail("a race, a hold or a full buffer was never reached");
+    $display("  %s: %0d reservations, %0d given back", NAME, reserves, releases);
+    if (races == 0 || holds == 0 || full_cycles == 0 || releases == 0) begin
+      fail("a race, a hold, a full buffer or a released reservation was never reached");
     end
     done = 1'b1;
   end

@@ -218,6 +218,11 @@ module sp_bank
   core_mask_t                              fills_clear;
   err_report_t                             protocol_err;
   logic                                    tracker_slice_busy;
+  logic                                    wb_allow;
+  logic                                    tracker_wb_allow;
+  logic                                    tracker_wb_reserve;
+  logic                                    tracker_wb_release;
+  logic                                    engine_wb_reserve;
 
   tracker_mask_t                           engine_sent;
   tracker_mask_t                           victim_sent;
@@ -258,6 +263,9 @@ module sp_bank
       .hit_fill_valid      (hit_fill_valid),
       .hit_fill_core       (hit_fill_core),
       .home_consume        (home_consume),
+      .wb_allow            (tracker_wb_allow),
+      .wb_reserve          (tracker_wb_reserve),
+      .wb_release          (tracker_wb_release),
       .trackers            (trackers),
       .tracker_busy        (tracker_busy),
       .tracker_addr        (tracker_addr),
@@ -334,8 +342,13 @@ module sp_bank
       .victim_load_valid(engine_victim_valid),
       .victim_load_addr (engine_victim_addr),
       .victim_load_data (engine_victim_data),
+      .wb_allow         (wb_allow),
+      .wb_reserve       (engine_wb_reserve),
       .busy             (engine_busy)
   );
+
+  // The engine port's rare reservation goes ahead of the trackers'
+  assign tracker_wb_allow = wb_allow && !engine_wb_reserve;
 
   sp_bank_victim u_victim (
       .clk              (gated_clk),
@@ -350,6 +363,9 @@ module sp_bank
       .engine_load_addr (engine_victim_addr),
       .engine_load_data (engine_victim_data),
       .engine_free      (engine_victim_free),
+      .wb_allow         (wb_allow),
+      .wb_reserve       (engine_wb_reserve || tracker_wb_reserve),
+      .wb_release       (tracker_wb_release),
       .take_valid       (take_valid),
       .take_addr        (take_addr),
       .wb               (wb),

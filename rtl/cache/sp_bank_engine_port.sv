@@ -42,6 +42,10 @@ module sp_bank_engine_port
     output line_addr_t victim_load_addr,
     output line_data_t victim_load_data,
 
+    // Writeback buffer entry for dirty data of a victim that held none
+    input  logic       wb_allow,
+    output logic       wb_reserve,
+
     output logic busy
 );
 
@@ -79,7 +83,8 @@ module sp_bank_engine_port
   always_comb begin
     for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
       candidates[t] = trackers[t].busy && (trackers[t].engine == ENGINE_SEND);
-      candidates[TRACKERS_PER_BANK+t] = trackers[t].busy && (trackers[t].victim == VICTIM_SNOOP);
+      candidates[TRACKERS_PER_BANK+t] = trackers[t].busy && (trackers[t].victim == VICTIM_SNOOP) &&
+          !trackers[t].wb_wait;
     end
     candidates[SNOOP_CANDIDATE] = snoop_request;
   end
@@ -229,6 +234,7 @@ module sp_bank_engine_port
     victim_load_data  = done_head.data;
     done_pop          = 1'b0;
     snoop_done        = 1'b0;
+    wb_reserve        = 1'b0;
 
     if (done_valid && !head_claimed) begin
       if (head_snoop) begin
@@ -236,10 +242,15 @@ module sp_bank_engine_port
         snoop_done = 1'b1;
         done_pop   = !done_head.dirty;
       end else if (head_victim) begin
-        // Dirty victim data goes straight to the victim register
-        if (!done_head.dirty || victim_free) begin
+        // Dirty victim data goes straight to the victim register. A core
+        // that held the line only in S has no reservation, so it takes one.
+        if (!done_head.dirty) begin
           victim_done[head_tracker] = 1'b1;
-          victim_load_valid         = done_head.dirty;
+          done_pop                  = 1'b1;
+        end else if (victim_free && (trackers[head_tracker].wb_held || wb_allow)) begin
+          victim_done[head_tracker] = 1'b1;
+          victim_load_valid         = 1'b1;
+          wb_reserve                = !trackers[head_tracker].wb_held;
           done_pop                  = 1'b1;
         end
       end else begin

@@ -229,6 +229,7 @@ package sp_bank_pkg;
     logic         victim_dirty;
     logic         victim0;
     logic         victim_report;
+    logic         wb_needed;
   } tracker_alloc_t;
 
   // One miss tracker
@@ -264,6 +265,8 @@ package sp_bank_pkg;
     logic                                    victim_dirty;
     logic                                    victim_taken;
     logic                                    victim_report;
+    logic                                    wb_wait;
+    logic                                    wb_held;
     logic                                    installed;
     core_fill_kind_e                         reply_kind;
     state_e                                  reply_state;

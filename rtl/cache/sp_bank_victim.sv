@@ -21,6 +21,11 @@ module sp_bank_victim
     input  line_data_t engine_load_data,
     output logic       engine_free,
 
+    // Writeback buffer reservations, passed to the buffer
+    output logic wb_allow,
+    input  logic wb_reserve,
+    input  logic wb_release,
+
     // Snoop take of an unsent writeback, passed to the buffer
     input logic       take_valid,
     input line_addr_t take_addr,
@@ -86,6 +91,10 @@ module sp_bank_victim
   assign wb.push_addr = addr;
   assign wb.push_data = data;
   assign wb.push_poison = poison;
+
+  assign wb_allow = wb.reserve_allow;
+  assign wb.reserve_valid = wb_reserve;
+  assign wb.release_valid = wb_release;
 
   assign wb.take_valid = take_valid;
   assign wb.take_addr = take_addr;

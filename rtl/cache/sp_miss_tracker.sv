@@ -33,6 +33,11 @@ module sp_miss_tracker
     input core_id_t       hit_fill_core,
     input logic           home_consume,
 
+    // Writeback buffer reservations for victims that may be dirty
+    input  logic wb_allow,
+    output logic wb_reserve,
+    output logic wb_release,
+
     // Tracker state for the tag pipeline
     output tracker_t        [TRACKERS_PER_BANK-1:0] trackers,
     output tracker_mask_t                           tracker_busy,
@@ -89,6 +94,7 @@ module sp_miss_tracker
   tracker_mask_t home_data;
   tracker_mask_t home_fail;
   core_mask_t    [TRACKERS_PER_BANK-1:0] ack;
+  tracker_mask_t wb_grant;
 
   for (genvar t = 0; t < TRACKERS_PER_BANK; t++) begin : gen_entry
     sp_miss_tracker_entry u_entry (
@@ -121,6 +127,7 @@ module sp_miss_tracker
         .pass_end_kind (pass_end_kind),
         .pass_end_abort(pass_end_abort),
         .pass_end_core (pass_end_core),
+        .wb_grant      (wb_grant[t]),
         .ack           (ack[t]),
         .snoop_block   (snoop_block[t]),
         .snoop_lost    (snoop_lost[t]),
@@ -146,6 +153,35 @@ module sp_miss_tracker
     assign tracker_mergeable[t]    = trackers[t].busy && trackers[t].merge_open;
     assign pass_request[t]         = want_retire[t] || want_install[t] || want_reply[t];
   end
+
+  // ---------------------------------------------------------------------
+  // Writeback buffer reservations
+
+  tracker_mask_t wb_waiting;
+  tracker_mask_t wb_pick;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+      wb_waiting[t] = trackers[t].busy && trackers[t].wb_wait;
+    end
+  end
+
+  sp_rr_arb #(
+      .N(TRACKERS_PER_BANK)
+  ) u_wb_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(wb_waiting),
+      .accept (wb_reserve),
+      .grant  (wb_pick)
+  );
+
+  assign wb_reserve = wb_allow && (|wb_waiting);
+  assign wb_grant   = wb_reserve ? wb_pick : '0;
+
+  // A retire pass with nothing to push gives its reservation back
+  assign wb_release = pass_issue_valid && (pass_op[pass_issue_index].kind == PASS_RETIRE) &&
+      trackers[pass_issue_index].wb_held && !pass_op[pass_issue_index].victim_read;
 
   // ---------------------------------------------------------------------
   // Home requests, a reserved resend ahead of the others

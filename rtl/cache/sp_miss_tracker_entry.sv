@@ -46,6 +46,9 @@ module sp_miss_tracker_entry
     input logic     pass_end_abort,
     input core_id_t pass_end_core,
 
+    // Writeback buffer entry reserved for the victim
+    input logic wb_grant,
+
     // Core fill acknowledgments
     input core_mask_t ack,
 
@@ -151,15 +154,18 @@ module sp_miss_tracker_entry
 
   assign victim_safe = victim_ready || !tracker.victim_dirty || tracker.victim_taken;
 
-  assign want_retire = tracker.busy && !tracker.pass_busy && (tracker.victim == VICTIM_RETIRE);
+  assign want_retire = tracker.busy && !tracker.pass_busy && (tracker.victim == VICTIM_RETIRE) &&
+      !tracker.wb_wait;
   assign want_install = tracker.busy && !tracker.pass_busy && !tracker.installed && home_ready &&
       engine_ready && victim_safe && !want_retire;
   assign want_reply = tracker.busy && !tracker.pass_busy &&
       (tracker.installed || tracker.failed) && (|tracker.reply_pending);
 
-  // The miss's own clean victim rides on the request, so its tag goes first
+  // The miss's own clean victim rides on the request, so its tag goes first.
+  // A victim that may be dirty holds a writeback buffer entry before the
+  // request leaves, so its Data never waits on the ring for an entry.
   assign want_home = tracker.busy && (tracker.home == HOME_SEND) &&
-      (!tracker.victim0 || (tracker.victim == VICTIM_DONE));
+      (!tracker.victim0 || (tracker.victim == VICTIM_DONE)) && !tracker.wb_wait;
 
   assign complete = tracker.busy && tracker.installed && !tracker.pass_busy &&
       (tracker.reply_pending == '0) && (tracker.ack_pending == '0) && victim_ready &&
@@ -221,6 +227,7 @@ module sp_miss_tracker_entry
       next.victim_cores     = alloc.victim_dir.cores;
       next.victim_dirty     = alloc.victim_dirty;
       next.victim_report    = alloc.victim_report && !alloc.victim0;
+      next.wb_wait          = alloc.wb_needed;
       next.installed        = alloc.recover;
       if (!alloc.victim_needed) begin
         next.victim = VICTIM_NONE;
@@ -306,6 +313,15 @@ module sp_miss_tracker_entry
         next.victim_dirty = tracker.victim_dirty || victim_dirty;
       end
 
+      // Reservation, used by the victim register load or given back by the retire pass
+      if (wb_grant) begin
+        next.wb_wait = 1'b0;
+        next.wb_held = 1'b1;
+      end
+      if ((victim_done && victim_dirty) || (pass_issue && want_retire)) begin
+        next.wb_held = 1'b0;
+      end
+
       // Passes
       if (pass_issue) begin
         next.pass_busy = 1'b1;
@@ -362,7 +378,7 @@ module sp_miss_tracker_entry
   assign write = rst || alloc_valid || merge_valid || home_sent || home_retry || home_grant ||
       home_data || home_fail || engine_sent || victim_sent || engine_done || victim_done ||
       pass_issue || pass_end || (|ack) || (tracker.home == HOME_BACKOFF) || snoop_lost ||
-      complete;
+      complete || wb_grant;
 
   sp_clock_gate u_gate (
       .clk        (clk),

@@ -549,13 +549,18 @@ module sp_tag_pipe
   logic           snoop_report;
   err_kind_e      snoop_report_kind;
 
+  // Keep one answer slot for the worker while it is active, so its finish
+  // pass, which holds dirty data at the head of the engine done queue, never
+  // waits for the ring to drain the answer queue.
   assign snoop_room = ($bits(
       snoop_rsp_count
   ) + 1)'(snoop_rsp_count) + ($bits(
       snoop_rsp_count
   ) + 1)'(stage_e1.to_snoop) + ($bits(
       snoop_rsp_count
-  ) + 1)'(stage_e2.to_snoop) < ($bits(
+  ) + 1)'(stage_e2.to_snoop) + ($bits(
+      snoop_rsp_count
+  ) + 1)'(worker_active && !is_finish) < ($bits(
       snoop_rsp_count
   ) + 1)'(SNOOP_RSP_DEPTH);
 

@@ -217,6 +217,7 @@ module sp_tag_pipe_decide
         alloc.victim_addr   = dir_ue_addr;
         alloc.victim_dir    = '{state: STATE_M, owner: 1'b1, cores: '1};
         alloc.victim_dirty  = 1'b1;
+        alloc.wb_needed     = 1'b1;
         report_valid        = 1'b1;
         report_kind         = ERR_DIR_UE;
         served              = hint;
@@ -363,6 +364,8 @@ module sp_tag_pipe_decide
             alloc.victim0 = RING_EN && victim_valid && (victim_dir.cores == '0) &&
                 (victim_dir.state != STATE_M);
             alloc.victim_report = RING_EN;
+            alloc.wb_needed = victim_valid &&
+                ((victim_dir.state == STATE_M) || victim_dir.owner);
             plru_update = 1'b1;
             plru_way = victim_way;
           end else begin

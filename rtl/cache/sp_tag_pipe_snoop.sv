@@ -172,6 +172,7 @@ module sp_tag_pipe_snoop
           alloc.victim_addr   = dir_ue_addr;
           alloc.victim_dir    = '{state: STATE_M, owner: 1'b1, cores: '1};
           alloc.victim_dirty  = 1'b1;
+          alloc.wb_needed     = 1'b1;
           report_valid        = 1'b1;
           report_kind         = ERR_DIR_UE;
         end

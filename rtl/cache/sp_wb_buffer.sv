@@ -17,9 +17,11 @@ module sp_wb_buffer
   localparam int BANK_BITS = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int ENTRIES = cfg_wb_entries(SIZE);
   localparam int PORT_ENTRIES = FULL_WB_ENTRIES;
+  localparam int COUNT_BITS = $clog2(ENTRIES + 1);
 
   typedef logic [BANK_BITS-1:0] bank_t;
   typedef logic [ENTRIES-1:0] entry_mask_t;
+  typedef logic [COUNT_BITS-1:0] count_t;
 
   // Entry state
   entry_mask_t             entry_valid;
@@ -39,6 +41,9 @@ module sp_wb_buffer
   entry_mask_t             take_match     [  BANKS];
   logic        [BANKS-1:0] done_valid;
   line_addr_t              done_addr      [  BANKS];
+  logic        [BANKS-1:0] reserve_valid;
+  logic        [BANKS-1:0] release_valid;
+  logic        [BANKS-1:0] reserve_allow;
 
   // Choose the lowest free entry for a push
   entry_mask_t             free_entries;
@@ -177,6 +182,49 @@ module sp_wb_buffer
     end
   end
 
+  // Reservations. Every push uses one, so a line that a bank has reserved
+  // for never waits for the ring to free an entry. Free entries beyond the
+  // reservations are offered to the banks in turn, one bank more per entry.
+  count_t held_count;
+  count_t reserved_count;
+  count_t room;
+  bank_t  reserve_turn;
+  count_t reserve_taken;
+  count_t release_taken;
+
+  always_comb begin
+    held_count = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      held_count = held_count + count_t'(entry_valid[e]);
+    end
+    room = count_t'(ENTRIES) - held_count - reserved_count;
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : gen_allow
+    bank_t rank;
+    assign rank = bank_t'(b) - reserve_turn;
+    assign reserve_allow[b] = !rst && (count_t'(rank) < room);
+  end
+
+  always_comb begin
+    reserve_taken = '0;
+    release_taken = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      reserve_taken = reserve_taken + count_t'(reserve_valid[b] && reserve_allow[b]);
+      release_taken = release_taken + count_t'(release_valid[b]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reserved_count <= '0;
+      reserve_turn   <= '0;
+    end else begin
+      reserved_count <= reserved_count + reserve_taken - release_taken - count_t'(push_accept);
+      reserve_turn   <= reserve_turn + 1'b1;
+    end
+  end
+
   // Entry valid bits
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -224,8 +272,11 @@ module sp_wb_buffer
     assign push_poison[b]         = bank_wb[b].push_poison;
     assign take_valid[b]          = bank_wb[b].take_valid;
     assign take_addr[b]           = bank_wb[b].take_addr;
+    assign reserve_valid[b]       = bank_wb[b].reserve_valid;
+    assign release_valid[b]       = bank_wb[b].release_valid;
 
     assign bank_wb[b].push_ready  = push_grant[b];
+    assign bank_wb[b].reserve_allow = reserve_allow[b];
     assign bank_wb[b].done_valid  = done_valid[b];
     assign bank_wb[b].done_addr   = done_addr[b];
     assign bank_wb[b].take_hit    = take_hit[b];

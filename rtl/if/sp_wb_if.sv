@@ -12,6 +12,11 @@ interface sp_wb_if;
   line_data_t push_data;
   poison_t    push_poison;
 
+  // Entry reservations, one taken per bank and cycle while allowed
+  logic       reserve_allow;
+  logic       reserve_valid;
+  logic       release_valid;
+
   // Entries still held, for the banks' conflict check
   logic       [ENTRIES-1:0] entry_valid;
   line_addr_t [ENTRIES-1:0] entry_addr;
@@ -33,6 +38,9 @@ interface sp_wb_if;
       output push_data,
       output push_poison,
       input push_ready,
+      input reserve_allow,
+      output reserve_valid,
+      output release_valid,
       input entry_valid,
       input entry_addr,
       input done_valid,
@@ -50,6 +58,9 @@ interface sp_wb_if;
       input push_data,
       input push_poison,
       output push_ready,
+      output reserve_allow,
+      input reserve_valid,
+      input release_valid,
       output entry_valid,
       output entry_addr,
       output done_valid,

@@ -6,7 +6,8 @@ module sp_wb_buffer_checker
     parameter size_e SIZE = SIZE_FULL,
     localparam int BANKS = cfg_banks(SIZE),
     localparam int BANK_BITS = (BANKS > 1) ? $clog2(BANKS) : 1,
-    localparam int ENTRIES = cfg_wb_entries(SIZE)
+    localparam int ENTRIES = cfg_wb_entries(SIZE),
+    localparam int COUNT_BITS = $clog2(ENTRIES + 1)
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -26,7 +27,12 @@ module sp_wb_buffer_checker
     input logic                       wb_valid,
     input logic                       wb_ready,
     input msg_hdr_t                   wb_hdr,
-    input line_data_t                 wb_data
+    input line_data_t                 wb_data,
+    input logic       [    BANKS-1:0] reserve_valid,
+    input logic       [    BANKS-1:0] reserve_allow,
+    input logic       [    BANKS-1:0] release_valid,
+    input logic       [ COUNT_BITS-1:0] held_count,
+    input logic       [ COUNT_BITS-1:0] reserved_count
 );
 
   logic push_duplicate;
@@ -75,6 +81,25 @@ module sp_wb_buffer_checker
   no_duplicate_entries :
   assert property (@(posedge clk) disable iff (rst) !entry_duplicate)
   else $error("writeback buffer holds one line twice");
+
+  // Reservations
+  reserve_when_allowed :
+  assert property (@(posedge clk) disable iff (rst) (reserve_valid & ~reserve_allow) == '0)
+  else $error("writeback buffer reservation taken while not allowed");
+
+  push_reserved :
+  assert property (@(posedge clk) disable iff (rst) |push_grant |-> reserved_count != '0)
+  else $error("writeback buffer push without a reservation");
+
+  release_reserved :
+  assert property (@(posedge clk) disable iff (rst)
+      $countones(release_valid) <= int'(reserved_count) - ((|push_grant) ? 1 : 0))
+  else $error("writeback buffer released more reservations than it holds");
+
+  reserved_fit :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(held_count) + int'(reserved_count) <= ENTRIES)
+  else $error("writeback buffer reserved more entries than are free");
 
   // Frees
   hit_with_take :
@@ -143,6 +168,11 @@ bind sp_wb_buffer sp_wb_buffer_checker #(
     .wb_valid          (wb_out.valid),
     .wb_ready          (wb_out.ready),
     .wb_hdr            (wb_out.hdr),
-    .wb_data           (wb_out.data)
+    .wb_data           (wb_out.data),
+    .reserve_valid     (reserve_valid),
+    .reserve_allow     (reserve_allow),
+    .release_valid     (release_valid),
+    .held_count        (held_count),
+    .reserved_count    (reserved_count)
 );
 `endif
