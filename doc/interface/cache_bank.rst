@@ -57,7 +57,7 @@ Parameters and ports
      - A clean line that has left the node, for the next request to its home
    * - ``err``
      - out
-     - One error report per cycle, with the line address
+     - Every error of a cycle in one report (see Registers)
    * - ``gate_enable``
      - out
      - Enable of the bank clock gate
@@ -380,8 +380,9 @@ Errors
      - ``ERR_CORE_OPCODE``
 
 Tag errors of a lookup are reported at the corrected address, or at the raw
-address of an uncorrectable word. A source that reports twice before its
-first report has left drops the second one.
+address of an uncorrectable word. Every error of a cycle is reported one cycle
+later in one ``err`` report, with one count for each way whose tag or
+directory word failed and one for each class of data error in the line read.
 
 Power and reset
 ---------------

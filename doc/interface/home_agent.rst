@@ -270,8 +270,9 @@ Errors
      - Message line
 
 The report appears in the cycle after the event (the decision for filter and
-request errors). When events meet in one cycle, only the first in the table
-order is reported.
+request errors). When events meet in one cycle, the first in the table order
+gives ``err.kind`` and ``err.addr``, and the others are counted in
+``err.more``.
 
 Standalone build
 ----------------

@@ -264,9 +264,10 @@ order DECERR, SLVERR, OKAY.
 Errors
 ------
 
-The port reports on ``err`` (``err_report_t``) at most one event per cycle, in
-the cycle after the event. When events meet in one cycle, only the first in
-the table order is reported.
+The port reports on ``err`` (``err_report_t``) every event in the cycle after
+the event. When events meet in one cycle, the first in the table order gives
+``err.kind`` and ``err.addr``, and the others are counted in ``err.more``, as
+the Registers section describes.
 
 .. list-table::
    :header-rows: 1

@@ -60,8 +60,7 @@ AXI4 master
    * - ARID
      - ``read_id``
    * - BREADY, RREADY
-     - 1 outside reset, except that BREADY is low while a write error waits
-       to be reported
+     - 1 outside reset
 
 The channel address drops the home bits in the ring build, because the memory
 behind one home is dense. With PA the line's physical address:
@@ -115,9 +114,11 @@ Errors
      - ``ERR_MEM_WRITE``
      - Line of the write
 
-A read error is reported in the same cycle as its ``read_data_valid``. A write
-error is reported at the earliest in the second cycle after its response, in a
-cycle with no read error to report. The home does not see write errors. Data with a read error is still delivered, with ``read_data_error`` set.
+A read error is reported in the same cycle as its ``read_data_valid``, and a
+write error in the cycle after its response. When both meet in one cycle, the
+read error gives ``err.kind`` and ``err.addr`` and the write error is counted
+in ``err.more``. The home does not see write errors. Data with a read error is
+still delivered, with ``read_data_error`` set.
 
 Verification
 ------------

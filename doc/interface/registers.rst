@@ -373,11 +373,15 @@ Both answers are low while ``rst`` is high.
 Errors
 ------
 
-Every unit sends at most one error report a cycle on its ``err_report_t``
-output: each bank, the core ports, the home agent, the memory port and the
-I/O port. The register block takes every source's report in every cycle. Each
-report is counted once, in a category and a class given by its kind and
-source.
+Every unit sends one ``err_report_t`` a cycle on its ``err`` output: each
+bank, the core ports, the home agent, the memory port and the I/O port. The
+report stands for every error that the unit found in that cycle. ``kind`` and
+``addr`` name one of them, and ``more[k]`` counts the others of kind ``k``
+(5 bits each). The named error is the unit's first uncorrected error of the
+cycle, or its first corrected error when it has no uncorrected one. ``more``
+is zero while ``valid`` is low. The register block takes every source's report
+in every cycle, and counts every error in it once, in a category and a class
+given by its kind and source.
 
 .. list-table::
    :header-rows: 1
@@ -431,10 +435,10 @@ Counters
 ~~~~~~~~
 
 Each ``ERR_COUNT_*`` register holds the corrected count in bits 15:0 and the
-uncorrected count in bits 31:16. Each count adds the number of reports of its
-category and class applied in a cycle, so reports from several sources in
-one cycle are all counted, and it stops at 0xFFFF. A write of any value
-clears both counts of the register.
+uncorrected count in bits 31:16. Each count adds the number of errors of its
+category and class applied in a cycle, from every source and including those
+counted in ``more``, and it stops at 0xFFFF. A write of any value clears both
+counts of the register.
 
 Logs
 ~~~~
@@ -483,17 +487,21 @@ corrected one. The two logs work alike.
      - RO
      - PA[45:32] of the reported line
 
-While ``VALID`` is clear, the first report of the log's class fills the log
-and sets ``VALID``. When several arrive in that cycle, the one with the lowest
-source number is kept and ``OVERFLOW`` is set. While ``VALID`` is set, every
-further report of the class sets ``OVERFLOW`` and leaves the rest of the log
-unchanged. Clearing ``VALID`` leaves ``KIND``, ``SOURCE`` and the address as
-they were until the next report fills the log.
+While ``VALID`` is clear, the first named error of the log's class fills the
+log and sets ``VALID``. When that cycle holds several errors of the class,
+whether from several sources or counted in one source's ``more``, the error
+named by the lowest source number is kept and ``OVERFLOW`` is set. While
+``VALID`` is set, every further error of the class, named or counted, sets
+``OVERFLOW`` and leaves the rest of the log unchanged. A corrected error that
+a unit counts in ``more`` behind an uncorrected one has no address, so it
+fills no log, but it sets ``OVERFLOW`` of a corrected log that is held.
+Clearing ``VALID`` leaves ``KIND``, ``SOURCE`` and the address as they were
+until the next report fills the log.
 
 Interrupt
 ---------
 
-``IRQ_STATUS`` bit ``c`` is set by every uncorrected report of category
+``IRQ_STATUS`` bit ``c`` is set by every uncorrected error of category
 ``c``, and ``IRQ_ENABLE`` bit ``c`` enables it. Corrected errors raise no
 interrupt.
 
@@ -549,8 +557,8 @@ standalone build at layout size. A reference model written from this section
 checks every APB answer, ``irq``, ``cfg`` and the SoC answers in every cycle.
 The tests read the register offsets from the C header and check every
 register's reset value and access type, PSLVERR on unmapped addresses, the
-first access after reset, reports from several sources in one cycle, each
-log's overflow, the same-cycle cases above, the counter limit, the interrupt
+first access after reset, reports from several sources in one cycle, several
+errors of one source in one cycle (``more``), each log's overflow, the same-cycle cases above, the counter limit, the interrupt
 raised and cleared, a reset in mid-traffic, random traffic on every offset,
 and the SoC handshake. ``make top_regs`` reaches the block through
 ``sp_node`` in the four-node ring build. It reads the identification and

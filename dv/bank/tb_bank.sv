@@ -991,11 +991,20 @@ module tb_bank;
 
     if (err.valid) begin
       last_activity = cycle;
-      if (expect_err.exists(err.kind)) begin
-        err_seen[err.kind] = err_seen.exists(err.kind) ? err_seen[err.kind] + 1 : 1;
-        $display("[%0d] error report %s for %h", cycle, err.kind.name(), err.addr);
-      end else begin
-        fail($sformatf("unexpected error report %s for %h", err.kind.name(), err.addr));
+      for (int k = 0; k < ERR_KINDS; k++) begin
+        err_kind_e kind;
+        int        count;
+        kind  = err_kind_e'(k);
+        count = err_count(err, kind);
+        if (count == 0) begin
+          continue;
+        end
+        if (expect_err.exists(kind)) begin
+          err_seen[kind] = err_seen.exists(kind) ? err_seen[kind] + count : count;
+          $display("[%0d] error report %s x%0d for %h", cycle, kind.name(), count, err.addr);
+        end else begin
+          fail($sformatf("unexpected error report %s for %h", kind.name(), err.addr));
+        end
       end
     end
   endtask

@@ -161,8 +161,12 @@ module tb_io
     end
     if (rst && (bvalid || rvalid || io_req.valid)) tb_error("valid output in reset");
     if (!rst && err.valid) begin
-      if (!reports.exists(err.kind)) reports[err.kind] = 0;
-      reports[err.kind]++;
+      for (int k = 0; k < ERR_KINDS; k++) begin
+        if (err_count(err, err_kind_e'(k)) > 0) begin
+          if (!reports.exists(err_kind_e'(k))) reports[err_kind_e'(k)] = 0;
+          reports[err_kind_e'(k)] += err_count(err, err_kind_e'(k));
+        end
+      end
       case (err.kind)
         ERR_PROTOCOL: ;
         ERR_IO_SLVERR:

@@ -154,6 +154,7 @@ module memport_bench
   int    read_errors_seen;
   int    read_error_reports;
   int    write_error_reports;
+  int    both_error_reports;
   int    write_responses;
   int    write_bad_responses;
   int    cycle;
@@ -228,11 +229,14 @@ module memport_bench
 
       // Error reports
       if (err.valid) begin
-        if (err.kind == ERR_MEM_READ) read_error_reports++;
-        else if (err.kind == ERR_MEM_WRITE) write_error_reports++;
-        else begin
+        read_error_reports += err_count(err, ERR_MEM_READ);
+        write_error_reports += err_count(err, ERR_MEM_WRITE);
+        if (err_count(err, ERR_MEM_READ) + err_count(err, ERR_MEM_WRITE) == 0) begin
           $display("FAIL %s: unexpected report kind %0d", NAME, err.kind);
           errors++;
+        end
+        if (err_count(err, ERR_MEM_READ) > 0 && err_count(err, ERR_MEM_WRITE) > 0) begin
+          both_error_reports++;
         end
         if (err.kind == ERR_MEM_WRITE && !ref_data.exists(err.addr)) begin
           $display("FAIL %s: write error reported for a line never written", NAME);
@@ -339,6 +343,7 @@ module memport_bench
     errors += model_errors;
     $display("%s: %0d reads (%0d with errors), %0d writes (%0d with errors)", NAME, returned_reads,
              read_errors_seen, issued_writes, write_bad_responses);
+    $display("%s: %0d reports with a read and a write error together", NAME, both_error_reports);
     done = 1'b1;
   end
 

@@ -129,14 +129,17 @@ function automatic void model_write(int unsigned offset, logic [31:0] data);
   endcase
 endfunction
 
-function automatic void log_reports(ref model_log_t log, input int sources[$]);
-  if (sources.size() == 0) return;
+// The log takes the named report of the lowest source, and a cycle with more
+// than one report of its class, or any report while it is held, overflows it
+function automatic void log_reports(ref model_log_t log, input int sources[$], input int total);
+  if (total == 0) return;
   if (!log.valid) begin
+    if (sources.size() == 0) return;
     log.valid  = 1;
     log.kind   = int'(model_held[sources[0]].kind);
     log.source = sources[0];
     log.addr   = model_held[sources[0]].addr;
-    if (sources.size() > 1) log.overflow = 1;
+    if (total > 1) log.overflow = 1;
   end else begin
     log.overflow = 1;
   end
@@ -145,21 +148,38 @@ endfunction
 function automatic void model_apply_reports();
   int ue_sources[$];
   int ce_sources[$];
+  int ue_total;
+  int ce_total;
+  ue_total = 0;
+  ce_total = 0;
   for (int s = 0; s < SOURCES; s++) begin
-    int category;
     if (!model_held[s].valid) continue;
-    category = category_of(s, model_held[s].kind);
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      int category;
+      int count;
+      count = int'(model_held[s].valid && (int'(model_held[s].kind) == k)) +
+          int'(model_held[s].more[k]);
+      if (count == 0) continue;
+      category = category_of(s, err_kind_e'(k));
+      if (is_corrected(err_kind_e'(k))) begin
+        model_ce[category] = (model_ce[category] + count > COUNT_LIMIT) ? COUNT_LIMIT :
+            model_ce[category] + count;
+        ce_total += count;
+      end else begin
+        model_ue[category] = (model_ue[category] + count > COUNT_LIMIT) ? COUNT_LIMIT :
+            model_ue[category] + count;
+        model_irq_status[category] = 1'b1;
+        ue_total += count;
+      end
+    end
     if (is_corrected(model_held[s].kind)) begin
-      if (model_ce[category] < COUNT_LIMIT) model_ce[category]++;
       ce_sources.push_back(s);
     end else begin
-      if (model_ue[category] < COUNT_LIMIT) model_ue[category]++;
-      model_irq_status[category] = 1'b1;
       ue_sources.push_back(s);
     end
   end
-  log_reports(model_ue_log, ue_sources);
-  log_reports(model_ce_log, ce_sources);
+  log_reports(model_ue_log, ue_sources, ue_total);
+  log_reports(model_ce_log, ce_sources, ce_total);
 endfunction
 
 function automatic void model_reset();

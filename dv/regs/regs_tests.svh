@@ -78,7 +78,7 @@ task automatic pulse_reports(err_report_t reports[SOURCES]);
 endtask
 
 function automatic err_report_t make_report(err_kind_e kind, line_addr_t addr);
-  return '{valid: 1'b1, kind: kind, addr: addr};
+  return err_report(kind, addr);
 endfunction
 
 function automatic line_addr_t random_line();
@@ -318,6 +318,67 @@ task automatic test_overflow();
   expect_reg(SP_NODE_UE_ADDR_LO_OFFSET, {line[25:0], 6'b0}, "UE_ADDR_LO of the lower source");
 endtask
 
+// Several errors of one source in one cycle, counted in the report's more
+task automatic test_one_source_several();
+  err_report_t reports[SOURCES];
+  line_addr_t  line;
+  $display("[%0d] several errors of one source in one cycle", cycle);
+  clear_errors();
+
+  // A data UE named, a tag UE of two more ways and a directory CE behind them
+  reports = '{default: '0};
+  line = random_line();
+  reports[BANKS-1] = make_report(ERR_DATA_UE, line);
+  reports[BANKS-1].more[ERR_TAG_UE] = 2;
+  reports[BANKS-1].more[ERR_DIR_CE] = 1;
+  pulse_reports(reports);
+  expect_reg(SP_NODE_ERR_COUNT_TAG_OFFSET, 32'h2_0000, "tag count of one bank's report");
+  expect_reg(SP_NODE_ERR_COUNT_DIR_OFFSET, 32'h1, "directory count of one bank's report");
+  expect_reg(SP_NODE_ERR_COUNT_DATA_OFFSET, 32'h1_0000, "data count of one bank's report");
+  expect_reg(SP_NODE_UE_LOG_OFFSET, 32'h3 | (32'(ERR_DATA_UE) << 4) | (32'(BANKS - 1) << 8),
+             "UE_LOG filled by one report of three UEs");
+  expect_reg(SP_NODE_UE_ADDR_LO_OFFSET, {line[25:0], 6'b0}, "UE_ADDR_LO of the named report");
+  begin
+    logic [31:0] data;
+    read_reg(SP_NODE_CE_LOG_OFFSET, data);
+    if (data[1:0] != 2'b00) tb_error($sformatf("CE_LOG flags %b with the CE behind a UE", data[1:0]));
+  end
+
+  // Three I/O errors together
+  reports = '{default: '0};
+  reports[SP_NODE_SOURCE_IO] = make_report(ERR_IO_SLVERR, random_line());
+  reports[SP_NODE_SOURCE_IO].more[ERR_IO_SLVERR] = 1;
+  reports[SP_NODE_SOURCE_IO].more[ERR_IO_EXCLUSIVE] = 1;
+  pulse_reports(reports);
+  expect_reg(SP_NODE_ERR_COUNT_IO_OFFSET, 32'h3_0000, "I/O count of one report");
+
+  // A held CE log overflows on a CE counted behind a UE
+  write_reg(SP_NODE_UE_LOG_OFFSET, 32'h3);
+  reports = '{default: '0};
+  line = random_line();
+  reports[9] = make_report(ERR_FILTER_CE, line);
+  pulse_reports(reports);
+  expect_reg(SP_NODE_CE_LOG_OFFSET, 32'h1 | (32'(ERR_FILTER_CE) << 4) | (32'd9 << 8),
+             "CE_LOG, one report");
+  reports[9] = make_report(ERR_PROTOCOL, random_line());
+  reports[9].more[ERR_FILTER_CE] = 1;
+  pulse_reports(reports);
+  expect_reg(SP_NODE_CE_LOG_OFFSET, 32'h3 | (32'(ERR_FILTER_CE) << 4) | (32'd9 << 8),
+             "CE_LOG held, overflow from a counted CE");
+  expect_reg(SP_NODE_ERR_COUNT_FILTER_OFFSET, 32'h2, "filter corrected count");
+  expect_reg(SP_NODE_UE_LOG_OFFSET, 32'h1 | (32'(ERR_PROTOCOL) << 4) | (32'd9 << 8),
+             "UE_LOG, one protocol report");
+
+  // A second UE while the log is held
+  reports = '{default: '0};
+  reports[10] = make_report(ERR_MEM_READ, random_line());
+  reports[10].more[ERR_MEM_WRITE] = 1;
+  pulse_reports(reports);
+  expect_reg(SP_NODE_UE_LOG_OFFSET, 32'h3 | (32'(ERR_PROTOCOL) << 4) | (32'd9 << 8),
+             "UE_LOG held, overflow");
+  expect_reg(SP_NODE_ERR_COUNT_MEM_OFFSET, 32'h2_0000, "memory count of one report");
+endtask
+
 // Write the register in the cycle in which the reports are applied
 task automatic write_meeting_reports(int unsigned offset, logic [31:0] data,
                                      err_report_t reports[SOURCES]);
@@ -490,6 +551,12 @@ task automatic random_traffic(int cycles, int report_rate);
           report[s] = '0;
           if (source_exists(s) && $urandom_range(99) < report_rate)
             report[s] = make_report(err_kind_e'($urandom_range(15)), random_line());
+          if (report[s].valid && $urandom_range(3) == 0) begin
+            // A unit names an uncorrected error whenever it has one
+            int k = $urandom_range(15);
+            if (!is_corrected(report[s].kind) || is_corrected(err_kind_e'(k)))
+              report[s].more[k] = ERR_MORE_BITS'($urandom_range(3));
+          end
         end
         if (!power_req_valid && $urandom_range(19) == 0) begin
           power_req_valid = 1'b1;
@@ -573,6 +640,7 @@ initial begin
       test_each_kind();
       test_same_cycle_sources();
       test_overflow();
+      test_one_source_several();
       test_write_meets_report();
       test_saturation();
       test_interrupt();

@@ -13,41 +13,24 @@ module sp_bank_errors
     output logic                      busy
 );
 
-  // One held report per source, sent lowest source first. A report that
-  // finds its source's slot still full is dropped.
-  err_report_t [SOURCES-1:0] held;
-  logic        [SOURCES-1:0] sent;
+  // Merge every source's report of the cycle into one
+  err_report_t merged;
 
   always_comb begin
-    err  = '0;
-    sent = '0;
-    for (int s = SOURCES - 1; s >= 0; s--) begin
-      if (held[s].valid) begin
-        err  = held[s];
-        sent = SOURCES'(1) << s;
-      end
+    merged = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      merged = err_merge(merged, report[s]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      held <= '0;
+      err <= '0;
     end else begin
-      for (int s = 0; s < SOURCES; s++) begin
-        if (report[s].valid && (!held[s].valid || sent[s])) begin
-          held[s] <= report[s];
-        end else if (sent[s]) begin
-          held[s].valid <= 1'b0;
-        end
-      end
+      err <= merged;
     end
   end
 
-  always_comb begin
-    busy = 1'b0;
-    for (int s = 0; s < SOURCES; s++) begin
-      busy = busy || held[s].valid;
-    end
-  end
+  assign busy = err.valid;
 
 endmodule

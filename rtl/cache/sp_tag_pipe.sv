@@ -874,40 +874,55 @@ module sp_tag_pipe
   // ---------------------------------------------------------------------
   // Errors, scrubbing and disabled ways
 
+  err_report_t lookup_err;
+  err_report_t dir_ce_err;
+  err_report_t data_ue_err;
+  err_report_t data_ce_err;
+
   always_comb begin
-    decide_err = '0;
+    lookup_err = '0;
     if (is_snoop && snoop_report) begin
-      decide_err.valid = 1'b1;
-      decide_err.kind  = snoop_report_kind;
+      lookup_err.valid = 1'b1;
+      lookup_err.kind  = snoop_report_kind;
       case (snoop_report_kind)
-        ERR_TAG_UE: decide_err.addr = look_d.tag_ue_addr;
-        ERR_TAG_CE: decide_err.addr = look_d.tag_ce_addr;
-        default:    decide_err.addr = look_d.dir_ue_addr;
+        ERR_TAG_UE: lookup_err.addr = look_d.tag_ue_addr;
+        ERR_TAG_CE: lookup_err.addr = look_d.tag_ce_addr;
+        default:    lookup_err.addr = look_d.dir_ue_addr;
       endcase
     end else if (is_lookup && decide_report) begin
-      decide_err.valid = 1'b1;
-      decide_err.kind  = decide_report_kind;
+      lookup_err.valid = 1'b1;
+      lookup_err.kind  = decide_report_kind;
       case (decide_report_kind)
-        ERR_TAG_UE: decide_err.addr = look_d.tag_ue_addr;
-        ERR_TAG_CE: decide_err.addr = look_d.tag_ce_addr;
-        ERR_DIR_UE: decide_err.addr = look_d.dir_ue_addr;
-        default:    decide_err.addr = op_d.req.addr;
+        ERR_TAG_UE: lookup_err.addr = look_d.tag_ue_addr;
+        ERR_TAG_CE: lookup_err.addr = look_d.tag_ce_addr;
+        ERR_DIR_UE: lookup_err.addr = look_d.dir_ue_addr;
+        default:    lookup_err.addr = op_d.req.addr;
       endcase
-    end else if ((is_lookup || is_snoop) && (|look_d.dir_ce)) begin
-      decide_err.valid = 1'b1;
-      decide_err.kind  = ERR_DIR_CE;
-      decide_err.addr  = look_d.dir_ce_addr;
     end
 
-    data_err      = '0;
-    data_err.addr = stage_e2.addr;
-    if (stage_e2.valid && stage_e2.read && data.read_uncorrected) begin
-      data_err.valid = 1'b1;
-      data_err.kind  = ERR_DATA_UE;
-    end else if (stage_e2.valid && stage_e2.read && data.read_corrected) begin
-      data_err.valid = 1'b1;
-      data_err.kind  = ERR_DATA_CE;
+    // Count every way that failed
+    if (lookup_err.valid && (lookup_err.kind == ERR_TAG_UE)) begin
+      lookup_err.more[ERR_TAG_UE] = ERR_MORE_BITS'($countones(look_d.tag_ue) - 1);
     end
+
+    dir_ce_err = '0;
+    if ((is_lookup || is_snoop) && (|look_d.dir_ce)) begin
+      dir_ce_err = err_report(ERR_DIR_CE, look_d.dir_ce_addr);
+      dir_ce_err.more[ERR_DIR_CE] = ERR_MORE_BITS'($countones(look_d.dir_ce) - 1);
+    end
+
+    decide_err = err_merge(lookup_err, dir_ce_err);
+
+    // A line can have corrected and uncorrected words at once
+    data_ue_err = '0;
+    data_ce_err = '0;
+    if (stage_e2.valid && stage_e2.read && data.read_uncorrected) begin
+      data_ue_err = err_report(ERR_DATA_UE, stage_e2.addr);
+    end
+    if (stage_e2.valid && stage_e2.read && data.read_corrected) begin
+      data_ce_err = err_report(ERR_DATA_CE, stage_e2.addr);
+    end
+    data_err = err_merge(data_ue_err, data_ce_err);
   end
 
   always_ff @(posedge clk) begin

@@ -727,33 +727,33 @@ module sp_home_agent
     end
   end
 
-  // Error reports, one a cycle, the most severe first
+  // Error reports of the cycle, merged into one
+  err_report_t report;
+
+  always_comb begin
+    report = '0;
+    if (filter_ue) begin
+      report = err_merge(report, err_report(ERR_FILTER_UE, s3.addr));
+    end
+    if (filter_ce) begin
+      report = err_merge(report, err_report(ERR_FILTER_CE, s3.addr));
+    end
+    if (rsp_protocol_error || wb_count_error) begin
+      report = err_merge(report, err_report(ERR_PROTOCOL, rsp_hdr.addr));
+    end
+    if (request_error) begin
+      report = err_merge(report, err_report(ERR_PROTOCOL, s3.addr));
+    end
+    if (drop_valid) begin
+      report = err_merge(report, err_report(ERR_PROTOCOL, drop_addr));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       err <= '0;
     end else begin
-      err <= '0;
-      if (filter_ue) begin
-        err.valid <= 1'b1;
-        err.kind  <= ERR_FILTER_UE;
-        err.addr  <= s3.addr;
-      end else if (filter_ce) begin
-        err.valid <= 1'b1;
-        err.kind  <= ERR_FILTER_CE;
-        err.addr  <= s3.addr;
-      end else if (rsp_protocol_error || wb_count_error) begin
-        err.valid <= 1'b1;
-        err.kind  <= ERR_PROTOCOL;
-        err.addr  <= rsp_hdr.addr;
-      end else if (request_error) begin
-        err.valid <= 1'b1;
-        err.kind  <= ERR_PROTOCOL;
-        err.addr  <= s3.addr;
-      end else if (drop_valid) begin
-        err.valid <= 1'b1;
-        err.kind  <= ERR_PROTOCOL;
-        err.addr  <= drop_addr;
-      end
+      err <= report;
     end
   end
 

@@ -217,12 +217,10 @@ module sp_mem_port
     end
   end
 
-  // Write responses, held back while a write error waits to be reported
-  logic       write_error_pending;
-  line_addr_t write_error_addr;
-  logic       read_error_now;
+  // Write responses
+  logic read_error_now;
 
-  assign m_axi_bready = !rst && !write_error_pending;
+  assign m_axi_bready = !rst;
   assign b_accept = m_axi_bvalid && m_axi_bready;
   assign b_index = WRITE_BITS'(m_axi_bid);
   assign write_ending = b_accept ? (write_mask_t'(1) << b_index) : '0;
@@ -403,29 +401,26 @@ module sp_mem_port
     end
   end
 
-  // Errors: a read error is reported at once, a write error in the next free cycle
+  // Errors, a read error and a write error in the same cycle both counted
+  err_report_t report;
+
   assign read_error_now = r_accept && (m_axi_rresp != AXI_RESP_OKAY);
+
+  always_comb begin
+    report = '0;
+    if (read_error_now) begin
+      report = err_report(ERR_MEM_READ, read_addr[m_axi_rid[$clog2(READ_IDS)-1:0]]);
+    end
+    if (b_accept && (m_axi_bresp != AXI_RESP_OKAY)) begin
+      report = err_merge(report, err_report(ERR_MEM_WRITE, writes[b_index].addr));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      write_error_pending <= 1'b0;
       err <= '0;
     end else begin
-      err <= '0;
-      if (b_accept && m_axi_bresp != AXI_RESP_OKAY) begin
-        write_error_pending <= 1'b1;
-        write_error_addr <= writes[b_index].addr;
-      end
-      if (read_error_now) begin
-        err.valid <= 1'b1;
-        err.kind  <= ERR_MEM_READ;
-        err.addr  <= read_addr[m_axi_rid[$clog2(READ_IDS)-1:0]];
-      end else if (write_error_pending) begin
-        write_error_pending <= 1'b0;
-        err.valid <= 1'b1;
-        err.kind <= ERR_MEM_WRITE;
-        err.addr <= write_error_addr;
-      end
+      err <= report;
     end
   end
 

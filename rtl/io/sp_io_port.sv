@@ -191,7 +191,7 @@ module sp_io_port
       .s_axi_bready(s_axi_bready)
   );
 
-  // Error report, first event in table order
+  // Error reports of the cycle, merged into one
   logic        write_start;
   logic        read_start;
   err_report_t report;
@@ -202,21 +202,28 @@ module sp_io_port
   always_comb begin
     report = '0;
     if (protocol_error) begin
-      report = '{valid: 1'b1, kind: ERR_PROTOCOL, addr: answer_addr};
-    end else if (answer_error) begin
-      report = '{valid: 1'b1, kind: ERR_IO_SLVERR, addr: answer_addr};
-    end else if (write_start && (write_beat.fail == RESP_DECERR)) begin
-      report = '{valid: 1'b1, kind: ERR_IO_DECERR, addr: write_beat.line};
-    end else if (read_start && (read_beat.fail == RESP_DECERR)) begin
-      report = '{valid: 1'b1, kind: ERR_IO_DECERR, addr: read_beat.line};
-    end else if (write_start && (write_beat.fail == RESP_SLVERR)) begin
-      report = '{valid: 1'b1, kind: ERR_IO_SLVERR, addr: write_beat.line};
-    end else if (read_start && (read_beat.fail == RESP_SLVERR)) begin
-      report = '{valid: 1'b1, kind: ERR_IO_SLVERR, addr: read_beat.line};
-    end else if (write_start && write_beat.exclusive) begin
-      report = '{valid: 1'b1, kind: ERR_IO_EXCLUSIVE, addr: write_beat.line};
-    end else if (read_start && read_beat.exclusive) begin
-      report = '{valid: 1'b1, kind: ERR_IO_EXCLUSIVE, addr: read_beat.line};
+      report = err_merge(report, err_report(ERR_PROTOCOL, answer_addr));
+    end
+    if (answer_error) begin
+      report = err_merge(report, err_report(ERR_IO_SLVERR, answer_addr));
+    end
+    if (write_start && (write_beat.fail == RESP_DECERR)) begin
+      report = err_merge(report, err_report(ERR_IO_DECERR, write_beat.line));
+    end
+    if (read_start && (read_beat.fail == RESP_DECERR)) begin
+      report = err_merge(report, err_report(ERR_IO_DECERR, read_beat.line));
+    end
+    if (write_start && (write_beat.fail == RESP_SLVERR)) begin
+      report = err_merge(report, err_report(ERR_IO_SLVERR, write_beat.line));
+    end
+    if (read_start && (read_beat.fail == RESP_SLVERR)) begin
+      report = err_merge(report, err_report(ERR_IO_SLVERR, read_beat.line));
+    end
+    if (write_start && write_beat.exclusive) begin
+      report = err_merge(report, err_report(ERR_IO_EXCLUSIVE, write_beat.line));
+    end
+    if (read_start && read_beat.exclusive) begin
+      report = err_merge(report, err_report(ERR_IO_EXCLUSIVE, read_beat.line));
     end
   end
 

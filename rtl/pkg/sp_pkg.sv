@@ -307,11 +307,58 @@ package sp_pkg;
     ERR_IO_EXCLUSIVE  = 4'd15
   } err_kind_e;
 
+  // Further reports of each kind in the same cycle, beyond the one named
+  localparam int ERR_KINDS = 16;
+  localparam int ERR_MORE_BITS = 5;
+
+  typedef logic [ERR_KINDS-1:0][ERR_MORE_BITS-1:0] err_more_t;
+
   typedef struct packed {
     logic       valid;
     err_kind_e  kind;
     line_addr_t addr;
+    err_more_t  more;
   } err_report_t;
+
+  function automatic logic err_corrected(err_kind_e kind);
+    return (kind == ERR_TAG_CE) || (kind == ERR_DIR_CE) || (kind == ERR_DATA_CE) ||
+        (kind == ERR_FILTER_CE);
+  endfunction
+
+  function automatic err_report_t err_report(err_kind_e kind, line_addr_t addr);
+    err_report_t report;
+    report       = '0;
+    report.valid = 1'b1;
+    report.kind  = kind;
+    report.addr  = addr;
+    return report;
+  endfunction
+
+  // Merge two reports of one cycle. The first uncorrected report, or else the
+  // first report, keeps its kind and address, and the other is counted in
+  // more. Counts stop at their limit.
+  function automatic err_report_t err_merge(err_report_t first, err_report_t second);
+    err_report_t merged;
+    err_report_t other;
+    logic        take_second;
+    take_second = second.valid &&
+        (!first.valid || (err_corrected(first.kind) && !err_corrected(second.kind)));
+    merged = take_second ? second : first;
+    other  = take_second ? first : second;
+    for (int k = 0; k < ERR_KINDS; k++) begin
+      logic [ERR_MORE_BITS+1:0] sum;
+      sum = (ERR_MORE_BITS + 2)'(first.more[k]) + (ERR_MORE_BITS + 2)'(second.more[k]) +
+          (ERR_MORE_BITS + 2)'(other.valid && (other.kind == err_kind_e'(k)));
+      merged.more[k] = (sum > (ERR_MORE_BITS + 2)'({ERR_MORE_BITS{1'b1}})) ? '1 :
+          sum[ERR_MORE_BITS-1:0];
+    end
+    return merged;
+  endfunction
+
+  // Number of reports of one kind that a report stands for
+  function automatic int err_count(err_report_t report, err_kind_e kind);
+    return int'(report.valid && (report.kind == kind)) + int'(report.more[kind]);
+  endfunction
 
   // Memory port widths
   localparam int MEM_DATA_BITS = 512;

@@ -23,14 +23,17 @@ module sp_regs_errors
     output err_log_t                  ce_log
 );
 
-  localparam int ADD_BITS = $clog2(SOURCES + 1);
+  localparam int ADD_BITS = $clog2(SOURCES * (1 + ERR_KINDS * ((1 << ERR_MORE_BITS) - 1)) + 1);
 
-  err_report_t [ SOURCES-1:0] held;
-  logic        [ SOURCES-1:0] held_ce;
-  logic        [ SOURCES-1:0] held_ue;
-  category_e   [ SOURCES-1:0] held_category;
-  logic        [ADD_BITS-1:0] ce_add        [CATEGORIES];
-  logic        [ADD_BITS-1:0] ue_add        [CATEGORIES];
+  typedef logic [ADD_BITS-1:0] add_t;
+
+  err_report_t [SOURCES-1:0] held;
+  logic        [SOURCES-1:0] held_ce;
+  logic        [SOURCES-1:0] held_ue;
+  add_t                      ce_add  [CATEGORIES];
+  add_t                      ue_add  [CATEGORIES];
+  add_t                      ce_total;
+  add_t                      ue_total;
 
   // Register every source's report
   always_ff @(posedge clk) begin
@@ -43,26 +46,38 @@ module sp_regs_errors
     end
   end
 
-  // Classify each held report
+  // Class of the report that each source names
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
-      held_category[s] = kind_category(held[s].kind, s == SOURCE_IO);
       held_ce[s] = held[s].valid && kind_corrected(held[s].kind);
       held_ue[s] = held[s].valid && !held_ce[s];
     end
   end
 
-  // Count the reports of each category
+  // Count every report of each category, those in more included
   always_comb begin
     for (int c = 0; c < CATEGORIES; c++) begin
       ce_add[c] = '0;
       ue_add[c] = '0;
-      for (int s = 0; s < SOURCES; s++) begin
-        if (held_category[s] == category_e'(c)) begin
-          ce_add[c] = ce_add[c] + ADD_BITS'(held_ce[s]);
-          ue_add[c] = ue_add[c] + ADD_BITS'(held_ue[s]);
+    end
+    ce_total = '0;
+    ue_total = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      for (int k = 0; k < ERR_KINDS; k++) begin
+        add_t      count;
+        category_e category;
+        count = held[s].valid ? add_t'(err_count(held[s], err_kind_e'(k))) : '0;
+        category = kind_category(err_kind_e'(k), s == SOURCE_IO);
+        if (kind_corrected(err_kind_e'(k))) begin
+          ce_add[category] = ce_add[category] + count;
+          ce_total = ce_total + count;
+        end else begin
+          ue_add[category] = ue_add[category] + count;
+          ue_total = ue_total + count;
         end
       end
+    end
+    for (int c = 0; c < CATEGORIES; c++) begin
       ue_seen[c] = ue_add[c] != '0;
     end
   end
@@ -111,20 +126,20 @@ module sp_regs_errors
     ce_addr     = '0;
     for (int s = SOURCES - 1; s >= 0; s--) begin
       if (held_ue[s]) begin
-        ue_multiple = ue_any;
         ue_any      = 1'b1;
         ue_kind     = held[s].kind;
         ue_source   = source_t'(s);
         ue_addr     = held[s].addr;
       end
       if (held_ce[s]) begin
-        ce_multiple = ce_any;
         ce_any      = 1'b1;
         ce_kind     = held[s].kind;
         ce_source   = source_t'(s);
         ce_addr     = held[s].addr;
       end
     end
+    ue_multiple = ue_total > add_t'(1);
+    ce_multiple = ce_total > add_t'(1);
   end
 
   sp_regs_log u_ue_log (
@@ -133,6 +148,7 @@ module sp_regs_errors
       .clear_valid   (ue_clear_valid),
       .clear_overflow(ue_clear_overflow),
       .event_valid   (ue_any),
+      .event_seen    (ue_total != '0),
       .event_multiple(ue_multiple),
       .event_kind    (ue_kind),
       .event_source  (ue_source),
@@ -146,6 +162,7 @@ module sp_regs_errors
       .clear_valid   (ce_clear_valid),
       .clear_overflow(ce_clear_overflow),
       .event_valid   (ce_any),
+      .event_seen    (ce_total != '0),
       .event_multiple(ce_multiple),
       .event_kind    (ce_kind),
       .event_source  (ce_source),

@@ -10,7 +10,9 @@ module sp_regs_log
     input logic clear_valid,
     input logic clear_overflow,
 
+    // A report to log, any report of the class, and more than one of them
     input logic       event_valid,
+    input logic       event_seen,
     input logic       event_multiple,
     input err_kind_e  event_kind,
     input source_t    event_source,
@@ -35,7 +37,7 @@ module sp_regs_log
       log.overflow <= overflow_kept || event_multiple;
     end else begin
       log.valid    <= valid_kept;
-      log.overflow <= overflow_kept || event_valid;
+      log.overflow <= overflow_kept || (valid_kept && event_seen);
     end
   end
 
