@@ -115,8 +115,9 @@ Answers to the banks
 A message on ``rsp_in`` goes to ``bank_rsp[txn[6:3]]`` through one register,
 so it is offered to the bank in the cycle after it is taken. ``rsp_in`` takes
 a new message in the same cycle as the register empties. A message whose
-``txn`` names no bank of this size is taken and dropped, and the bound checker
-reports it as an error.
+``txn`` names no bank of this size goes to the bank given by the low bits of
+``txn[6:3]``. Its trackers do not expect it, so the bank consumes it and logs
+it as ``ERR_PROTOCOL`` (T12).
 
 Response stream and writeback numbering
 ---------------------------------------
@@ -275,6 +276,7 @@ stopped until every buffer is full, and a phase draining at full rate.
   it, and the standalone ``dst_node``.
 - ``cache_agent_basic`` checks every request header against a model of the
   victim queues and WB counters, the round-robin bound, steering of answers,
-  the order and numbering of the response stream, a WB held back 128 numbers
+  the order and numbering of the response stream, stray answers at the
+  layout size going to the bank of their low bank bits, a WB held back 128 numbers
   ahead of an unanswered request, a cache-domain reset in mid-traffic with the
   WB numbering carried across it, a node reset, and the standalone build.

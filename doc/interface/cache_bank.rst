@@ -375,6 +375,12 @@ Errors
    * - Unexpected home message
      - Consumed
      - ``ERR_PROTOCOL``
+   * - Second snoop of a line in the snoop table
+     - Answered like the first
+     - ``ERR_PROTOCOL``
+   * - Message other than a snoop on ``snoop_in``
+     - Consumed, not answered
+     - ``ERR_PROTOCOL``
    * - Illegal opcode
      - Completed with an error
      - ``ERR_CORE_OPCODE``

@@ -77,6 +77,13 @@ plus four). ``snoop_in.ready`` is high while an entry is free and ``init_done``
 is set, and never during reset. An entry holds the line, the snoop type, the
 home and ``home_txn``, and the tracker that the snoop waits on.
 
+A home sends a node at most one snoop per line at a time. A snoop for a line
+that the table already holds, such as a second snoop held by one tracker
+(T12), is logged as ``ERR_PROTOCOL`` and still taken into an entry, so it is
+answered like the first and the home that sent it does not wait forever. A
+message of any other type on ``snoop_in`` is taken without an entry, logged as
+``ERR_PROTOCOL`` and not answered.
+
 .. list-table::
    :header-rows: 1
 
@@ -246,7 +253,9 @@ Bound checkers
 ``sp_bank_snoop_checker`` asserts that a bank takes no snoop before
 ``init_done`` or during reset, takes only SnpShared and SnpInv, holds each
 answer until it is taken, answers only SnpRsp S or I, has at most one snoop
-per line, and holds at most one snoop per tracker.
+per line, and holds at most one snoop per tracker. The last three flag a home
+that breaks the protocol, which the bank also logs, so ``bank_snoops`` turns
+assertions off while it sends such messages.
 ``sp_snoop_responder_checker`` asserts that nothing is taken or sent during
 reset, that no snoop reaches the handler while the responder answers, and that
 the responder's answers are SnpRsp I without data.
@@ -267,8 +276,9 @@ Verification
        and by a core in M, with the data checked against the reference
        line and the invalidated lines missing again. A snoop held by a tracker
        in flight and answered only after the fill, a snoop answered on a
-       Retry before the resend, and 200 snoops among random core traffic on
-       40 lines
+       Retry before the resend, a second snoop of a held line and a message
+       that is not a snoop (two protocol errors, both snoops answered after
+       the fill), and 200 snoops among random core traffic on 40 lines
    * - ``top_remote_dirty_read``
      - SnpShared and SnpInv of an owner whose core holds the line dirty
    * - ``top_upgrade_cross``

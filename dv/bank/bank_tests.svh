@@ -828,6 +828,43 @@ task automatic test_snoops();
   end
   drain(5000);
 
+  // A second snoop of a held line and a message that is not a snoop are
+  // protocol errors. The snoop checker flags both, so it is off meanwhile.
+  $display("[%0d] protocol errors on the snoop input", cycle);
+  expect_err[ERR_PROTOCOL] = 1'b1;
+  err_seen[ERR_PROTOCOL]   = 0;
+  $assertoff;
+  line = make_line(342, 'h220);
+  start_request(4, CORE_RD_SHARED, line, 1'b0, txn);
+  repeat (30) @(posedge clk);
+  send_snoop(line, 1'b0, 52);
+  send_snoop(line, 1'b0, 53);
+  begin
+    msg_hdr_t stray;
+    stray          = '0;
+    stray.msg_type = MSG_DATA;
+    stray.src_node = home_of(line);
+    stray.dst_node = NODE;
+    stray.addr     = make_line(343, 'h220);
+    snoop_queue.push_back(stray);
+  end
+  while (out_valid[4][txn]) begin
+    @(posedge clk);
+  end
+  fill_seen = cycle;
+  for (int k = 0; k < 2; k++) begin
+    wait_snoop_answer(line, 1000, answer);
+    if ((answer.when < fill_seen) || (answer.hdr.state != STATE_S)) begin
+      fail("snoop held with a second one answered wrongly");
+    end
+  end
+  drain(5000);
+  $asserton;
+  if (err_seen[ERR_PROTOCOL] != 2) begin
+    fail($sformatf("%0d protocol errors reported, expected 2", err_seen[ERR_PROTOCOL]));
+  end
+  expect_err.delete(ERR_PROTOCOL);
+
   // A Retry answers the held snoop at once, before the resend
   $display("[%0d] snoop answered on a Retry", cycle);
   retry_pct   = 100;

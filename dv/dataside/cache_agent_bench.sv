@@ -128,6 +128,7 @@ module cache_agent_bench
   int                         requests;
   int                         victims_carried;
   int                         victims_dropped;
+  int                         strays;
   int                         victims_overflowed;
   int                         wbs;
   int                         snoop_responses;
@@ -279,7 +280,18 @@ module cache_agent_bench
     if (rsp_taken) begin
       rsp_valid = 1'b0;
     end
-    if (!rsp_valid && $urandom_range(99) < answer_percent) begin
+    if (!rsp_valid && (BANKS < 8) && $urandom_range(199) == 0) begin
+      // A stray answer naming no bank of this size
+      rsp_valid = 1'b1;
+      rsp_message.hdr = '0;
+      rsp_message.hdr.msg_type = MSG_DATA;
+      rsp_message.hdr.dst_node = node_id;
+      rsp_message.hdr.txn = txn_t'($urandom_range(BANKS * TRACKERS_PER_BANK, 63));
+      rsp_message.hdr.addr = random_addr();
+      rsp_message.hdr.has_data = 1'b1;
+      rsp_message.data = random_line();
+      strays++;
+    end else if (!rsp_valid && $urandom_range(99) < answer_percent) begin
       int txn;
       txn = $urandom_range(TRACKERS - 1);
       for (int n = 0; n < TRACKERS && !tracker_sent[txn]; n++) begin
@@ -509,7 +521,7 @@ module cache_agent_bench
     if (!rst) begin
       logic drain;
       int   bank;
-      bank = int'(response_expected.hdr.txn) / TRACKERS_PER_BANK;
+      bank = (int'(response_expected.hdr.txn) / TRACKERS_PER_BANK) % BANKS;
       for (int b = 0; b < BANKS; b++) begin
         logic expect_valid;
         expect_valid = response_pending && bank == b;
@@ -534,8 +546,10 @@ module cache_agent_bench
         response_pending = 1'b1;
         response_expected = rsp_message;
         rsp_taken = 1'b1;
-        window[int'(rsp_message.hdr.txn)].valid = 1'b0;
-        tracker_busy[int'(rsp_message.hdr.txn)] = 1'b0;
+        if (int'(rsp_message.hdr.txn) < TRACKERS) begin
+          window[int'(rsp_message.hdr.txn)].valid = 1'b0;
+          tracker_busy[int'(rsp_message.hdr.txn)] = 1'b0;
+        end
       end
     end
 
@@ -685,6 +699,7 @@ module cache_agent_bench
     requests = 0;
     victims_carried = 0;
     victims_dropped = 0;
+    strays = 0;
     victims_overflowed = 0;
     wbs = 0;
     snoop_responses = 0;
@@ -749,6 +764,10 @@ module cache_agent_bench
              requests, victims_carried, victims_dropped, victims_overflowed);
     $display("  %s: %0d WBs, %0d snoop responses, %0d bank responses, %0d blocked cycles", NAME,
              wbs, snoop_responses, responses, blocked_cycles);
+    $display("  %s: %0d stray answers steered by their low bank bits", NAME, strays);
+    if ((BANKS < 8) && (strays == 0)) begin
+      fail("no stray answer was sent");
+    end
     if (victims_carried == 0 || victims_dropped == 0 || victims_overflowed == 0) begin
       fail("victim queue cases not all reached");
     end

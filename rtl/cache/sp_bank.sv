@@ -402,6 +402,7 @@ module sp_bank
   logic           [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count;
   logic                                           snoop_wake;
   logic                                           snoop_busy;
+  err_report_t                                    snoop_err;
   logic                                           pass_end_any;
 
   // Any change that can end a snoop's wait wakes every sleeping snoop
@@ -459,6 +460,7 @@ module sp_bank
       .push_data      (snoop_push_data),
       .rsp_count      (snoop_rsp_count),
       .block          (snoop_block),
+      .err            (snoop_err),
       .busy           (snoop_busy)
   );
 
@@ -647,11 +649,11 @@ module sp_bank
   logic errors_busy;
 
   sp_bank_errors #(
-      .SOURCES(3)
+      .SOURCES(4)
   ) u_errors (
       .clk   (gated_clk),
       .rst   (rst),
-      .report({protocol_err, data_err, decide_err}),
+      .report({snoop_err, protocol_err, data_err, decide_err}),
       .err   (err),
       .busy  (errors_busy)
   );

@@ -70,6 +70,7 @@ module sp_bank_snoop
     output logic       [$clog2(SNOOP_RSP_DEPTH+1)-1:0] rsp_count,
 
     output tracker_mask_t block,
+    output err_report_t   err,
     output logic          busy
 );
 
@@ -105,6 +106,7 @@ module sp_bank_snoop
   // Take a snoop into the lowest free entry
   snoop_mask_t  entry_free;
   logic         accept;
+  logic         accept_snoop;
   snoop_index_t accept_index;
 
   always_comb begin
@@ -119,6 +121,25 @@ module sp_bank_snoop
 
   assign snoop_in.ready = !rst && enable && (|entry_free);
   assign accept = snoop_in.valid && snoop_in.ready;
+  assign accept_snoop = accept &&
+      ((snoop_in.hdr.msg_type == MSG_SNP_SHARED) || (snoop_in.hdr.msg_type == MSG_SNP_INV));
+
+  // Any other message is consumed as a protocol error, and so is a second
+  // snoop of a line, which is still answered after the first
+  logic line_taken;
+
+  always_comb begin
+    line_taken = 1'b0;
+    for (int e = 0; e < SNOOP_ENTRIES; e++) begin
+      if (!entry_free[e] && (entry_addr[e] == snoop_in.hdr.addr)) begin
+        line_taken = 1'b1;
+      end
+    end
+    err = '0;
+    if (accept && (!accept_snoop || line_taken)) begin
+      err = err_report(ERR_PROTOCOL, snoop_in.hdr.addr);
+    end
+  end
 
   // Entry states
   always_ff @(posedge clk) begin
@@ -128,7 +149,7 @@ module sp_bank_snoop
       entry_tracker <= '0;
     end else begin
       for (int e = 0; e < SNOOP_ENTRIES; e++) begin
-        if (accept && (accept_index == snoop_index_t'(e))) begin
+        if (accept_snoop && (accept_index == snoop_index_t'(e))) begin
           entry_state[e] <= ENTRY_READY;
           entry_bound[e] <= 1'b0;
         end else if (issue_valid && (issue_index == snoop_index_t'(e))) begin
@@ -171,7 +192,7 @@ module sp_bank_snoop
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < SNOOP_ENTRIES; e++) begin
-      if (accept && (accept_index == snoop_index_t'(e))) begin
+      if (accept_snoop && (accept_index == snoop_index_t'(e))) begin
         entry_addr[e]     <= snoop_in.hdr.addr;
         entry_inv[e]      <= snoop_in.hdr.msg_type == MSG_SNP_INV;
         entry_home[e]     <= snoop_in.hdr.src_node;

@@ -201,7 +201,8 @@ module sp_cache_agent
   logic       rsp_accept;
   logic       rsp_answer;
 
-  // Drop a response that names no bank
+  // A response that names no bank of this size goes to the bank of its low
+  // bank bits, whose trackers take it as unexpected and log it
   always_comb begin
     rsp_target_ready = 1'b1;
     for (int b = 0; b < BANKS; b++) begin
@@ -228,7 +229,7 @@ module sp_cache_agent
     if (rsp_accept) begin
       rsp_hdr_q  <= rsp_in.hdr;
       rsp_data_q <= rsp_in.data;
-      rsp_bank_q <= rsp_in.hdr.txn[TXN_BITS-1:TRACKER_INDEX_BITS];
+      rsp_bank_q <= rsp_in.hdr.txn[TXN_BITS-1:TRACKER_INDEX_BITS] & txn_bank_t'(BANKS - 1);
     end
   end
 

@@ -15,9 +15,7 @@ module sp_cache_agent_checker
     input logic                                         req_valid,
     input logic                                         req_ready,
     input msg_hdr_t                                     req_hdr,
-    input logic                                         rsp_in_valid,
     input logic                                         rsp_in_ready,
-    input txn_t                                         rsp_in_txn,
     input logic                                         rsp_valid_q,
     input logic                                         rsp_drain,
     input msg_hdr_t                                     rsp_hdr_q,
@@ -37,8 +35,6 @@ module sp_cache_agent_checker
     input node_id_t                                     pending_home      [TRACKERS],
     input wb_count_t                                    pending_count     [TRACKERS]
 );
-
-  localparam int TRACKER_INDEX_BITS = $clog2(TRACKERS_PER_BANK);
 
   // Nothing moves while the logic behind a port is in reset
   quiet_in_reset :
@@ -91,12 +87,6 @@ module sp_cache_agent_checker
       !(req_hdr.victim0.valid && req_hdr.victim1.valid &&
         req_hdr.victim0.addr == req_hdr.victim1.addr))
   else $error("cache agent request %h carries a repeated victim", req_hdr.addr);
-
-  // Responses name an existing bank
-  rsp_bank_exists :
-  assert property (@(posedge clk) disable iff (rst)
-      rsp_in_valid |-> int'(rsp_in_txn[TXN_BITS-1:TRACKER_INDEX_BITS]) < BANKS)
-  else $error("cache agent response for transaction %0d names no bank", rsp_in_txn);
 
   // Victim queues stay packed toward the oldest slot
   for (genvar h = 0; h < NUM_NODES; h++) begin : gen_home
@@ -163,9 +153,7 @@ bind sp_cache_agent sp_cache_agent_checker #(
     .req_valid         (req_out.valid),
     .req_ready         (req_out.ready),
     .req_hdr           (req_out.hdr),
-    .rsp_in_valid      (rsp_in.valid),
     .rsp_in_ready      (rsp_in.ready),
-    .rsp_in_txn        (rsp_in.hdr.txn),
     .rsp_valid_q       (rsp_valid_q),
     .rsp_drain         (rsp_drain),
     .rsp_hdr_q         (rsp_hdr_q),
