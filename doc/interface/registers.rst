@@ -501,7 +501,7 @@ until the next report fills the log.
 Interrupt
 ---------
 
-``IRQ_STATUS`` bit ``c`` is set by every uncorrected error of category
+``IRQ_STATUS`` bit ``c`` is set by every uncorrected report of category
 ``c``, and ``IRQ_ENABLE`` bit ``c`` enables it. Corrected errors raise no
 interrupt.
 
@@ -557,10 +557,14 @@ standalone build at layout size. A reference model written from this section
 checks every APB answer, ``irq``, ``cfg`` and the SoC answers in every cycle.
 The tests read the register offsets from the C header and check every
 register's reset value and access type, PSLVERR on unmapped addresses, the
-first access after reset, reports from several sources in one cycle, several
-errors of one source in one cycle (``more``), each log's overflow, the same-cycle cases above, the counter limit, the interrupt
+first access after reset, reports from several sources in one cycle, each
+log's overflow, the same-cycle cases above, the counter limit, the interrupt
 raised and cleared, a reset in mid-traffic, random traffic on every offset,
 and the SoC handshake. ``make top_regs`` reaches the block through
 ``sp_node`` in the four-node ring build. It reads the identification and
 settings registers, writes a setting, checks PSLVERR, and follows an illegal
 core opcode into the protocol count, the log and the interrupt.
+
+The unit tests also send reports that count several errors of one source in
+one cycle in ``more``, and check the counts and the logs' overflow that they
+cause.
