@@ -233,8 +233,7 @@ module tb_io
   // Cycle watchdog over every phase, so that a port that stops taking or
   // answering bursts fails the test in simulated time
   always @(posedge clk) begin
-    if (!rst && (u_master.outstanding() || u_master.writes_left > 0 ||
-                 u_master.reads_left > 0) && (cycle - progress_cycle > 4 * WATCHDOG)) begin
+    if (!rst && (cycle - progress_cycle > 4 * WATCHDOG)) begin
       tb_error($sformatf("watchdog: no progress for %0d cycles", 4 * WATCHDOG));
       $display("FAIL %s: %0d errors", test_name, errors);
       $finish;
