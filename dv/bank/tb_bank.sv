@@ -33,6 +33,13 @@ module tb_bank;
   sp_msg_if snoop_in ();
   sp_msg_if snoop_rsp ();
 
+  // Way shutdown
+  logic                  flush_req;
+  logic [WAY_GROUPS-1:0] flush_groups;
+  logic                  flush_busy;
+  logic [WAY_GROUPS-1:0] group_sleep;
+  logic                  idle;
+
   sp_bank #(
       .SIZE   (SIZE),
       .BANK   (BANK),
@@ -55,7 +62,12 @@ module tb_bank;
       .clean_victim_addr (clean_victim_addr),
       .err               (err),
       .gate_enable       (gate_enable),
-      .init_done         (init_done)
+      .init_done         (init_done),
+      .flush_req         (flush_req),
+      .flush_groups      (flush_groups),
+      .flush_busy        (flush_busy),
+      .group_sleep       (group_sleep),
+      .idle              (idle)
   );
 
   initial begin
@@ -1038,6 +1050,9 @@ module tb_bank;
     snoop_in.hdr         = '0;
     snoop_in.data        = '0;
     snoop_rsp.ready      = 1'b1;
+    flush_req            = 1'b0;
+    flush_groups         = '0;
+    group_sleep          = '0;
     wb_valid             = '0;
     wb_done              = '0;
     for (int c = 0; c < NUM_CORES; c++) begin

@@ -27,7 +27,14 @@ module sp_bank
     output line_addr_t  clean_victim_addr,
     output err_report_t err,
     output logic        gate_enable,
-    output logic        init_done
+    output logic        init_done,
+
+    // Way shutdown
+    input  logic                  flush_req,
+    input  logic [WAY_GROUPS-1:0] flush_groups,
+    output logic                  flush_busy,
+    input  logic [WAY_GROUPS-1:0] group_sleep,
+    output logic                  idle
 );
 
   localparam int RSP_COUNT_BITS = $clog2(RSP_QUEUE_DEPTH + 1);
@@ -641,6 +648,13 @@ module sp_bank
   );
 
   assign pass_end_any = pass_end_valid;
+
+  // Way shutdown, with no walker yet
+  logic unused_flush;
+
+  assign unused_flush = ^{flush_req, flush_groups, group_sleep};
+  assign flush_busy = 1'b0;
+  assign idle = !busy && !flush_busy;
 
   assign busy = !init_done || input_busy || (|queue_valid) || tracker_slice_busy ||
       engine_busy || victim_busy || pipe_busy || (rsp_count != '0) || errors_busy ||

@@ -262,6 +262,13 @@ module sp_node
       .err              (core_err)
   );
 
+  // Way shutdown between the banks and the power manager
+  logic [BANKS-1:0]                 bank_flush_req;
+  logic [BANKS-1:0][WAY_GROUPS-1:0] bank_flush_groups;
+  logic [BANKS-1:0]                 bank_flush_busy;
+  logic [BANKS-1:0][WAY_GROUPS-1:0] bank_group_sleep;
+  logic [BANKS-1:0]                 bank_idle;
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     sp_bank #(
         .SIZE   (SIZE),
@@ -285,7 +292,12 @@ module sp_node
         .clean_victim_addr (clean_victim_addr[bank]),
         .err               (bank_err[bank]),
         .gate_enable       (bank_gate_enable[bank]),
-        .init_done         (bank_init_done[bank])
+        .init_done         (bank_init_done[bank]),
+        .flush_req         (bank_flush_req[bank]),
+        .flush_groups      (bank_flush_groups[bank]),
+        .flush_busy        (bank_flush_busy[bank]),
+        .group_sleep       (bank_group_sleep[bank]),
+        .idle              (bank_idle[bank])
     );
 
   end
@@ -655,6 +667,14 @@ module sp_node
       .cfg            (cfg),
       .irq            (irq)
   );
+
+  // Way shutdown requests, until the power manager drives them
+  assign bank_flush_req    = '0;
+  assign bank_flush_groups = '0;
+  assign bank_group_sleep  = '0;
+
+  logic unused_bank_power;
+  assign unused_bank_power = ^{bank_flush_busy, bank_idle};
 
   // Collect what the missing units will read
   logic unused_inputs;
