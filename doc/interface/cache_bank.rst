@@ -63,6 +63,19 @@ Parameters and ports
    * - ``init_done``
      - out
      - The reset walker has cleared every tag
+   * - ``flush_req``, ``flush_groups``
+     - in
+     - Start a flush of the way groups in the mask (see Way shutdown)
+   * - ``flush_busy``
+     - out
+     - A flush, a way walk after a tag error, or the clear of a woken group
+       is running or queued
+   * - ``group_sleep``
+     - in
+     - Per way group, the group's tag, directory and data RAMs sleep
+   * - ``idle``
+     - out
+     - Nothing is in progress in the bank and no walk is running
 
 Requests
 --------
@@ -193,7 +206,8 @@ the ways whose group is enabled in ``cfg.way_group_enable``, that are not
 disabled by a tag error and that no tracker or snoop worker holds, taking a
 free way first.
 Clearing a group's enable bit stops allocation into it. Lines already in the
-group still hit until a flush removes them.
+group still hit until a flush removes them. A way with a tag double-bit error
+also leaves replacement at once.
 
 Misses and trackers
 -------------------
@@ -339,7 +353,8 @@ Errors
      - Corrected tag written back, lookup replayed
      - ``ERR_TAG_CE``
    * - Tag double-bit error
-     - Way disabled in every set of the bank until reset, lookup replayed
+     - The entry is lost, its way leaves replacement and is walked (see Way
+       shutdown), lookup replayed
      - ``ERR_TAG_UE``
    * - Directory single-bit error
      - Corrected word written back with the lookup's own update
@@ -379,6 +394,130 @@ idle cycles.
 
 After reset the walker writes every tag and directory word invalid, one set
 per cycle (512 cycles at full size), then sets ``init_done``.
+
+Way shutdown
+------------
+
+Each bank has a flush walker (``sp_bank_flush``) that empties ways while the
+bank keeps serving requests. A walk covers a mask of ways: the four ways of
+each group named in ``flush_groups``, or the one way of a tag double-bit
+error. The walker visits every set of the bank in order, as a tag pipeline
+operation of its own, and issues the next set as soon as it is given a slot,
+without waiting for the writebacks of the sets before it. Before you pulse
+``flush_req``, clear the groups' bits in ``cfg.way_group_enable``, so that no
+new line is placed in them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Timing
+   * - ``flush_req``
+     - One-cycle pulse with ``flush_groups``. A pulse during a walk is kept
+       and walked after it
+   * - ``flush_busy``
+     - High from the cycle after ``flush_req``, or after a ``group_sleep``
+       bit falls, until every queued walk has finished
+   * - ``group_sleep``
+     - Set only after the flush of the group has finished. Cleared before
+       the group is enabled again
+   * - ``idle``
+     - High when no request, tracker, snoop, engine operation, queued
+       answer or victim is in the bank and ``flush_busy`` is low
+
+The walker's passes take the arbitration slot after conflict queue replays.
+When new requests or eviction hints also wait, the walker and they take turns.
+
+Visiting a set
+~~~~~~~~~~~~~~
+
+In each pass the walker looks at the valid lines of the set in the walked
+ways and handles the lowest one as the table gives. Lines and ways that are
+held elsewhere are left alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line in a walked way
+     - Action in the pass
+   * - Clean (S or E), no core-valid bit
+     - Directory word written I. In the ring build the line is reported on
+       ``clean_victim_*``
+   * - Modified, or with core-valid bits
+     - A miss tracker takes the line as a victim, as for a miss: SnpInv to
+       its cores through the coherence engine, dirty data from a core or
+       the array to the writeback buffer, then a retire pass invalidates the
+       tag. A clean line is reported as above
+   * - Directory double-bit error
+     - A tracker takes the line as a dirty victim held by every core,
+       reported as ``ERR_DIR_UE``
+   * - Way held by a tracker or the snoop worker
+     - None
+   * - Tag double-bit error
+     - None. The entry is lost and reported as ``ERR_TAG_UE`` (see below)
+
+The walker takes a tracker only while at least three are free, so it never
+takes the trackers that core misses need. A set is finished when a pass finds
+no valid line and no held way among the walked ways. When a pass of a sweep
+leaves its set unfinished, the walker sweeps all sets again once the current
+sweep ends. A walk ends after a sweep in which every set was finished and
+once the victim register is empty, so every writeback that the walk started
+is in the writeback buffer. The walked ways are then out of service until the
+group is cleared or, for a tag error, until reset. A walk of ways that hold
+nothing takes one sweep, about twice the number of sets in cycles under full
+request traffic and the number of sets when the bank is otherwise idle.
+
+The only progress that the bank shows is ``flush_busy``. It does not report
+which set the walker has reached.
+
+When the walker meets other work
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - The walker meets
+     - Outcome
+   * - A core request for a line of a walked way, before the walker reaches
+       the line
+     - The request is served as usual. A hit keeps the line in its way, with
+       its core-valid bits and state updated, and the walker evicts it later
+   * - A core request for a line that a walker's tracker holds
+     - The request waits in the conflict queue for that tracker. It then
+       misses and places the line in a way that is open for allocation
+   * - A snoop for a line of a walked way, before the walker reaches the line
+     - The snoop is answered as usual, and the walker finds the line in its
+       new state or gone
+   * - A snoop for a line that a walker's tracker holds
+     - The snoop waits for the tracker. It then takes the line from the
+       writeback buffer with its data if the WB has not left, or is answered
+       RspI
+   * - A fill into the same set, in a way of a walked group
+     - Only a miss allocated before the group closed can fill there. The
+       walker leaves the set until the tracker completes and evicts the new
+       line in a later sweep
+   * - A fill into the same set, in an open way
+     - No effect on the walk
+
+A group that has been flushed stays out of service after ``flush_busy``
+falls. When its ``group_sleep`` bit falls, or when its enable bit is set
+again while it is awake, the walker writes the group's tags invalid and its
+directory words to I in every set, one set per slot, with ``flush_busy``
+high. The group then comes back empty, and its lines are placed again once
+its enable bit is set.
+
+Tag double-bit errors
+~~~~~~~~~~~~~~~~~~~~~
+
+A lookup, a snoop or a walker pass that finds a tag word with a double-bit
+error reports ``ERR_TAG_UE`` at the raw address of the word, and the way
+leaves replacement at once. The lookup or snoop is replayed without the
+failed entry, which never hits again. A walk of that one way is queued behind
+any walk in progress. It writes back and invalidates every other line of the
+way with its cores' copies, as for a group, and reports any further entry of
+the way with a double-bit error. After the walk the way is out of service in
+every set until reset. Only the failed entries are lost, and the cores may
+keep copies of their lines, which is why the error is fatal.
 
 Snoops from homes
 -----------------
