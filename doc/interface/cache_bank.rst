@@ -456,8 +456,9 @@ held elsewhere are left alone.
    * - Tag double-bit error
      - None. The entry is lost and reported as ``ERR_TAG_UE`` (see below)
 
-The walker takes a tracker only while at least three are free, so it never
-takes the trackers that core misses need. A set is finished when a pass finds
+When a walker pass needs a tracker and finds none free, the walker claims
+the next one. Until it takes it, a core miss does not take the last free
+tracker, so a stream of misses cannot hold the walk up. A set is finished when a pass finds
 no valid line and no held way among the walked ways. When a pass of a sweep
 leaves its set unfinished, the walker sweeps all sets again once the current
 sweep ends. A walk ends after a sweep in which every set was finished and

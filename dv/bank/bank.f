@@ -20,6 +20,7 @@ rtl/cache/sp_tag_pipe_decide.sv
 rtl/cache/sp_tag_pipe_snoop.sv
 rtl/cache/sp_tag_pipe_arb.sv
 rtl/cache/sp_tag_pipe_compare.sv
+rtl/cache/sp_tag_pipe_flush.sv
 rtl/cache/sp_tag_pipe.sv
 rtl/cache/sp_miss_tracker_entry.sv
 rtl/cache/sp_miss_tracker.sv
@@ -29,12 +30,14 @@ rtl/cache/sp_bank_victim.sv
 rtl/cache/sp_bank_rsp_queue.sv
 rtl/cache/sp_bank_gate.sv
 rtl/cache/sp_bank_walker.sv
+rtl/cache/sp_bank_flush.sv
 rtl/cache/sp_bank_errors.sv
 rtl/cache/sp_bank.sv
 
 // Checkers
 rtl/sva/sp_data_array_checker.sv
 rtl/sva/sp_bank_checker.sv
+rtl/sva/sp_bank_flush_checker.sv
 rtl/sva/sp_tag_pipe_checker.sv
 rtl/sva/sp_miss_tracker_checker.sv
 rtl/sva/sp_bank_engine_port_checker.sv

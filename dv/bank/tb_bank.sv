@@ -1218,6 +1218,7 @@ module tb_bank;
   endtask
 
   `include "bank_tests.svh"
+  `include "bank_flush_tests.svh"
 
   // ---------------------------------------------------------------------
   // Test selection
@@ -1250,6 +1251,7 @@ module tb_bank;
       "bank_lru":       test_lru();
       "bank_gate":      test_gate();
       "bank_snoops":    test_snoops();
+      "bank_flush":     test_flush();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
 

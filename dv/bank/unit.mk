@@ -22,9 +22,11 @@ bank_lru_RUN := full +TEST=bank_lru +SEED=1
 bank_gate_RUN := full +TEST=bank_gate +SEED=1
 bank_snoops_RUN := full +TEST=bank_snoops +SEED=1
 bank_misses_layout_RUN := layout +TEST=bank_misses +SEED=2
+bank_flush_RUN := full +TEST=bank_flush +SEED=1
 
 BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout \
 	bank_snoops
+BANK_TESTS += bank_flush
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build

@@ -401,6 +401,22 @@ module sp_tracker_formal
       .rsp_push_valid        (rsp_push_valid),
       .rsp_push_item         (rsp_push_item),
       .rsp_count             (rsp_count),
+      .flush_request         (1'b0),
+      .flush_addr            ('0),
+      .flush_clear           (1'b0),
+      .flush_issue           (),
+      .flush_visit_valid     (),
+      .flush_visit_done      (),
+      .walk_ways             ('0),
+      .disabled_ways         ('0),
+      .failed_ways           ('0),
+      .noted_valid           ('0),
+      .noted_set             ('0),
+      .group_sleep           ('0),
+      .fail_valid            (),
+      .fail_ways             (),
+      .fail_way              (),
+      .fail_set              (),
       .decide_err            (decide_err),
       .data_err              (data_err),
       .busy                  (pipe_busy)
@@ -548,7 +564,7 @@ module sp_tracker_formal
             ) == set_index(
                 compare_addr
             )) && (way_t'(w) != tracker_way[t]) && u_pipe.tag_raw[w][TAG_BITS] &&
-                !u_pipe.disabled_ways[w] && (u_pipe.tag_raw[w][TAG_BITS-1:0] == tag_of(
+                !u_pipe.disabled_ways[w] && !u_pipe.tag_double[w] && (u_pipe.tag_raw[w][TAG_BITS-1:0] == tag_of(
                 tracker_addr[t]
             ))) begin
           array_stray = 1'b1;

@@ -17,6 +17,7 @@ sp_ram_1r1w.sv
 sp_tag_pipe_array.sv
 sp_tag_pipe_arb.sv
 sp_tag_pipe_compare.sv
+sp_tag_pipe_flush.sv
 sp_tag_pipe_decide.sv
 sp_tag_pipe_snoop.sv
 sp_tag_pipe.sv

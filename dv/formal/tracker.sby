@@ -36,6 +36,7 @@ rtl/lib/sp_ram_1r1w.sv
 rtl/cache/sp_tag_pipe_array.sv
 rtl/cache/sp_tag_pipe_arb.sv
 rtl/cache/sp_tag_pipe_compare.sv
+rtl/cache/sp_tag_pipe_flush.sv
 rtl/cache/sp_tag_pipe_decide.sv
 rtl/cache/sp_tag_pipe_snoop.sv
 rtl/cache/sp_tag_pipe.sv

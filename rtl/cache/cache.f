@@ -13,6 +13,7 @@ rtl/cache/sp_bank_rsp_queue.sv
 rtl/cache/sp_bank_snoop.sv
 rtl/cache/sp_bank_victim.sv
 rtl/cache/sp_bank_walker.sv
+rtl/cache/sp_bank_flush.sv
 rtl/cache/sp_cache_agent.sv
 rtl/cache/sp_core_credit.sv
 rtl/cache/sp_core_port.sv
@@ -31,12 +32,14 @@ rtl/cache/sp_tag_pipe.sv
 rtl/cache/sp_tag_pipe_arb.sv
 rtl/cache/sp_tag_pipe_array.sv
 rtl/cache/sp_tag_pipe_compare.sv
+rtl/cache/sp_tag_pipe_flush.sv
 rtl/cache/sp_tag_pipe_decide.sv
 rtl/cache/sp_tag_pipe_snoop.sv
 rtl/cache/sp_victim_queue.sv
 rtl/cache/sp_wb_buffer.sv
 rtl/cache/sp_wb_window.sv
 rtl/sva/sp_bank_checker.sv
+rtl/sva/sp_bank_flush_checker.sv
 rtl/sva/sp_bank_engine_port_checker.sv
 rtl/sva/sp_bank_rsp_queue_checker.sv
 rtl/sva/sp_bank_snoop_checker.sv

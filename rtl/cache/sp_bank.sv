@@ -46,9 +46,10 @@ module sp_bank
   logic sleep;
   logic wake;
   logic busy;
+  logic flush_wake;
 
   assign wake = (|req.wake) || (|req.valid) || (|req.fill_ack_valid) || home_rsp.valid ||
-      engine.done_valid || wb.done_valid || snoop_in.valid;
+      engine.done_valid || wb.done_valid || snoop_in.valid || flush_wake;
 
   sp_bank_gate u_gate (
       .clk        (clk),
@@ -76,6 +77,57 @@ module sp_bank
       .walk_valid(walk_valid),
       .walk_set  (walk_set),
       .init_done (init_done)
+  );
+
+  // ---------------------------------------------------------------------
+  // Flush walker
+
+  logic                  flush_request;
+  line_addr_t            flush_addr;
+  logic                  flush_clear;
+  logic                  flush_issue;
+  logic                  flush_visit_valid;
+  logic                  flush_visit_done;
+  way_mask_t             walk_ways;
+  way_mask_t             disabled_ways;
+  way_mask_t             failed_ways;
+  logic       [WAYS-1:0] noted_valid;
+  set_t       [WAYS-1:0] noted_set;
+  logic                  fail_valid;
+  way_mask_t             fail_ways;
+  way_t                  fail_way;
+  set_t                  fail_set;
+  logic                  victim_busy;
+
+  sp_bank_flush #(
+      .SIZE(SIZE),
+      .BANK(BANK)
+  ) u_flush (
+      .clk          (gated_clk),
+      .rst          (rst),
+      .enable       (init_done),
+      .group_enable (cfg.way_group_enable),
+      .flush_req    (flush_req),
+      .flush_groups (flush_groups),
+      .group_sleep  (group_sleep),
+      .flush_busy   (flush_busy),
+      .wake         (flush_wake),
+      .fail_valid   (fail_valid),
+      .fail_ways    (fail_ways),
+      .fail_way     (fail_way),
+      .fail_set     (fail_set),
+      .pass_request (flush_request),
+      .pass_addr    (flush_addr),
+      .pass_clear   (flush_clear),
+      .pass_issue   (flush_issue),
+      .visit_valid  (flush_visit_valid),
+      .visit_done   (flush_visit_done),
+      .victim_busy  (victim_busy),
+      .walk_ways    (walk_ways),
+      .disabled_ways(disabled_ways),
+      .failed_ways  (failed_ways),
+      .noted_valid  (noted_valid),
+      .noted_set    (noted_set)
   );
 
   // ---------------------------------------------------------------------
@@ -313,7 +365,6 @@ module sp_bank
   line_data_t       engine_victim_data;
   logic       [1:0] victim_hold_valid;
   line_addr_t [1:0] victim_hold_addr;
-  logic             victim_busy;
 
   sp_bank_engine_port u_engine_port (
       .clk              (gated_clk),
@@ -600,6 +651,22 @@ module sp_bank
       .rsp_push_valid        (rsp_push_valid),
       .rsp_push_item         (rsp_push_item),
       .rsp_count             (rsp_count),
+      .flush_request         (flush_request),
+      .flush_addr            (flush_addr),
+      .flush_clear           (flush_clear),
+      .flush_issue           (flush_issue),
+      .flush_visit_valid     (flush_visit_valid),
+      .flush_visit_done      (flush_visit_done),
+      .walk_ways             (walk_ways),
+      .disabled_ways         (disabled_ways),
+      .failed_ways           (failed_ways),
+      .noted_valid           (noted_valid),
+      .noted_set             (noted_set),
+      .group_sleep           (group_sleep),
+      .fail_valid            (fail_valid),
+      .fail_ways             (fail_ways),
+      .fail_way              (fail_way),
+      .fail_set              (fail_set),
       .decide_err            (decide_err),
       .data_err              (data_err),
       .busy                  (pipe_busy)
@@ -649,14 +716,9 @@ module sp_bank
 
   assign pass_end_any = pass_end_valid;
 
-  // Way shutdown, with no walker yet
-  logic unused_flush;
-
-  assign unused_flush = ^{flush_req, flush_groups, group_sleep};
-  assign flush_busy = 1'b0;
   assign idle = !busy && !flush_busy;
 
-  assign busy = !init_done || input_busy || (|queue_valid) || tracker_slice_busy ||
+  assign busy = flush_busy || !init_done || input_busy || (|queue_valid) || tracker_slice_busy ||
       engine_busy || victim_busy || pipe_busy || (rsp_count != '0) || errors_busy ||
       clean_victim_valid || snoop_busy;
 

@@ -56,15 +56,16 @@ package sp_bank_pkg;
   localparam int DIR_WORD_BITS = DIR_BITS + DIR_CHECK_BITS;
 
   // Pipeline passes
-  typedef enum logic [2:0] {
-    PASS_NONE    = 3'd0,
-    PASS_LOOKUP  = 3'd1,
-    PASS_INSTALL = 3'd2,
-    PASS_RETIRE  = 3'd3,
-    PASS_REPLY   = 3'd4,
-    PASS_SCRUB   = 3'd5,
-    PASS_SNOOP   = 3'd6,
-    PASS_FINISH  = 3'd7
+  typedef enum logic [3:0] {
+    PASS_NONE    = 4'd0,
+    PASS_LOOKUP  = 4'd1,
+    PASS_INSTALL = 4'd2,
+    PASS_RETIRE  = 4'd3,
+    PASS_REPLY   = 4'd4,
+    PASS_SCRUB   = 4'd5,
+    PASS_SNOOP   = 4'd6,
+    PASS_FINISH  = 4'd7,
+    PASS_FLUSH   = 4'd8
   } pass_e;
 
   // Core request as held in the bank

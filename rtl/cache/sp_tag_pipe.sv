@@ -161,6 +161,24 @@ module sp_tag_pipe
     output rsp_item_t                                 rsp_push_item,
     input  logic      [$clog2(RSP_QUEUE_DEPTH+1)-1:0] rsp_count,
 
+    // Flush walker
+    input  logic                  flush_request,
+    input  line_addr_t            flush_addr,
+    input  logic                  flush_clear,
+    output logic                  flush_issue,
+    output logic                  flush_visit_valid,
+    output logic                  flush_visit_done,
+    input  way_mask_t             walk_ways,
+    input  way_mask_t             disabled_ways,
+    input  way_mask_t             failed_ways,
+    input  logic      [WAYS-1:0]  noted_valid,
+    input  set_t      [WAYS-1:0]  noted_set,
+    input  logic [WAY_GROUPS-1:0] group_sleep,
+    output logic                  fail_valid,
+    output way_mask_t             fail_ways,
+    output way_t                  fail_way,
+    output set_t                  fail_set,
+
     output err_report_t decide_err,
     output err_report_t data_err,
     output logic        busy
@@ -198,13 +216,12 @@ module sp_tag_pipe
   data_stage_t stage_e1;
   data_stage_t stage_e2;
 
-  // Scrub request and ways taken out of service
+  // Scrub request
   logic        scrub_valid;
   line_addr_t  scrub_addr;
   way_t        scrub_way;
   tag_word_t   scrub_word;
   logic        scrub_take;
-  way_mask_t   disabled_ways;
 
   // ---------------------------------------------------------------------
   // Arbitration
@@ -246,6 +263,10 @@ module sp_tag_pipe
       .queue_oldest     (queue_oldest),
       .queue_issue_valid(queue_issue_valid),
       .queue_issue_index(queue_issue_index),
+      .flush_request    (flush_request),
+      .flush_addr       (flush_addr),
+      .flush_clear      (flush_clear),
+      .flush_issue      (flush_issue),
       .head_valid       (head_valid),
       .head             (head),
       .head_pop         (head_pop),
@@ -320,6 +341,9 @@ module sp_tag_pipe
           tag_write_mask[op_r.way] = 1'b1;
           tag_write_word = op_r.scrub_word;
         end
+        PASS_FLUSH: begin
+          tag_write_mask = op_r.tag_write ? walk_ways : '0;
+        end
         default: begin
         end
       endcase
@@ -331,8 +355,10 @@ module sp_tag_pipe
   ) u_array (
       .clk             (clk),
       .sleep           (sleep),
+      .group_sleep     (group_sleep),
       .read_valid      (op_r.valid && ((op_r.kind == PASS_LOOKUP) || (op_r.kind == PASS_INSTALL) ||
-                                       (op_r.kind == PASS_SNOOP) || (op_r.kind == PASS_FINISH))),
+                                       (op_r.kind == PASS_SNOOP) || (op_r.kind == PASS_FINISH) ||
+                                       (op_r.kind == PASS_FLUSH))),
       .read_set        (set_index(op_r.addr)),
       .tag_write_mask  (tag_write_mask),
       .tag_write_set   (tag_write_set),
@@ -356,6 +382,9 @@ module sp_tag_pipe
   // ---------------------------------------------------------------------
   // Compare stage
 
+  way_mask_t way_valid;
+  way_mask_t way_pending;
+
   sp_tag_pipe_compare #(
       .SIZE(SIZE),
       .BANK(BANK)
@@ -363,6 +392,7 @@ module sp_tag_pipe
       .op_c                (op_c),
       .group_enable        (cfg.way_group_enable),
       .disabled_ways       (disabled_ways),
+      .failed_ways         (failed_ways),
       .tag_raw             (tag_raw),
       .tag_corrected       (tag_corrected),
       .tag_single          (tag_single),
@@ -383,7 +413,9 @@ module sp_tag_pipe
       .worker_way          (worker_way),
       .queue_valid         (queue_valid),
       .queue_req           (queue_req),
-      .look_c              (look_c)
+      .look_c              (look_c),
+      .way_valid           (way_valid),
+      .way_pending         (way_pending)
   );
 
   always_ff @(posedge clk) begin
@@ -394,6 +426,7 @@ module sp_tag_pipe
   // Decide stage
 
   logic           rsp_slot;
+  logic           flush_tracker_hold;
   logic           writeback_match;
   logic           tracker_free;
   tracker_index_t tracker_free_index;
@@ -503,7 +536,7 @@ module sp_tag_pipe
       .writeback_match   (writeback_match),
       .snoop_line        (snoop_line),
       .rsp_slot          (rsp_slot),
-      .tracker_free      (tracker_free),
+      .tracker_free      (tracker_free && !flush_tracker_hold),
       .tracker_free_index(tracker_free_index),
       .tracker_busy      (tracker_busy),
       .served            (served),
@@ -606,13 +639,89 @@ module sp_tag_pipe
       .report_kind       (snoop_report_kind)
   );
 
+  // Flush walker passes
+  logic           is_flush;
+  logic           flush_visit_done_set;
+  logic           flush_alloc_valid;
+  tracker_alloc_t flush_alloc;
+  logic           flush_dir_clear;
+  way_t           flush_dir_way;
+  logic           flush_report_valid;
+  line_addr_t     flush_report_addr;
+  err_report_t    flush_err;
+  logic           flush_fail_valid;
+  way_mask_t      flush_fail_ways;
+  way_t           flush_fail_way;
+
+  assign is_flush = op_d.valid && (op_d.kind == PASS_FLUSH);
+
+  sp_tag_pipe_flush #(
+      .SIZE   (SIZE),
+      .BANK   (BANK),
+      .RING_EN(RING_EN)
+  ) u_flush (
+      .clk               (clk),
+      .rst               (rst),
+      .compare_valid     (op_c.valid && (op_c.kind == PASS_FLUSH) && !op_c.tag_write),
+      .compare_addr      (op_c.addr),
+      .walk_ways         (walk_ways),
+      .disabled_ways     (disabled_ways),
+      .failed_ways       (failed_ways),
+      .noted_valid       (noted_valid),
+      .noted_set         (noted_set),
+      .valid_ways        (way_valid),
+      .pending_ways      (way_pending),
+      .tag_raw           (tag_raw),
+      .tag_corrected     (tag_corrected),
+      .tag_double        (tag_double),
+      .dir_corrected     (dir_corrected),
+      .dir_double        (dir_double),
+      .decide_valid      (is_flush && !op_d.tag_write),
+      .tracker_busy      (tracker_busy),
+      .visit_done        (flush_visit_done_set),
+      .tracker_hold      (flush_tracker_hold),
+      .alloc_valid       (flush_alloc_valid),
+      .alloc             (flush_alloc),
+      .dir_clear         (flush_dir_clear),
+      .dir_way           (flush_dir_way),
+      .clean_report_valid(flush_report_valid),
+      .clean_report_addr (flush_report_addr),
+      .report            (flush_err),
+      .fail_valid        (flush_fail_valid),
+      .fail_ways         (flush_fail_ways),
+      .fail_way          (flush_fail_way)
+  );
+
+  assign flush_visit_valid = is_flush;
+  assign flush_visit_done  = op_d.tag_write || flush_visit_done_set;
+
+  // The lowest failed way is the one whose address was reported
+  way_t ue_lowest;
+
+  always_comb begin
+    ue_lowest = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (look_d.tag_ue[w]) begin
+        ue_lowest = way_t'(w);
+      end
+    end
+  end
+
+  // A failed tag takes its way out of allocation and starts a walk of it
+  assign fail_valid = (is_lookup && (|decide_disable)) || (is_snoop && (|snoop_disable)) ||
+      flush_fail_valid;
+  assign fail_ways = flush_fail_valid ? flush_fail_ways : (decide_disable | snoop_disable);
+  assign fail_way = flush_fail_valid ? flush_fail_way : ue_lowest;
+  assign fail_set = set_index(op_d.addr);
+
   assign snoop_decide_valid     = is_snoop;
   assign snoop_decide_index     = op_d.snoop_index;
   assign snoop_decide_finish    = is_finish;
   assign snoop_way              = look_d.hit_way;
 
-  assign alloc_valid            = request_alloc_valid || snoop_alloc_valid;
-  assign alloc                  = snoop_alloc_valid ? snoop_alloc : request_alloc;
+  assign alloc_valid            = request_alloc_valid || snoop_alloc_valid || flush_alloc_valid;
+  assign alloc                  = snoop_alloc_valid ? snoop_alloc :
+                                  flush_alloc_valid ? flush_alloc : request_alloc;
   assign alloc_index            = tracker_free_index;
   assign merge_core             = op_d.req.core;
   assign merge_txn              = op_d.req.txn;
@@ -647,8 +756,8 @@ module sp_tag_pipe
   // Held fill data leaves its input once the install pass has used it
   assign home_consume           = stage_e2.valid && stage_e2.from_home;
   assign done_consume           = stage_e2.valid && stage_e2.from_engine;
-  assign clean_report_valid     = is_retire && op_d.victim_report;
-  assign clean_report_addr      = op_d.addr;
+  assign clean_report_valid     = (is_retire && op_d.victim_report) || flush_report_valid;
+  assign clean_report_addr      = flush_report_valid ? flush_report_addr : op_d.addr;
 
   // Directory writes merge into the group word read by the same pass, which
   // also rewrites any corrected words of that group
@@ -674,6 +783,16 @@ module sp_tag_pipe
       // Readers can still merge while the install pass is in flight
       dir_write_words[op_d.way] = install_dir[op_d.tracker];
       dir_write_groups[op_d.way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
+    end else if (is_flush && op_d.tag_write) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (walk_ways[w]) begin
+          dir_write_words[w] = '0;
+          dir_write_groups[w/WAY_GROUP_WAYS] = 1'b1;
+        end
+      end
+    end else if (is_flush && flush_dir_clear) begin
+      dir_write_words[flush_dir_way] = '0;
+      dir_write_groups[flush_dir_way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
     end else if (is_snoop || is_finish) begin
       for (int w = 0; w < WAYS; w++) begin
         if (is_snoop && look_d.dir_ce[w]) begin
@@ -702,7 +821,7 @@ module sp_tag_pipe
     data.request_way    = op_d.way;
     data.request_data   = '0;
     data.request_poison = '0;
-    data.group_sleep    = {WAY_GROUPS{sleep}};
+    data.group_sleep    = {WAY_GROUPS{sleep}} | group_sleep;
     data.shutdown       = 1'b0;
 
     stage_d             = '0;
@@ -894,6 +1013,10 @@ module sp_tag_pipe
       decide_err.addr  = look_d.dir_ce_addr;
     end
 
+    if (flush_err.valid) begin
+      decide_err = flush_err;
+    end
+
     data_err      = '0;
     data_err.addr = stage_e2.addr;
     if (stage_e2.valid && stage_e2.read && data.read_uncorrected) begin
@@ -907,15 +1030,13 @@ module sp_tag_pipe
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      scrub_valid   <= 1'b0;
-      disabled_ways <= '0;
+      scrub_valid <= 1'b0;
     end else begin
       if (scrub_take) begin
         scrub_valid <= 1'b0;
       end else if (((is_lookup && decide_scrub) || (is_snoop && snoop_scrub)) && !scrub_valid) begin
         scrub_valid <= 1'b1;
       end
-      disabled_ways <= disabled_ways | decide_disable | snoop_disable;
     end
   end
 

@@ -54,6 +54,12 @@ module sp_tag_pipe_arb
     output logic                        queue_issue_valid,
     output cq_index_t                   queue_issue_index,
 
+    // Flush walker passes
+    input  logic       flush_request,
+    input  line_addr_t flush_addr,
+    input  logic       flush_clear,
+    output logic       flush_issue,
+
     // New requests and hints
     input  logic       [NUM_CORES-1:0] head_valid,
     input  core_req_t  [NUM_CORES-1:0] head,
@@ -152,14 +158,34 @@ module sp_tag_pipe_arb
   logic                          take_queue;
   logic                          take_new;
   logic                          take_hint;
+  logic                          take_flush;
 
   assign take_tracker = !scrub_ok && (|tracker_ok);
   assign take_finish = !scrub_ok && !(|tracker_ok) && finish_ok;
   assign take_snoop = !scrub_ok && !(|tracker_ok) && !finish_ok && (|snoop_ok);
   assign ahead_of_queue = scrub_ok || (|tracker_ok) || finish_ok || (|snoop_ok);
   assign take_queue = !ahead_of_queue && (|queue_eligible);
-  assign take_new = !ahead_of_queue && !(|queue_eligible) && (|new_ok);
-  assign take_hint = !ahead_of_queue && !(|queue_eligible) && !(|new_ok) && (|hint_ok);
+  assign take_new = !ahead_of_queue && !(|queue_eligible) && !take_flush && (|new_ok);
+  assign take_hint = !ahead_of_queue && !(|queue_eligible) && !take_flush && !(|new_ok) &&
+      (|hint_ok);
+
+  // The walker and new requests take turns when both wait
+  logic flush_ok;
+  logic flush_turn;
+
+  assign flush_ok = flush_request && !walk_valid && !set_hazard(flush_addr, op_r, op_c);
+  assign take_flush = !ahead_of_queue && !(|queue_eligible) && flush_ok &&
+      (flush_turn || !((|new_ok) || (|hint_ok)));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      flush_turn <= 1'b0;
+    end else if (take_flush) begin
+      flush_turn <= 1'b0;
+    end else if (flush_ok && !ahead_of_queue && !(|queue_eligible)) begin
+      flush_turn <= 1'b1;
+    end
+  end
 
   sp_rr_arb #(
       .N(SNOOP_ENTRIES)
@@ -215,6 +241,7 @@ module sp_tag_pipe_arb
     finish_issue      = 1'b0;
     snoop_issue_valid = 1'b0;
     snoop_issue_index = '0;
+    flush_issue       = take_flush;
 
     if (scrub_ok) begin
       scrub_take      = 1'b1;
@@ -266,6 +293,13 @@ module sp_tag_pipe_arb
         queue_issue_valid = 1'b1;
         queue_issue_index = cq_index_t'(e);
       end
+    end
+
+    if (take_flush) begin
+      op_a.valid     = 1'b1;
+      op_a.kind      = PASS_FLUSH;
+      op_a.addr      = flush_addr;
+      op_a.tag_write = flush_clear;
     end
 
     for (int c = 0; c < NUM_CORES; c++) begin

@@ -11,6 +11,7 @@ module sp_tag_pipe_array
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic sleep,
+    input logic [WAY_GROUPS-1:0] group_sleep,
 
     // Read of one set, tag and directory together
     input logic read_valid,
@@ -61,12 +62,12 @@ module sp_tag_pipe_array
         .WIDTH(TAG_WORD_BITS)
     ) u_tag (
         .clk     (clk),
-        .en      (read_valid || tag_write_mask[w]),
+        .en      ((read_valid && !group_sleep[w/WAY_GROUP_WAYS]) || tag_write_mask[w]),
         .we      (tag_write_mask[w]),
         .addr    (tag_write_mask[w] ? tag_write_set[SET_BITS-1:0] : read_set[SET_BITS-1:0]),
         .wdata   (tag_write_word[TAG_WORD_BITS-1:0]),
         .rdata   (rdata),
-        .sleep   (sleep),
+        .sleep   (sleep || group_sleep[w/WAY_GROUP_WAYS]),
         .shutdown(1'b0)
     );
 
@@ -125,13 +126,13 @@ module sp_tag_pipe_array
         .WIDTH(GROUP_WORD_BITS)
     ) u_dir (
         .clk     (clk),
-        .ren     (read_valid),
+        .ren     (read_valid && !group_sleep[g]),
         .raddr   (read_set[SET_BITS-1:0]),
         .rdata   (rdata),
         .wen     (dir_write_groups[g]),
         .waddr   (dir_write_set[SET_BITS-1:0]),
         .wdata   (wdata),
-        .sleep   (sleep),
+        .sleep   (sleep || group_sleep[g]),
         .shutdown(1'b0)
     );
   end

@@ -14,6 +14,7 @@ module sp_tag_pipe_compare
 
     input logic      [WAY_GROUPS-1:0] group_enable,
     input way_mask_t                  disabled_ways,
+    input way_mask_t                  failed_ways,
 
     // Words read from the arrays
     input tag_word_t [WAYS-1:0] tag_raw,
@@ -39,7 +40,11 @@ module sp_tag_pipe_compare
     input cq_mask_t                              queue_valid,
     input core_req_t     [       CQ_ENTRIES-1:0] queue_req,
 
-    output look_t look_c
+    output look_t look_c,
+
+    // Ways of the set for a flush pass
+    output way_mask_t way_valid,
+    output way_mask_t way_pending
 );
 
   localparam int SET_BITS = cfg_set_bits(SIZE);
@@ -107,15 +112,18 @@ module sp_tag_pipe_compare
     // A snoop invalidates a line by clearing its directory word, so a tag
     // whose word reads I holds nothing. A word that cannot be read keeps its line.
     for (int w = 0; w < WAYS; w++) begin
-      valid_ways[w] = tag_raw[w][TAG_BITS] && !disabled_ways[w] &&
+      valid_ways[w] = tag_raw[w][TAG_BITS] && !disabled_ways[w] && !tag_double[w] &&
           ((dir_corrected[w].state != STATE_I) || dir_double[w]);
       match_ways[w] = valid_ways[w] && (tag_raw[w][TAG_BITS-1:0] == tag_of(op_c.addr));
     end
 
-    eligible_ways = enabled_ways & ~disabled_ways & ~pending_ways;
+    eligible_ways = enabled_ways & ~disabled_ways & ~failed_ways & ~pending_ways;
     free_ways     = eligible_ways & ~valid_ways;
     dir_checked   = valid_ways & ~pending_ways;
   end
+
+  assign way_valid   = valid_ways;
+  assign way_pending = pending_ways;
 
   always_comb begin
     way_mask_t tag_ce_ways;
@@ -138,7 +146,7 @@ module sp_tag_pipe_compare
       look_c.hit = |match_ways;
       look_c.hit_way = lowest_way(match_ways);
 
-      look_c.tag_ue = tag_double & ~disabled_ways;
+      look_c.tag_ue = tag_double & ~disabled_ways & ~failed_ways;
       look_c.tag_ue_addr =
           line_of(tag_raw[lowest_way(look_c.tag_ue)][TAG_BITS-1:0], set_index(op_c.addr));
       look_c.tag_ce = |tag_ce_ways;

@@ -47,6 +47,8 @@ module sp_bank_checker
     input core_req_t      [       CQ_ENTRIES-1:0]      queue_req,
     input tracker_mask_t                               tracker_busy,
     input line_addr_t     [TRACKERS_PER_BANK-1:0]      tracker_addr,
+    input tracker_mask_t                               tracker_victim_valid,
+    input line_addr_t     [TRACKERS_PER_BANK-1:0]      tracker_victim_addr,
     input logic           [  FULL_WB_ENTRIES-1:0]      wb_entry_valid,
     input line_addr_t     [  FULL_WB_ENTRIES-1:0]      wb_entry_addr,
     input logic           [                  1:0]      victim_hold_valid,
@@ -117,7 +119,9 @@ module sp_bank_checker
     report_tracked  = 1'b0;
     victim0_tracked = 1'b0;
     for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
-      if (tracker_busy[t] && (tracker_addr[t] == clean_victim_addr)) begin
+      // A tracker that only evicts its own line requests nothing
+      if (tracker_busy[t] && (tracker_addr[t] == clean_victim_addr) &&
+          !(tracker_victim_valid[t] && (tracker_victim_addr[t] == tracker_addr[t]))) begin
         report_tracked = 1'b1;
       end
       if (tracker_busy[t] && (tracker_addr[t] == home_req_hdr.victim0.addr)) begin
@@ -207,6 +211,8 @@ bind sp_bank sp_bank_checker u_sp_bank_checker (
     .queue_req         (queue_req),
     .tracker_busy      (tracker_busy),
     .tracker_addr      (tracker_addr),
+    .tracker_victim_valid(tracker_victim_valid),
+    .tracker_victim_addr(tracker_victim_addr),
     .wb_entry_valid    (wb.entry_valid),
     .wb_entry_addr     (wb.entry_addr),
     .victim_hold_valid (victim_hold_valid),
