@@ -3,17 +3,19 @@
 // flush_busy rises in the cycle after every flush_req and after a falling group_sleep bit
 logic                  flush_req_seen;
 logic [WAY_GROUPS-1:0] group_sleep_seen;
+logic                  group_woke;
 int                    snoops_met;
 
 always @(posedge clk) begin
   if (rst) begin
     flush_req_seen   <= 1'b0;
     group_sleep_seen <= '0;
+    group_woke       <= 1'b0;
   end else begin
     if (flush_req_seen && !flush_busy) begin
       fail("flush_busy low in the cycle after flush_req");
     end
-    if (((group_sleep_seen & ~group_sleep) != '0) && !flush_busy) begin
+    if (group_woke && !flush_busy) begin
       fail("flush_busy low in the cycle after a group woke");
     end
     if (flush_req && flush_busy) begin
@@ -24,6 +26,7 @@ always @(posedge clk) begin
     end
     flush_req_seen   <= flush_req;
     group_sleep_seen <= group_sleep;
+    group_woke       <= (group_sleep_seen & ~group_sleep) != '0;
   end
 end
 
@@ -44,23 +47,30 @@ task automatic pulse_flush(logic [WAY_GROUPS-1:0] groups);
   flush_groups <= '0;
 endtask
 
-// Wait for the walk, sending snoops to the pool now and then when asked
+// Wait for the walk, sending snoops to the pool now and then when asked, and
+// to a line that a walker's tracker holds whenever there is one
 task automatic wait_flush(int limit, bit snoop);
   longint start;
   start = cycle;
-  @(posedge clk);
+  repeat (2) @(posedge clk);
   while (flush_busy) begin
+    if (snoop && (snoops_out < 6)) begin
+      for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+        line_addr_t held;
+        held = u_bank.trackers[t].addr;
+        if (u_bank.trackers[t].busy && (u_bank.trackers[t].home == HOME_NONE) &&
+            (u_bank.trackers[t].victim != VICTIM_NONE) && !snoop_line_out.exists(held) &&
+            chance(50)) begin
+          snoops_met++;
+          send_snoop(held, chance(50), int'(cycle % 256));
+          break;
+        end
+      end
+    end
     if (snoop && chance(5) && (snoops_out < 6)) begin
       line_addr_t line;
       line = pool[between(0, pool.size() - 1)];
       if (!snoop_line_out.exists(line)) begin
-        for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
-          if (u_bank.trackers[t].busy && (u_bank.trackers[t].addr == line) &&
-              (u_bank.trackers[t].home == HOME_NONE) &&
-              (u_bank.trackers[t].victim != VICTIM_NONE)) begin
-            snoops_met++;
-          end
-        end
         send_snoop(line, chance(50), int'(cycle % 256));
       end
     end
@@ -255,7 +265,7 @@ task automatic test_flush();
   single_request(0, CORE_EVICT_CLEAN, lost, 1'b0);
   repeat (10) @(posedge clk);
   count_busy_lines(200, 8, way_mask_t'(1) << WAY_GROUP_WAYS, dirty, shared);
-  require(dirty + shared == 8, "every line of the failing way in a core or modified");
+  require(shared == 8, "every line of the failing way held by a core");
 
   cfg.way_group_enable   = 4'b1011;
   expect_err[ERR_TAG_UE] = 1'b1;
