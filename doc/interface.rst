@@ -108,7 +108,7 @@ Per-core signals are packed arrays indexed by core.
    * - Power
      - ``power_req_valid``, ``power_req_on``, ``power_accept``,
        ``power_deny``
-     - Power
+     - Power manager
    * - Interrupt
      - ``irq``
      - Registers
@@ -141,3 +141,5 @@ clock gate open and is low in normal operation.
 .. include:: interface/io_port.rst
 
 .. include:: interface/registers.rst
+
+.. include:: interface/power.rst

@@ -410,9 +410,13 @@ Cache off takes three steps, in this order:
    step 1 are dropped. The core sends the ones it still wants again after
    ``core_active`` rises.
 
-The ``quiesce`` input of ``sp_core_ports`` starts step 1. It is held low at
-``sp_node`` until the power manager is built, so the cache-off sequence cannot
-yet be reached from the node's ports.
+The power manager drives the ``quiesce`` input of ``sp_core_ports`` to start
+step 1 and reads ``quiesced``, which is high while quiesce holds, no request
+is offered to a bank, every return buffer is empty and no snoop sent to a
+core waits for its answer or data. It drops ``core_enable`` to end step 3, and
+``core_active`` falls at the end of that cycle, one cycle before the cache
+domain enters reset. ``core_active`` rises again only when ``core_enable`` is
+high, the cache domain is out of reset and every bank has set ``init_done``.
 
 Protocol errors
 ---------------
@@ -444,6 +448,12 @@ types.
    * - ``quiesce``
      - logic
      - in
+   * - ``core_enable``
+     - logic, low to drop ``core_active``
+     - in
+   * - ``quiesced``
+     - logic
+     - out
    * - ``core_*``
      - as ``sp_node``
      - as ``sp_node``

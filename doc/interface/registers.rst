@@ -5,7 +5,8 @@ The register block (``sp_regs``) sits in the always-on domain and is reset by
 ``rst`` alone, so it keeps its contents while the cache domain is held in
 reset. It holds the run-time settings that the banks and the home agent read,
 the identification and status registers, the error counters and logs, the
-interrupt and the power controls. Software reaches it through the APB port of
+interrupt, and it passes the power registers through to the power manager.
+Software reaches it through the APB port of
 ``sp_node``. The C header ``include/sp_node_regs.h`` gives every offset, field
 position, field mask and reset value below under the prefix ``SP_NODE_``.
 
@@ -15,7 +16,10 @@ APB port
 The port is an APB3 completer with a 12-bit address and 32-bit data. Every
 transfer has exactly one wait state, so it takes three cycles: the setup
 cycle, a first access cycle with ``apb_pready`` low and a second access cycle
-with ``apb_pready`` high.
+with ``apb_pready`` high. The one exception is a write to ``WAY_ENABLE`` or
+``POWER_CTRL`` while a power sequence is running, which waits until the
+sequence ends, as the Power manager section sets out. Its last access cycle
+then follows the cycle in which the write is applied.
 
 .. list-table::
    :header-rows: 1
@@ -112,17 +116,17 @@ Register map
      - ``POWER_STATUS``
      - RO
      - 0x0000_00F0
-     - Cache power state
+     - Cache power state and sequence step
    * - 0x030
      - ``IRQ_STATUS``
      - W1C
      - 0x0000_0000
-     - Uncorrected error seen, per category
+     - Uncorrected error seen, per category, and power event
    * - 0x034
      - ``IRQ_ENABLE``
      - RW
      - 0x0000_0000
-     - Interrupt enable, per category
+     - Interrupt enable, per bit of ``IRQ_STATUS``
    * - 0x040
      - ``UE_LOG``
      - W1C, RO
@@ -243,9 +247,9 @@ Settings
 
 Each field drives one member of ``cfg_t`` and its reset value is the member's
 value in ``CFG_DEFAULT``. A new value acts from the cycle after the write.
-``GATE_IDLE`` and ``SLEEP_IDLE`` apply to every bank. The miss tracker, home
-tracker and coherence engine entries are clocked only in cycles that change
-them, so they have no idle count.
+``GATE_IDLE`` and ``SLEEP_IDLE`` apply to every bank, ``ENTRY_IDLE`` to every
+miss tracker, home tracker and coherence engine entry, and ``RING_IDLE`` to
+the ring stop. The Power manager section lists the gates.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +276,18 @@ them, so they have no idle count.
      - 8
      - Idle cycles before a bank clock gate closes (``cfg.gate_idle``)
    * - ``GATE``
+     - 11:8
+     - ``ENTRY_IDLE``
+     - 0
+     - Idle cycles before a tracker or engine entry gate closes
+       (``cfg.entry_idle``)
+   * - ``GATE``
+     - 15:12
+     - ``RING_IDLE``
+     - 0
+     - Idle cycles before the ring stop's datapath gate closes
+       (``cfg.ring_idle``)
+   * - ``GATE``
      - 27:16
      - ``SLEEP_IDLE``
      - 256
@@ -292,13 +308,13 @@ Power
      - 3:0
      - ``GROUP``
      - 0xF
-     - Bit ``g`` opens ways 4g to 4g+3 of every bank for allocation
-       (``cfg.way_group_enable``)
+     - Bit ``g`` keeps ways 4g to 4g+3 of every bank powered and open for
+       allocation
    * - ``POWER_CTRL``
      - 0
      - ``CACHE_OFF``
      - 0
-     - Software request to turn the cache off
+     - The cache is to be off. Also set and cleared by accepted SoC requests
    * - ``POWER_CTRL``
      - 1
      - ``HOLD_ON``
@@ -314,61 +330,25 @@ Power
      - 2
      - ``BUSY``
      - 0
-     - A way shutdown or a cache transition is running
+     - A way shutdown, group wake or cache transition is running
    * - ``POWER_STATUS``
      - 7:4
      - ``GROUP_ACTIVE``
      - 0xF
-     - Way groups in use
+     - Way groups whose RAMs are awake
+   * - ``POWER_STATUS``
+     - 11:8
+     - ``STEP``
+     - 0
+     - Step of the running sequence, 0 when none runs
 
-A write of 0 to ``WAY_ENABLE.GROUP`` is ignored, so at least one group always
-stays open for allocation. A cleared bit stops allocation into its group in
-every bank from the cycle after the write, and a set bit opens it again.
-Lines already held in a closed group stay valid and keep hitting.
-
-What acts today
-~~~~~~~~~~~~~~~
-
-The power manager's sequences are not built yet. The registers are in the
-map, and the following is what they do in this release:
-
-- ``WAY_ENABLE`` acts on allocation as described above. The group is not
-  flushed and its RAMs do not sleep.
-- ``POWER_CTRL`` can be written and read back, but neither field has an
-  effect.
-- ``POWER_STATUS`` reads ``CACHE_STATE`` = 0 and ``BUSY`` = 0, and
-  ``GROUP_ACTIVE`` reads the value of ``WAY_ENABLE.GROUP``.
-- The SoC handshake answers as the table below gives, without the shared
-  arbiter between SoC requests and ``POWER_CTRL`` writes, because no request
-  can change the cache state yet.
-
-Not built: the flush walker and way shutdown with the group's RAMs put to
-sleep, the cache-off and cache-on sequences (core port quiesce, cache domain
-reset held by the power manager, RAM shutdown, the snoop responder and the tag
-walk on the way back on), the hold check, and the arbiter that orders a SoC
-request against a power register write in the same cycle.
-
-SoC handshake
-~~~~~~~~~~~~~
-
-The SoC power controller raises ``power_req_valid`` with ``power_req_on`` set
-to ask for the cache on, or clear to ask for it off, and holds both until the
-node answers. The node answers with a one-cycle pulse on ``power_accept`` or
-``power_deny`` in the cycle after it first sees the request. The controller
-must lower ``power_req_valid`` in the cycle after the answer, because a
-request that is still valid then counts as a new one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Request
-     - Answer in this release
-   * - On (``power_req_on`` = 1)
-     - ``power_accept``, because the cache is on
-   * - Off (``power_req_on`` = 0)
-     - ``power_deny``, because cache off is not built
-
-Both answers are low while ``rst`` is high.
+The power manager (``sp_power``) holds these registers and runs the
+sequences that their writes start. The Power manager section specifies the
+sequences, the SoC handshake and the arbiter that orders register writes
+against SoC requests. A write of 0 to ``WAY_ENABLE.GROUP`` is ignored, so at
+least one group always stays open for allocation. A cleared bit stops
+allocation into its group in every bank from the cycle after the write is
+applied, and the group is then flushed and put to sleep.
 
 Errors
 ------
@@ -495,7 +475,7 @@ Interrupt
 
 ``IRQ_STATUS`` bit ``c`` is set by every uncorrected report of category
 ``c``, and ``IRQ_ENABLE`` bit ``c`` enables it. Corrected errors raise no
-interrupt.
+interrupt. Bit 7 is set at the end of every power sequence.
 
 .. list-table::
    :header-rows: 1
@@ -516,6 +496,8 @@ interrupt.
      - protocol
    * - 6
      - I/O
+   * - 7
+     - power event (``POWER``)
 
 ``irq`` is a registered output. In every cycle outside reset it is high
 exactly when ``IRQ_STATUS & IRQ_ENABLE`` as read in that cycle is not zero,
@@ -538,7 +520,9 @@ the result:
   ``OVERFLOW`` while ``VALID`` stays set, in the cycle of a further report,
   leaves ``OVERFLOW`` set.
 
-The settings and power registers have no hardware updates.
+The settings registers and ``WAY_ENABLE`` have no hardware updates.
+``POWER_CTRL.CACHE_OFF`` is changed by accepted SoC requests, which the
+power manager's arbiter never grants in the cycle of a register write.
 
 Verification
 ------------
@@ -551,8 +535,10 @@ The tests read the register offsets from the C header and check every
 register's reset value and access type, PSLVERR on unmapped addresses, the
 first access after reset, reports from several sources in one cycle, each
 log's overflow, the same-cycle cases above, the counter limit, the interrupt
-raised and cleared, a reset in mid-traffic, random traffic on every offset,
-and the SoC handshake. ``make top_regs`` reaches the block through
+raised and cleared, a reset in mid-traffic and random traffic on every offset.
+In these tests a stand-in for the power manager applies every power register
+write at once. The power registers with the real power manager, and the SoC
+handshake, are checked by ``make power_unit``. ``make top_regs`` reaches the block through
 ``sp_node`` in the four-node ring build. It reads the identification and
 settings registers, writes a setting, checks PSLVERR, and follows an illegal
 core opcode into the protocol count, the log and the interrupt.

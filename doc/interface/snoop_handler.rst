@@ -44,7 +44,7 @@ its message until it is taken.
    * - ``sp_snoop_responder.cache_reset``, ``cache_ready``, ``cache_off``
      - in
      - The cache domain's reset, the banks' ``init_done``, and the power
-       manager's cache-off handover (tied low until the power manager exists)
+       manager's cache-off handover
    * - ``sp_snoop_handler.snoop_in``
      - in
      - Snoops from the responder
@@ -54,6 +54,10 @@ its message until it is taken.
    * - ``sp_snoop_handler.snoop_rsp``
      - out
      - Answers of every bank, one message register
+   * - ``sp_snoop_handler.idle``
+     - out
+     - No snoop is held by the handler or sent to a bank and not yet
+       answered, and no answer waits to leave
    * - ``sp_bank.snoop_in``, ``snoop_rsp``
      - in, out
      - A bank's snoops and answers
@@ -230,10 +234,11 @@ to the handler. The responder's own answer, if any, leaves ahead of the
 handler's answers. The responder sits in the always-on domain and takes
 nothing while ``rst`` is high.
 
-The same path serves cache off. The power manager raises ``cache_off`` only
-when no miss tracker is in flight or holds a snoop, the writeback buffer is
-empty and the handler is idle, and from then on the responder answers.
-``cache_off`` is tied low until the power manager is built.
+The same path serves cache off. The power manager raises ``cache_off`` once
+the flush has emptied the cache and the cores and no miss tracker is busy, and
+from then on the responder answers every new snoop. Snoops that the handler
+took earlier are answered by the handler, and the power manager resets the
+cache domain only after the handler reports ``idle``.
 
 A reset of the cache domain clears the handler, every snoop table and every
 answer queue, so the power manager must not reset it while any of them holds

@@ -1,0 +1,424 @@
+Power manager
+=============
+
+The power manager (``sp_power``) sits in the always-on domain and is reset by
+``rst`` alone. It owns the ``WAY_ENABLE``, ``POWER_CTRL`` and
+``POWER_STATUS`` registers and the SoC power handshake, and it runs the power
+sequences of the cache: way shutdown, group wake, cache off and cache on. It
+runs one sequence at a time. Register writes to ``WAY_ENABLE`` and
+``POWER_CTRL`` and requests from the SoC power controller reach it through
+one arbiter, so every request is decided against the state that the request
+before it left.
+
+Domains and resets
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Units
+     - Reset
+   * - Always-on
+     - Ring stop, message router, home agent and snoop filter, memory port,
+       I/O port, registers, power manager, snoop responder, and the WB
+       counters and response stream of the cache agent
+     - ``rst``
+   * - Cache
+     - Core ports, banks with their miss trackers, writeback buffer, the
+       request side of the cache agent, snoop handler and coherence engine
+     - ``rst_cache``, which is high while ``rst`` is high and while the power
+       manager holds the cache off
+
+A reset of the node resets both domains. The power manager leaves it with the
+cache on and no sequence running, and the banks write every tag invalid
+before ``core_active`` rises, as after every reset of the cache domain.
+Outside a node reset, the cache domain is reset only in the cache-off state.
+While it is held in reset, the always-on domain keeps serving this die's
+memory to the other dies and to I/O, and the snoop responder answers every
+snoop for this node with SnpRsp I.
+
+While the cache domain is held in reset its outputs are isolated (clamped
+low): ``core_active`` and every valid and credit output of the core ports,
+the banks' error reports, ``init_done``, ``idle`` and ``flush_busy``, and the
+idle outputs of the other cache units. The message paths from the cache
+domain into the always-on domain are held idle by the reset itself.
+
+States
+------
+
+``POWER_STATUS`` shows the cache state, whether a sequence is running and
+which step it is in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``CACHE_STATE``
+     - Name
+     - Meaning
+   * - 0
+     - On
+     - The cache serves the cores. A way shutdown or group wake may be
+       running
+   * - 1
+     - Flushing
+     - A cache-off sequence is running
+   * - 2
+     - Off
+     - The cache domain is held in reset and its RAMs are shut down
+   * - 3
+     - Waking
+     - A cache-on sequence is running
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``STEP``
+     - Name
+     - The manager waits for
+   * - 0
+     - Idle
+     - Nothing, no sequence is running (``BUSY`` = 0)
+   * - 1
+     - Quiesce
+     - The core ports to report ``quiesced`` and every bank to be idle
+   * - 2
+     - Flush
+     - Every bank's ``flush_busy`` to be low
+   * - 3
+     - Drain
+     - The banks, coherence engine, writeback buffer, cache agent, snoop
+       handler and core ports to be idle
+   * - 4
+     - Stop
+     - One cycle, in which the core ports drop ``core_active``
+   * - 5
+     - Initialize
+     - Every bank's ``init_done`` after the cache domain leaves reset
+   * - 6
+     - Group wake
+     - Every bank's ``flush_busy`` to be low after the woken groups' RAMs
+       leave sleep
+
+``BUSY`` is high exactly when ``STEP`` is not 0. ``GROUP_ACTIVE`` shows the
+way groups whose RAMs are awake (``group_sleep`` low). When no sequence is
+running and the cache is on, ``GROUP_ACTIVE`` equals ``WAY_ENABLE.GROUP`` and
+every group in it is open for allocation. While the cache is off
+``GROUP_ACTIVE`` is 0.
+
+Way shutdown and group wake
+---------------------------
+
+A write to ``WAY_ENABLE`` while the cache is on and no sequence is running
+compares the new value with the old one. Groups whose bits are cleared are
+shut down, and groups whose bits are set are woken, in that order, as one
+sequence.
+
+1. Close. From the cycle after the write is granted, no bank allocates into a
+   cleared group (``cfg.way_group_enable`` loses its bit). Lines already in
+   the group keep hitting until the flush takes them.
+2. Flush (``STEP`` 2). In that same cycle the manager pulses ``flush_req``
+   to every bank with ``flush_groups`` set to the cleared groups, and from the
+   next cycle it waits until no bank shows ``flush_busy``. The walkers write back dirty lines,
+   back-invalidate the cores and invalidate the group's entries, and wait for
+   any tracker that holds a victim in the group.
+3. Sleep. In the cycle after the last ``flush_busy`` falls, ``group_sleep``
+   rises for the cleared groups in every bank and ``GROUP_ACTIVE`` loses
+   their bits.
+4. Group wake (``STEP`` 6), for set bits only. ``group_sleep`` falls for the
+   set groups. The banks write the woken groups' tags and directory words
+   invalid, showing ``flush_busy`` from the cycle after ``group_sleep``
+   falls until they are done. Once no bank shows ``flush_busy``, the groups
+   open for allocation (``cfg.way_group_enable`` gains their bits) and
+   ``GROUP_ACTIVE`` shows them. A woken group holds no valid line.
+
+When the last step ends, ``BUSY`` falls and ``IRQ_STATUS.POWER`` is set. A
+write that changes no bit, or a write of 0 (which is ignored), starts no
+sequence and raises no interrupt. A write to ``WAY_ENABLE`` while the cache is
+off only stores the value, which takes effect at the next cache on.
+
+Cache off
+---------
+
+A write that sets ``POWER_CTRL.CACHE_OFF`` while the cache is on, or an
+accepted SoC request to turn the cache off, starts the cache-off sequence.
+``CACHE_STATE`` reads 1 until the cache is off.
+
+1. Quiesce (``STEP`` 1). ``quiesce`` rises at the core ports. They stop
+   returning request credits and stop passing requests on to the banks.
+   Requests already passed on complete, and the cores keep receiving and
+   answering snoops. The step ends when the core ports report ``quiesced``
+   and every bank is idle, so no miss tracker is busy.
+2. Flush (``STEP`` 2). Every group closes for allocation, and ``flush_req``
+   is pulsed with ``flush_groups`` set to every awake group. The step ends
+   when no bank shows ``flush_busy``. The cache and the cores now hold no
+   line.
+3. Drain (``STEP`` 3). ``cache_off`` rises at the snoop responder, which from
+   this cycle answers every new snoop with SnpRsp I. Snoops that the snoop
+   handler took earlier are answered by the handler. The step ends when every
+   bank is idle, the coherence engine, the writeback buffer, the cache agent's
+   request side and the snoop handler are idle, and the core ports report
+   ``quiesced``.
+4. Stop (``STEP`` 4). The core ports drop ``core_active`` at the end of this
+   cycle. Requests that a core sent with its remaining credits and that the
+   port kept are dropped, and the core sends them again after
+   ``core_active`` rises.
+5. Off. In the next cycle the cache domain's outputs are isolated,
+   ``rst_cache`` rises and ``group_sleep`` rises for every group, and
+   ``CACHE_STATE`` reads 2, ``BUSY`` 0 and ``GROUP_ACTIVE`` 0.
+   ``IRQ_STATUS.POWER`` is set. ``cache_off`` stays high while the cache is
+   off.
+
+Cache on
+--------
+
+A write that clears ``POWER_CTRL.CACHE_OFF`` while the cache is off, or an
+accepted SoC request to turn the cache on, starts the cache-on sequence.
+``CACHE_STATE`` reads 3 until the cache is on.
+
+1. Initialize (``STEP`` 5). ``group_sleep`` falls for every group,
+   ``rst_cache`` falls and the isolation is released. The banks' reset walker
+   writes every tag and directory word invalid and sets ``init_done``. The
+   snoop responder keeps answering until then.
+2. On. In the cycle after every bank shows ``init_done``, ``cache_off``
+   falls, ``quiesce`` falls and the core ports are enabled, so
+   ``core_active`` rises at the end of that cycle and the request, write data
+   and response credits are granted afresh from the next. The groups in
+   ``WAY_ENABLE.GROUP`` open for allocation, and the other groups go back to
+   sleep. ``CACHE_STATE`` reads 0, ``BUSY`` 0, and ``IRQ_STATUS.POWER`` is
+   set.
+
+SoC handshake
+-------------
+
+The SoC power controller raises ``power_req_valid`` with ``power_req_on`` set
+to ask for the cache on, or clear to ask for it off, and holds both until the
+node answers. The node answers with a one-cycle pulse on ``power_accept`` or
+``power_deny`` in the cycle after the arbiter grants the request. The request
+is granted in the first cycle in which it is valid, unless a register write is
+granted in that cycle, and then in the next cycle. The controller must lower
+``power_req_valid`` in the cycle after the answer, because a request that is
+still valid then counts as a new one. Both answers are low while ``rst`` is
+high, and a request that is valid in the first cycle after reset is decided
+normally.
+
+The request is decided against the state in its grant cycle, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Answer
+     - Effect
+   * - A sequence is running (``BUSY`` = 1)
+     - deny
+     - none
+   * - Off request while ``POWER_CTRL.HOLD_ON`` = 1
+     - deny
+     - none
+   * - Off request, cache on
+     - accept
+     - ``POWER_CTRL.CACHE_OFF`` is set and the cache-off sequence starts
+   * - On request, cache off
+     - accept
+     - ``POWER_CTRL.CACHE_OFF`` is cleared and the cache-on sequence starts
+   * - Off request with the cache off, or on request with the cache on
+     - accept
+     - none
+
+Register writes
+---------------
+
+A write to ``WAY_ENABLE`` or ``POWER_CTRL`` is granted in its first access
+cycle when no sequence is running, and is applied at the end of that cycle,
+so the transfer has the usual single wait state. While a sequence is running
+the write waits, with ``apb_pready`` low, until the first cycle with ``BUSY``
+low, and it is granted and applied then. ``apb_pready`` rises in the cycle
+after the grant. Reads of the power registers, and accesses to every other
+register, never wait.
+
+A write to ``POWER_CTRL`` stores ``HOLD_ON``. Setting ``CACHE_OFF`` while the
+cache is on starts the cache-off sequence, and clearing it while the cache is
+off starts the cache-on sequence. ``HOLD_ON`` applies to SoC requests only,
+so software can turn the cache off itself while it holds it on.
+
+When the arbiter has a register write and a SoC request in the same cycle, the
+write is granted first and the request in the next cycle. A write that sets
+``HOLD_ON`` in the cycle in which an off request arrives therefore has the
+request denied, and a write that starts a sequence has a request of that cycle
+denied because the sequence is running.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``WAY_ENABLE`` or ``POWER_CTRL`` write and SoC request in one cycle
+     - The write is applied first, and the request is decided in the next
+       cycle against the new state
+   * - Register write while a sequence runs
+     - Waits until the sequence ends, then applied as if it arrived then
+   * - SoC request while a sequence runs
+     - Denied
+   * - SoC request while a register write waits for a sequence
+     - Denied, because the sequence is running. The write is applied when
+       the sequence ends
+   * - ``WAY_ENABLE`` write while the cache is off
+     - Stored, applied by the next cache on
+   * - ``HOLD_ON`` set while the cache is off
+     - Stored. The cache stays off, SoC off requests are denied and SoC on
+       requests are accepted
+   * - ``CACHE_OFF`` written with its current value
+     - No sequence, ``HOLD_ON`` is stored
+   * - ``rst`` during a sequence
+     - Every register, the sequence and the cache domain are reset. The
+       cache comes up on after the tag walk, with every group enabled
+   * - SoC request in the first cycle after reset
+     - Granted in that cycle unless a register write is granted too. An
+       accepted off request waits in the quiesce step until the banks have
+       finished their tag walk
+
+Interrupt
+---------
+
+``IRQ_STATUS`` bit 7 (``POWER``) is set in the cycle after ``BUSY`` falls at
+the end of every sequence, and ``IRQ_ENABLE`` bit 7 enables it onto ``irq``.
+It is cleared by writing 1, like the error bits.
+
+Clock gating
+------------
+
+Every clock gate closes after an idle count from the ``GATE`` register. A
+count of 0 closes the gate in the first cycle with nothing to do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Domain
+     - Open while
+     - Idle count
+   * - Bank (tag pipeline, data array controller, tracker slice)
+     - cache
+     - the bank holds work or a request, wake or message arrives
+     - ``GATE_IDLE`` (default 8)
+   * - Miss tracker entry
+     - cache
+     - the entry changes
+     - ``ENTRY_IDLE`` (default 0)
+   * - Coherence engine entry and its line registers
+     - cache
+     - the entry changes or a line arrives
+     - ``ENTRY_IDLE``
+   * - Home tracker entry
+     - always-on
+     - the entry changes
+     - ``ENTRY_IDLE``
+   * - Ring stop datapath
+     - always-on
+     - a wake or inject arrives or a buffer holds a flit
+     - ``RING_IDLE`` (default 0)
+   * - Bank RAM sleep
+     - cache
+     - the bank holds work
+     - ``SLEEP_IDLE`` (default 256)
+
+With the defaults the entry and ring stop gates behave as before the counts
+existed. A gate's idle count never delays its opening.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - Clock and node reset
+   * - ``way_enable_write``, ``power_ctrl_write``
+     - in
+     - 1
+     - A register write waits for its grant, held until ``write_grant``
+   * - ``write_data``
+     - in
+     - 32
+     - Write data
+   * - ``write_grant``
+     - out
+     - 1
+     - The write is applied at the end of this cycle
+   * - ``way_enable``, ``power_ctrl``, ``power_status``
+     - out
+     - 4, 2, 32
+     - Register values as read
+   * - ``power_event``
+     - out
+     - 1
+     - One-cycle pulse that sets ``IRQ_STATUS.POWER``
+   * - ``allocate_groups``
+     - out
+     - ``WAY_GROUPS``
+     - ``cfg.way_group_enable``
+   * - ``power_req_valid``, ``power_req_on``
+     - in
+     - 1
+     - SoC request
+   * - ``power_accept``, ``power_deny``
+     - out
+     - 1
+     - SoC answer
+   * - ``flush_req``
+     - out
+     - 1
+     - Pulse to every bank, with ``flush_groups``
+   * - ``flush_groups``, ``group_sleep``
+     - out
+     - ``WAY_GROUPS``
+     - Same for every bank
+   * - ``flush_busy``, ``bank_idle``, ``init_done``
+     - in
+     - banks
+     - From every bank
+   * - ``engine_idle``, ``agent_idle``, ``handler_idle``
+     - in
+     - 1
+     - Idle outputs of the coherence engine, the writeback buffer and
+       cache agent request side, and the snoop handler
+   * - ``quiesce``
+     - out
+     - 1
+     - To the core ports
+   * - ``quiesced``
+     - in
+     - 1
+     - The core ports pass nothing on, hold nothing for the banks, and have
+       no fill or snoop in flight
+   * - ``core_enable``
+     - out
+     - 1
+     - The core ports may raise ``core_active``
+   * - ``cache_off``, ``cache_isolate``, ``rst_cache``
+     - out
+     - 1
+     - Snoop responder handover, output isolation and the cache domain reset
+
+``flush_req``, ``flush_groups``, ``group_sleep``, ``quiesce``,
+``core_enable``, ``cache_off``, ``cache_isolate`` and the hold part of
+``rst_cache`` are registers. ``rst_cache`` is ``rst`` OR the held reset.
+
+Verification
+------------
+
+``make power_unit`` runs the power manager with the register block against a
+model of the banks, core ports and cache units, and checks every sequence,
+each deny case, a register write waiting for a sequence, a SoC request and a
+register write in the same cycle, and a SoC request in the first cycle after
+reset.
