@@ -108,7 +108,9 @@ known issues.
      - ``ring_reset`` and ``ring_reset_seed4`` (skewed release),
        ``top_reset`` (request in the first cycle after ``core_active``
        rises), ``cache_agent_basic`` (writeback numbers kept across a
-       cache-domain reset). ``top_cache_off_traffic`` is not written yet
+       cache-domain reset), ``power_unit`` (``core_active`` dropped a cycle
+       before the cache-domain reset, which comes only after the flush and
+       drain). ``top_cache_off_traffic`` is not written yet
    * - R9
      - Two banks finish lines for one core in the same cycle. With no output
        buffering, the second line and the hits behind it for other cores
@@ -152,8 +154,9 @@ known issues.
        cycle, with the deny check using the old value.
      - minor
      - SoC requests and power register writes pass through one arbiter.
-     - ``top_power_request_race`` is not written yet, because the power
-       manager is not built
+     - ``power_unit`` and ``power_unit_layout`` (a SoC request in the first
+       access cycle of a ``HOLD_ON``, ``WAY_ENABLE`` and ``CACHE_OFF``
+       write). ``top_power_request_race`` is not written yet
    * - R15
      - Node A holds V in S and core 3 holds it too. A miss picks V as a clean
        victim and reports it in its request while core 3 is still being

@@ -6,6 +6,7 @@ rtl/lib/sp_ram_1r1w_macro.sv
 rtl/lib/sp_ram_sp.sv
 rtl/lib/sp_ram_1r1w.sv
 rtl/lib/sp_clock_gate.sv
+rtl/lib/sp_idle_gate.sv
 rtl/lib/sp_reset_sync.sv
 rtl/lib/sp_fifo.sv
 rtl/lib/sp_rr_arb.sv

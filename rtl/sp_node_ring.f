@@ -19,6 +19,7 @@ rtl/if/sp_wb_if.sv
 -f rtl/home/home.f
 -f rtl/io/io.f
 -f rtl/regs/regs.f
+-f rtl/power/power.f
 
 // Top
 rtl/top/sp_node.sv

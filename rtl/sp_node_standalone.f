@@ -20,6 +20,7 @@ rtl/sva/sp_msg_router_checker.sv
 -f rtl/home/home.f
 -f rtl/io/io.f
 -f rtl/regs/regs.f
+-f rtl/power/power.f
 
 // Top
 rtl/top/sp_node.sv

@@ -50,6 +50,13 @@ Cache agent ports
      - out
      - WB and SnpRsp, in one ordered stream, to the router's
        ``cache_rsp_out``
+   * - ``idle``
+     - out
+     - The select register, victim staging, request queue and answer register
+       are empty. Queued clean-victim addresses do not count, because they
+       are hints that a reset may drop
+
+The writeback buffer has an ``empty`` output, high when it holds no line.
 
 Only ``clean_victim_*[cfg_banks(SIZE)-1:0]`` are used.
 

@@ -389,7 +389,7 @@ pipeline stage or output holds work, and in any cycle with ``req.wake``,
 ``wb.done``. It closes ``cfg.gate_idle`` cycles after the last such cycle.
 Because an incoming request opens the gate in the cycle it arrives, waking
 adds no cycle to a hit. Each tracker is also clocked only in cycles that
-change it. The tag, directory and data RAMs sleep after ``cfg.sleep_idle``
+change it and for ``cfg.entry_idle`` cycles after the last of them. The tag, directory and data RAMs sleep after ``cfg.sleep_idle``
 idle cycles.
 
 After reset the walker writes every tag and directory word invalid, one set

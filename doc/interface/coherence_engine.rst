@@ -40,6 +40,10 @@ Ports
      - logic
      - out
      - High in any cycle in which the clock of a table entry is enabled
+   * - ``idle``
+     - logic
+     - out
+     - No entry of the table is valid
 
 Table of lines in progress
 --------------------------
@@ -52,9 +56,12 @@ the bank's tag, the operation, the line, the cores still to be snooped, the
 cores still to answer, the cores that answered S, a dirty flag and the dirty
 line.
 
-Each entry is a register bank behind its own ``sp_clock_gate``. Its clock is
-enabled only in a cycle that writes it: a request taken, a snoop sent, an
-answer applied or a done sent, and every cycle of reset. The entry's line has
+Each entry is a register bank behind its own ``sp_idle_gate``. Its clock is
+enabled in a cycle that writes it (a request taken, a snoop sent, an answer
+applied or a done sent, and every cycle of reset) and for ``entry_idle``
+cycles after the last of them. ``sp_node`` drives ``entry_idle`` from
+``cfg.entry_idle``, whose default of 0 enables the clock only in the cycles
+that write the entry. The entry's line has
 a second gate, enabled only when dirty data arrives, and the register that
 stages an answer's line has one too. ``gate_enable`` is the OR of the entry
 enables, so it is low whenever the table is idle.

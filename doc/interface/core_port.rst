@@ -413,10 +413,12 @@ Cache off takes three steps, in this order:
 The power manager drives the ``quiesce`` input of ``sp_core_ports`` to start
 step 1 and reads ``quiesced``, which is high while quiesce holds, no request
 is offered to a bank, every return buffer is empty and no snoop sent to a
-core waits for its answer or data. It drops ``core_enable`` to end step 3, and
-``core_active`` falls at the end of that cycle, one cycle before the cache
-domain enters reset. ``core_active`` rises again only when ``core_enable`` is
-high, the cache domain is out of reset and every bank has set ``init_done``.
+core waits for its answer or data. ``sp_node`` ANDs the power manager's ``core_enable`` into the ports'
+``init_done`` input. The power manager drops ``core_enable`` to end step 3,
+so ``core_active`` falls at the end of that cycle and is low for one cycle
+before the cache domain enters reset. ``core_active`` rises again only when
+``core_enable`` is high, the cache domain is out of reset and every bank has
+set ``init_done``.
 
 Protocol errors
 ---------------
@@ -447,9 +449,6 @@ types.
      - in
    * - ``quiesce``
      - logic
-     - in
-   * - ``core_enable``
-     - logic, low to drop ``core_active``
      - in
    * - ``quiesced``
      - logic

@@ -286,10 +286,11 @@ same.
 Clock gating
 ------------
 
-Each tracker entry has its own ``sp_clock_gate``, enabled in the cycles in which
+Each tracker entry has its own ``sp_idle_gate``, enabled in the cycles in which
 the entry changes (allocation, a snoop sent, a response or writeback for it,
 its writeback count reached, its memory read, completion write, memory write or
-answer, and ``rst``). ``gate_enable`` is the OR of these enables.
+answer, and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them.
+``gate_enable`` is the OR of the entry gate enables.
 
 Pipeline model
 --------------

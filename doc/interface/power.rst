@@ -40,9 +40,10 @@ snoop for this node with SnpRsp I.
 
 While the cache domain is held in reset its outputs are isolated (clamped
 low): ``core_active`` and every valid and credit output of the core ports,
-the banks' error reports, ``init_done``, ``idle`` and ``flush_busy``, and the
-idle outputs of the other cache units. The message paths from the cache
-domain into the always-on domain are held idle by the reset itself.
+and every status signal that the power manager reads from the cache domain
+(``flush_busy``, ``idle``, ``init_done``, ``quiesced`` and the idle outputs
+of the other cache units). The message paths and error reports from the
+cache domain into the always-on domain are held idle by the reset itself.
 
 States
 ------
@@ -117,9 +118,10 @@ sequence.
 1. Close. From the cycle after the write is granted, no bank allocates into a
    cleared group (``cfg.way_group_enable`` loses its bit). Lines already in
    the group keep hitting until the flush takes them.
-2. Flush (``STEP`` 2). In that same cycle the manager pulses ``flush_req``
-   to every bank with ``flush_groups`` set to the cleared groups, and from the
-   next cycle it waits until no bank shows ``flush_busy``. The walkers write back dirty lines,
+2. Flush (``STEP`` 2). From that same cycle the manager pulses ``flush_req``
+   to every bank, in the first cycle in which no bank shows ``flush_busy``,
+   with ``flush_groups`` set to the cleared groups. From the next cycle it
+   waits until no bank shows ``flush_busy``. The walkers write back dirty lines,
    back-invalidate the cores and invalidate the group's entries, and wait for
    any tracker that holds a victim in the group.
 3. Sleep. In the cycle after the last ``flush_busy`` falls, ``group_sleep``
@@ -284,9 +286,11 @@ Requests that meet
 Interrupt
 ---------
 
-``IRQ_STATUS`` bit 7 (``POWER``) is set in the cycle after ``BUSY`` falls at
-the end of every sequence, and ``IRQ_ENABLE`` bit 7 enables it onto ``irq``.
-It is cleared by writing 1, like the error bits.
+``IRQ_STATUS`` bit 7 (``POWER``) is set at the end of the first cycle in
+which ``BUSY`` reads 0 after a sequence, so a read whose first access cycle
+is one cycle later sees it. ``IRQ_ENABLE`` bit 7 enables it onto ``irq``. It
+is cleared by writing 1, like the error bits, and a write that clears it in
+the cycle in which it is set leaves it set.
 
 Clock gating
 ------------
@@ -309,9 +313,9 @@ count of 0 closes the gate in the first cycle with nothing to do.
      - cache
      - the entry changes
      - ``ENTRY_IDLE`` (default 0)
-   * - Coherence engine entry and its line registers
+   * - Coherence engine entry
      - cache
-     - the entry changes or a line arrives
+     - the entry changes
      - ``ENTRY_IDLE``
    * - Home tracker entry
      - always-on
@@ -326,8 +330,10 @@ count of 0 closes the gate in the first cycle with nothing to do.
      - the bank holds work
      - ``SLEEP_IDLE`` (default 256)
 
-With the defaults the entry and ring stop gates behave as before the counts
-existed. A gate's idle count never delays its opening.
+With the defaults the entry and ring stop gates close in the first cycle with
+nothing to do. A gate's idle count never delays its opening. The gates of the
+coherence engine's line registers and of the tracker data lines have no idle
+count, because each opens only in the cycle that writes its register.
 
 Ports
 -----
@@ -355,18 +361,12 @@ Ports
      - out
      - 1
      - The write is applied at the end of this cycle
-   * - ``way_enable``, ``power_ctrl``, ``power_status``
+   * - ``registers``
      - out
-     - 4, 2, 32
-     - Register values as read
-   * - ``power_event``
-     - out
-     - 1
-     - One-cycle pulse that sets ``IRQ_STATUS.POWER``
-   * - ``allocate_groups``
-     - out
-     - ``WAY_GROUPS``
-     - ``cfg.way_group_enable``
+     - ``power_regs_t``
+     - ``WAY_ENABLE``, ``POWER_CTRL`` and ``POWER_STATUS`` as read, the
+       groups open for allocation (``cfg.way_group_enable``), and the
+       one-cycle pulse that sets ``IRQ_STATUS.POWER``
    * - ``power_req_valid``, ``power_req_on``
      - in
      - 1
@@ -404,21 +404,29 @@ Ports
    * - ``core_enable``
      - out
      - 1
-     - The core ports may raise ``core_active``
+     - The core ports may raise ``core_active`` (ANDed into their
+       ``init_done`` input in ``sp_node``)
    * - ``cache_off``, ``cache_isolate``, ``rst_cache``
      - out
      - 1
      - Snoop responder handover, output isolation and the cache domain reset
 
-``flush_req``, ``flush_groups``, ``group_sleep``, ``quiesce``,
-``core_enable``, ``cache_off``, ``cache_isolate`` and the hold part of
-``rst_cache`` are registers. ``rst_cache`` is ``rst`` OR the held reset.
+``flush_groups``, ``group_sleep``, ``quiesce``, ``core_enable``,
+``cache_off``, ``cache_isolate`` and the hold part of ``rst_cache`` are
+registers. ``rst_cache`` is ``rst`` OR the held reset. ``flush_req`` is a
+register ANDed with no bank showing ``flush_busy``, because a tag error can
+start a walk at any time, so a flush waits for such a walk to end and is
+pulsed in the first cycle with no ``flush_busy``.
 
 Verification
 ------------
 
-``make power_unit`` runs the power manager with the register block against a
-model of the banks, core ports and cache units, and checks every sequence,
+``make power_unit`` (eight banks) and ``make power_unit_layout`` (two banks)
+run the power manager with the register block against a model of the banks,
+core ports and cache units. A reference model written from this section
+checks the APB answers, the SoC answers, ``irq`` and every output of the
+power manager in every cycle, and the cache model checks that no group
+sleeps and no reset comes before its flush. The tests cover every sequence,
 each deny case, a register write waiting for a sequence, a SoC request and a
 register write in the same cycle, and a SoC request in the first cycle after
 reset.

@@ -129,7 +129,9 @@ The stop's datapath (message buffers and serializers) sits behind a clock
 gate. The gate closes when every buffer of the stop is empty and nothing is
 being sent, and it opens in the cycle that ``wake`` is seen on either input
 link or a router inject port is valid. It also stays open in reset and until
-the stop's own ``ready`` rises. Because ``wake`` leads every flit and
+the stop's own ``ready`` rises. After the last such cycle it stays open for
+``idle_limit`` more cycles, which ``sp_node`` drives from ``cfg.ring_idle``
+(default 0). Because ``wake`` leads every flit and
 credit by one cycle, the gate is open in every cycle in which a flit or credit
 arrives. The credit counters, the ``ready`` logic and the wake inputs run on
 the free-running clock. The stop shows the gate enable on its

@@ -35,6 +35,7 @@ module tb_engine
       .clk        (clk),
       .rst        (rst),
       .test_enable(test_enable),
+      .entry_idle ('0),
       .bank_engine(bank_engine),
       .snoop      (snoop),
       .gate_enable(gate_enable)

@@ -9,6 +9,7 @@ sp_pkg.sv
 sp_link_if.sv
 sp_msg_if.sv
 sp_clock_gate_open.sv
+sp_idle_gate.sv
 sp_fifo.sv
 sp_rr_arb.sv
 sp_ring_buffer.sv

@@ -32,6 +32,7 @@ rtl/pkg/sp_pkg.sv
 rtl/if/sp_link_if.sv
 rtl/if/sp_msg_if.sv
 dv/formal/sp_clock_gate_open.sv
+rtl/lib/sp_idle_gate.sv
 rtl/lib/sp_fifo.sv
 rtl/lib/sp_rr_arb.sv
 rtl/ring/sp_ring_buffer.sv

@@ -177,6 +177,7 @@ module sp_ring_formal
         .rst        (rst[s]),
         .node_id    (node_id_t'(s)),
         .test_enable(1'b0),
+        .idle_limit ('0),
         .east_out   (east_out[s]),
         .west_out   (west_out[s]),
         .east_in    (east_in[s]),

@@ -9,6 +9,7 @@ sp_bank_pkg.sv
 sp_msg_if.sv
 sp_data_array_if.sv
 sp_clock_gate_open.sv
+sp_idle_gate.sv
 sp_rr_arb.sv
 sp_secded_enc.sv
 sp_secded_dec.sv

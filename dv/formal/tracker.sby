@@ -28,6 +28,7 @@ rtl/cache/sp_bank_pkg.sv
 rtl/if/sp_msg_if.sv
 rtl/if/sp_data_array_if.sv
 dv/formal/sp_clock_gate_open.sv
+rtl/lib/sp_idle_gate.sv
 rtl/lib/sp_rr_arb.sv
 rtl/lib/sp_secded_enc.sv
 rtl/lib/sp_secded_dec.sv

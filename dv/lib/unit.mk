@@ -33,11 +33,15 @@ lib_clock_gate_cell_TOP := tb_sp_clock_gate
 lib_clock_gate_cell_FILES := $(LIB_SOURCES) $(LIB_MACROS) dv/lib/tb_sp_clock_gate.sv
 lib_clock_gate_cell_FLAGS := +define+SP_ASAP7_CELLS
 
+lib_idle_gate_TOP := tb_sp_idle_gate
+lib_idle_gate_FILES := $(LIB_SOURCES) dv/lib/tb_sp_idle_gate.sv
+
 lib_reset_sync_TOP := tb_sp_reset_sync
 lib_reset_sync_FILES := $(LIB_SOURCES) dv/lib/tb_sp_reset_sync.sv
 
 LIB_TESTS := lib_secded lib_fifo lib_rr_arb lib_age_matrix lib_ram lib_ram_macros lib_clock_gate \
 	lib_clock_gate_cell lib_reset_sync
+LIB_TESTS += lib_idle_gate
 
 VERILATOR_TESTS += $(LIB_TESTS)
 TEST_TARGETS += $(LIB_TESTS)

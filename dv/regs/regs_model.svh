@@ -39,8 +39,6 @@ bit                 expect_pready;
 bit                 expect_pslverr;
 logic        [31:0] expect_prdata;
 bit                 expect_irq;
-bit                 expect_accept;
-bit                 expect_deny;
 
 bit                 model_on;
 int unsigned        model_checks;
@@ -112,11 +110,11 @@ function automatic void model_write(int unsigned offset, logic [31:0] data);
   case (offset)
     SP_NODE_SCRATCH_OFFSET: model_scratch = data;
     SP_NODE_RETRY_OFFSET: model_retry = data & 32'h0000_FF0F;
-    SP_NODE_GATE_OFFSET: model_gate = data & 32'h0FFF_00FF;
+    SP_NODE_GATE_OFFSET: model_gate = data & 32'h0FFF_FFFF;
     SP_NODE_WAY_ENABLE_OFFSET: if ((data & 32'hF) != 0) model_way = data & 32'hF;
     SP_NODE_POWER_CTRL_OFFSET: model_power_ctrl = data & 32'h3;
     SP_NODE_IRQ_STATUS_OFFSET: model_irq_status = model_irq_status & ~data;
-    SP_NODE_IRQ_ENABLE_OFFSET: model_irq_enable = data & 32'h7F;
+    SP_NODE_IRQ_ENABLE_OFFSET: model_irq_enable = data & SP_NODE_IRQ_MASK;
     SP_NODE_UE_LOG_OFFSET: begin
       if (data[0]) model_ue_log.valid = 0;
       if (data[1]) model_ue_log.overflow = 0;
@@ -181,8 +179,6 @@ function automatic void model_reset();
   expect_pslverr = 0;
   expect_prdata = 0;
   expect_irq = 0;
-  expect_accept = 0;
-  expect_deny = 0;
 endfunction
 
 function automatic void compare(string what, logic [31:0] seen, logic [31:0] expected);
@@ -197,11 +193,11 @@ always @(posedge clk) begin
     compare("apb_pslverr", 32'(pslverr), 32'(expect_pslverr));
     compare("apb_prdata", prdata, expect_prdata);
     compare("irq", 32'(irq), 32'(expect_irq));
-    compare("power_accept", 32'(power_accept), 32'(expect_accept));
-    compare("power_deny", 32'(power_deny), 32'(expect_deny));
     compare("cfg.retry_limit", 32'(cfg.retry_limit), 32'(model_retry[3:0]));
     compare("cfg.retry_backoff", 32'(cfg.retry_backoff), 32'(model_retry[15:8]));
     compare("cfg.gate_idle", 32'(cfg.gate_idle), 32'(model_gate[7:0]));
+    compare("cfg.entry_idle", 32'(cfg.entry_idle), 32'(model_gate[11:8]));
+    compare("cfg.ring_idle", 32'(cfg.ring_idle), 32'(model_gate[15:12]));
     compare("cfg.sleep_idle", 32'(cfg.sleep_idle), 32'(model_gate[27:16]));
     compare("cfg.way_group_enable", 32'(cfg.way_group_enable), model_way);
   end
@@ -211,19 +207,21 @@ always @(posedge clk) begin
   end else begin
     bit access;
     bit mapped;
-    bit answered;
+    bit held;
+    int unsigned offset;
     logic [31:0] value;
     access = psel && penable && !pready;
-    answered = expect_accept || expect_deny;
-    value = model_read(int'(paddr) & ~3, mapped);
-    expect_pready = access;
-    expect_pslverr = access && !mapped;
+    offset = int'(paddr) & ~3;
+    held = access && pwrite && stub_busy &&
+        (offset == SP_NODE_WAY_ENABLE_OFFSET || offset == SP_NODE_POWER_CTRL_OFFSET);
+    value = model_read(offset, mapped);
+    expect_pready = access && !held;
+    expect_pslverr = access && !held && !mapped;
     expect_prdata = (access && !pwrite && mapped) ? value : 0;
-    if (access && pwrite) model_write(int'(paddr) & ~3, pwdata);
+    if (access && pwrite && !held) model_write(offset, pwdata);
     model_apply_reports();
+    if (power_event) model_irq_status |= 32'(1) << SP_NODE_IRQ_POWER;
     for (int s = 0; s < SOURCES; s++) model_held[s] = source_exists(s) ? report[s] : '0;
     expect_irq = (model_irq_status & model_irq_enable) != 0;
-    expect_accept = power_req_valid && !answered && power_req_on;
-    expect_deny = power_req_valid && !answered && !power_req_on;
   end
 end

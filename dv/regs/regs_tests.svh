@@ -25,12 +25,12 @@ function automatic void build_table();
       '{"STATUS", SP_NODE_STATUS_OFFSET, 0, ACCESS_RO, 0},
       '{"SCRATCH", SP_NODE_SCRATCH_OFFSET, 0, ACCESS_RW, 32'hFFFF_FFFF},
       '{"RETRY", SP_NODE_RETRY_OFFSET, 32'h0000_0804, ACCESS_RW, 32'h0000_FF0F},
-      '{"GATE", SP_NODE_GATE_OFFSET, 32'h0100_0008, ACCESS_RW, 32'h0FFF_00FF},
+      '{"GATE", SP_NODE_GATE_OFFSET, 32'h0100_0008, ACCESS_RW, 32'h0FFF_FFFF},
       '{"WAY_ENABLE", SP_NODE_WAY_ENABLE_OFFSET, 32'hF, ACCESS_RW, 32'hF},
       '{"POWER_CTRL", SP_NODE_POWER_CTRL_OFFSET, 0, ACCESS_RW, 32'h3},
       '{"POWER_STATUS", SP_NODE_POWER_STATUS_OFFSET, 32'hF0, ACCESS_RO, 0},
-      '{"IRQ_STATUS", SP_NODE_IRQ_STATUS_OFFSET, 0, ACCESS_W1C, 32'h7F},
-      '{"IRQ_ENABLE", SP_NODE_IRQ_ENABLE_OFFSET, 0, ACCESS_RW, 32'h7F},
+      '{"IRQ_STATUS", SP_NODE_IRQ_STATUS_OFFSET, 0, ACCESS_W1C, SP_NODE_IRQ_MASK},
+      '{"IRQ_ENABLE", SP_NODE_IRQ_ENABLE_OFFSET, 0, ACCESS_RW, SP_NODE_IRQ_MASK},
       '{"UE_LOG", SP_NODE_UE_LOG_OFFSET, 0, ACCESS_W1C, 32'h3},
       '{"UE_ADDR_LO", SP_NODE_UE_ADDR_LO_OFFSET, 0, ACCESS_RO, 0},
       '{"UE_ADDR_HI", SP_NODE_UE_ADDR_HI_OFFSET, 0, ACCESS_RO, 0},
@@ -96,7 +96,8 @@ task automatic apply_reset(int cycles);
   @(negedge clk);
   rst = 1'b1;
   report = '0;
-  power_req_valid = 1'b0;
+  stub_busy = 1'b0;
+  power_event = 1'b0;
   tick(cycles);
   rst = 1'b0;
 endtask
@@ -436,48 +437,48 @@ task automatic test_interrupt();
   write_reg(SP_NODE_IRQ_STATUS_OFFSET, 32'h7F);
 endtask
 
-// SoC requests are answered once, on for accept and off for deny
-task automatic soc_request(bit on, int hold_after_answer, output int accepts, output int denies);
-  accepts = 0;
-  denies  = 0;
+// A power register write waits for the power manager, and a power event sets IRQ_STATUS.POWER
+task automatic test_power_registers();
+  bit error;
+  int waited;
+  $display("[%0d] power register writes and the power event", cycle);
   @(negedge clk);
-  power_req_valid = 1'b1;
-  power_req_on = on;
-  for (int wait_cycles = 0; wait_cycles < 4 && !(power_accept || power_deny); wait_cycles++)
-    @(negedge clk);
-  repeat (1 + hold_after_answer) begin
-    accepts += int'(power_accept);
-    denies += int'(power_deny);
-    @(negedge clk);
-  end
-  power_req_valid = 1'b0;
-  repeat (3) begin
-    accepts += int'(power_accept);
-    denies += int'(power_deny);
-    @(negedge clk);
-  end
-endtask
-
-task automatic test_power_handshake();
-  int accepts;
-  int denies;
-  $display("[%0d] SoC power handshake", cycle);
-  soc_request(1'b1, 0, accepts, denies);
-  if (accepts != 1 || denies != 0)
-    tb_error($sformatf("request on: %0d accepts, %0d denies", accepts, denies));
-  soc_request(1'b0, 0, accepts, denies);
-  if (accepts != 0 || denies != 1)
-    tb_error($sformatf("request off: %0d accepts, %0d denies", accepts, denies));
-  soc_request(1'b0, 1, accepts, denies);
-  if (denies != 2) tb_error($sformatf("a request held past its answer got %0d answers", denies));
-  write_reg(SP_NODE_POWER_CTRL_OFFSET, 32'h3);
-  soc_request(1'b0, 0, accepts, denies);
-  if (accepts != 0 || denies != 1) tb_error("request off with CACHE_OFF and HOLD_ON set");
-  expect_reg(SP_NODE_POWER_STATUS_OFFSET, 32'hF0, "POWER_STATUS with POWER_CTRL set");
+  stub_busy = 1'b1;
+  fork
+    apb.write(12'(SP_NODE_POWER_CTRL_OFFSET), 32'h2, error);
+    begin
+      tick(10);
+      if (stub_ctrl != 0) tb_error("POWER_CTRL written before its grant");
+      stub_busy = 1'b0;
+    end
+  join
+  waited = apb.last_wait_states;
+  if (waited < 9) tb_error($sformatf("POWER_CTRL write waited %0d cycles, expected 9", waited));
+  expect_reg(SP_NODE_POWER_CTRL_OFFSET, 32'h2, "POWER_CTRL after a held write");
   write_reg(SP_NODE_POWER_CTRL_OFFSET, 0);
+
+  // Other registers never wait
+  stub_busy = 1'b1;
+  write_reg(SP_NODE_SCRATCH_OFFSET, 32'h1234);
+  expect_reg(SP_NODE_POWER_STATUS_OFFSET, 32'hF0, "POWER_STATUS read during a held state");
+  stub_busy = 1'b0;
+
+  // Power event raises irq through IRQ_ENABLE.POWER
+  write_reg(SP_NODE_IRQ_ENABLE_OFFSET, 32'(1) << SP_NODE_IRQ_POWER);
+  @(negedge clk);
+  power_event = 1'b1;
+  @(negedge clk);
+  power_event = 1'b0;
+  tick(1);
+  if (!irq) tb_error("irq not raised by a power event");
+  expect_reg(SP_NODE_IRQ_STATUS_OFFSET, 32'(1) << SP_NODE_IRQ_POWER, "IRQ_STATUS after a power event");
+  write_reg(SP_NODE_IRQ_STATUS_OFFSET, 32'(1) << SP_NODE_IRQ_POWER);
+  tick(1);
+  if (irq) tb_error("irq still high after IRQ_STATUS.POWER was cleared");
+  write_reg(SP_NODE_IRQ_ENABLE_OFFSET, 0);
 endtask
 
-// Random reports, transfers and SoC requests, all checked by the model
+// Random reports, transfers, power grants and power events, all checked by the model
 task automatic random_traffic(int cycles, int report_rate);
   int unsigned offsets[$];
   foreach (reg_table[r]) offsets.push_back(reg_table[r].offset);
@@ -491,16 +492,13 @@ task automatic random_traffic(int cycles, int report_rate);
           if (source_exists(s) && $urandom_range(99) < report_rate)
             report[s] = make_report(err_kind_e'($urandom_range(15)), random_line());
         end
-        if (!power_req_valid && $urandom_range(19) == 0) begin
-          power_req_valid = 1'b1;
-          power_req_on = 1'($urandom());
-        end else if (power_accept || power_deny) begin
-          power_req_valid = 1'b0;
-        end
+        if ($urandom_range(7) == 0) stub_busy = !stub_busy;
+        power_event = ($urandom_range(49) == 0);
         if ($urandom_range(199) == 0) init_done = !init_done;
       end
       report = '0;
-      power_req_valid = 1'b0;
+      stub_busy = 1'b0;
+      power_event = 1'b0;
     end
     begin
       int unsigned start = int'(cycle);
@@ -556,8 +554,8 @@ initial begin
   rst = 1'b1;
   init_done = 1'b0;
   report = '0;
-  power_req_valid = 1'b0;
-  power_req_on = 1'b0;
+  stub_busy = 1'b0;
+  power_event = 1'b0;
   name = LAYOUT ? "regs_unit_layout" : "regs_unit";
   void'($urandom(LAYOUT ? 7 : 3));
   $display("%s: %s build, %0d banks", name, RING_EN ? "ring" : "standalone", BANKS);
@@ -576,7 +574,7 @@ initial begin
       test_write_meets_report();
       test_saturation();
       test_interrupt();
-      test_power_handshake();
+      test_power_registers();
       test_random();
       test_reset_mid_traffic();
     end

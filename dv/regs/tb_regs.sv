@@ -30,29 +30,33 @@ module tb_regs
       32'hFFC
   };
 
-  logic                                clk;
-  logic                                rst;
-  logic                                init_done;
-  err_report_t     [      SOURCES-1:0] report;
-  logic                                power_req_valid;
-  logic                                power_req_on;
-  logic                                power_accept;
-  logic                                power_deny;
-  cfg_t                                cfg;
-  logic                                irq;
-  logic                                psel;
-  logic                                penable;
-  logic                                pwrite;
-  logic            [APB_ADDR_BITS-1:0] paddr;
-  logic            [APB_DATA_BITS-1:0] pwdata;
-  logic                                pready;
-  logic            [APB_DATA_BITS-1:0] prdata;
-  logic                                pslverr;
-  err_report_t     [        BANKS-1:0] bank_err;
+  logic                                         clk;
+  logic                                         rst;
+  logic                                         init_done;
+  err_report_t              [      SOURCES-1:0] report;
+  logic                                         way_enable_write;
+  logic                                         power_ctrl_write;
+  logic                                         power_write_grant;
+  logic                     [   WAY_GROUPS-1:0] stub_way;
+  logic                     [              1:0] stub_ctrl;
+  logic                                         stub_busy;
+  sp_regs_pkg::power_regs_t                     stub_regs;
+  logic                                         power_event;
+  cfg_t                                         cfg;
+  logic                                         irq;
+  logic                                         psel;
+  logic                                         penable;
+  logic                                         pwrite;
+  logic                     [APB_ADDR_BITS-1:0] paddr;
+  logic                     [APB_DATA_BITS-1:0] pwdata;
+  logic                                         pready;
+  logic                     [APB_DATA_BITS-1:0] prdata;
+  logic                                         pslverr;
+  err_report_t              [        BANKS-1:0] bank_err;
 
-  longint unsigned                     cycle;
-  int                                  errors;
-  string                               first_error;
+  longint unsigned                              cycle;
+  int                                           errors;
+  string                                        first_error;
 
   initial begin
     clk = 1'b0;
@@ -65,33 +69,56 @@ module tb_regs
     assign bank_err[b] = report[b];
   end
 
+  // Stand-in for the power manager: a write waits while stub_busy is high and
+  // is then applied at once
+  assign power_write_grant = !stub_busy;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stub_way  <= '1;
+      stub_ctrl <= '0;
+    end else if (power_write_grant) begin
+      if (way_enable_write && pwdata[WAY_GROUPS-1:0] != '0) stub_way <= pwdata[WAY_GROUPS-1:0];
+      if (power_ctrl_write) stub_ctrl <= pwdata[1:0];
+    end
+  end
+
+  always_comb begin
+    stub_regs                     = '0;
+    stub_regs.way_enable          = stub_way;
+    stub_regs.ctrl                = stub_ctrl;
+    stub_regs.status.group_active = stub_way;
+    stub_regs.allocate_groups     = stub_way;
+    stub_regs.done                = power_event;
+  end
+
   sp_regs #(
       .RING_EN(RING_EN),
       .SIZE   (SIZE)
   ) dut (
-      .clk            (clk),
-      .rst            (rst),
-      .node_id        (NODE_ID),
-      .apb_psel       (psel),
-      .apb_penable    (penable),
-      .apb_pwrite     (pwrite),
-      .apb_paddr      (paddr),
-      .apb_pwdata     (pwdata),
-      .apb_pready     (pready),
-      .apb_prdata     (prdata),
-      .apb_pslverr    (pslverr),
-      .init_done      (init_done),
-      .bank_err       (bank_err),
-      .core_err       (report[8]),
-      .home_err       (report[9]),
-      .mem_err        (report[10]),
-      .io_err         (report[11]),
-      .power_req_valid(power_req_valid),
-      .power_req_on   (power_req_on),
-      .power_accept   (power_accept),
-      .power_deny     (power_deny),
-      .cfg            (cfg),
-      .irq            (irq)
+      .clk        (clk),
+      .rst        (rst),
+      .node_id    (NODE_ID),
+      .apb_psel   (psel),
+      .apb_penable(penable),
+      .apb_pwrite (pwrite),
+      .apb_paddr  (paddr),
+      .apb_pwdata (pwdata),
+      .apb_pready (pready),
+      .apb_prdata (prdata),
+      .apb_pslverr(pslverr),
+      .init_done  (init_done),
+      .bank_err   (bank_err),
+      .core_err   (report[8]),
+      .home_err   (report[9]),
+      .mem_err    (report[10]),
+      .io_err     (report[11]),
+      .way_write  (way_enable_write),
+      .ctrl_write (power_ctrl_write),
+      .write_grant(power_write_grant),
+      .power_regs (stub_regs),
+      .cfg        (cfg),
+      .irq        (irq)
   );
 
   regs_apb_master apb (

@@ -18,7 +18,8 @@ module sp_cache_agent
     sp_msg_if.sink snoop_rsp_in,
     sp_msg_if.source req_out,
     sp_msg_if.sink rsp_in,
-    sp_msg_if.source rsp_out
+    sp_msg_if.source rsp_out,
+    output logic idle
 );
 
   localparam int BANKS = cfg_banks(SIZE);
@@ -26,7 +27,6 @@ module sp_cache_agent
   localparam int TRACKER_INDEX_BITS = $clog2(TRACKERS_PER_BANK);
   localparam int TXN_BANK_BITS = TXN_BITS - TRACKER_INDEX_BITS;
   localparam int VICTIM_DEPTH = 4;
-
   typedef logic [TXN_BANK_BITS-1:0] txn_bank_t;
 
   typedef struct packed {
@@ -342,5 +342,8 @@ module sp_cache_agent
     assign bank_rsp[b].data  = rsp_data_q;
     assign bank_rsp_ready[b] = bank_rsp[b].ready;
   end
+
+  // Queued clean-victim addresses are only hints, so they may be lost in a reset
+  assign idle = !select_valid && (stage_valid == '0) && !request_fifo_valid && !rsp_valid_q;
 
 endmodule

@@ -5,14 +5,16 @@ module sp_coherence_engine
 #(
     parameter size_e SIZE = SIZE_FULL
 ) (
-    input logic clk,
-    input logic rst,
-    input logic test_enable,
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       test_enable,
+    input logic [IDLE_COUNT_BITS-1:0] entry_idle,
 
     sp_engine_if.engine     bank_engine[cfg_banks(SIZE)],
     sp_core_snoop_if.engine snoop,
 
-    output logic gate_enable
+    output logic gate_enable,
+    output logic idle
 );
 
   localparam int BANKS = cfg_banks(SIZE);
@@ -263,6 +265,7 @@ module sp_coherence_engine
         .clk            (clk),
         .rst            (rst),
         .test_enable    (test_enable),
+        .idle_limit     (entry_idle),
         .alloc_valid    (entry_alloc[e]),
         .alloc_tag      (request_tag[BANK]),
         .alloc_op       (request_op[BANK]),
@@ -288,5 +291,6 @@ module sp_coherence_engine
   end
 
   assign gate_enable = |entry_gate;
+  assign idle = (entry_valid == '0);
 
 endmodule

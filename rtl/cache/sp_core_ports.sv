@@ -5,10 +5,11 @@ module sp_core_ports
 #(
     parameter size_e SIZE = SIZE_FULL
 ) (
-    input logic clk,
-    input logic rst,
-    input logic init_done,
-    input logic quiesce,
+    input  logic clk,
+    input  logic rst,
+    input  logic init_done,
+    input  logic quiesce,
+    output logic quiesced,
 
     // Core request channel
     input  logic       [NUM_CORES-1:0] core_req_valid,
@@ -202,6 +203,18 @@ module sp_core_ports
       .take_poison(take_poison),
       .take_data  (take_data)
   );
+
+  // Quiesced once no port offers a request to a bank and every return buffer has drained
+  logic stopped;
+
+  always_comb begin
+    stopped = !err.valid;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      stopped = stopped && (bank_valid[c] == '0) && !core_fill_valid[c];
+    end
+  end
+
+  assign quiesced = quiesce && stopped;
 
   // Report one illegal opcode per cycle
   logic [NUM_CORES-1:0] err_pick;

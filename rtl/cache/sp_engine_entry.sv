@@ -5,9 +5,10 @@ module sp_engine_entry
 #(
     parameter int TAG_BITS = 4
 ) (
-    input logic clk,
-    input logic rst,
-    input logic test_enable,
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       test_enable,
+    input logic [IDLE_COUNT_BITS-1:0] idle_limit,
 
     // New request from the entry's bank
     input logic                         alloc_valid,
@@ -83,12 +84,15 @@ module sp_engine_entry
   // Clock the entry only in cycles that change it. A line always arrives with
   // its core's answer, so data_valid needs no term of its own.
   assign write = rst || alloc_valid || (|sent) || (|answered) || release_entry;
-  assign gate_enable = write;
-
-  sp_clock_gate u_gate (
+  sp_idle_gate #(
+      .IDLE_BITS(IDLE_COUNT_BITS)
+  ) u_gate (
       .clk        (clk),
-      .enable     (write),
+      .rst        (rst),
       .test_enable(test_enable),
+      .active     (write),
+      .idle_limit (idle_limit),
+      .gate_enable(gate_enable),
       .gated_clk  (entry_clk)
   );
 

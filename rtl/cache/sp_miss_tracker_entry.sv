@@ -364,12 +364,19 @@ module sp_miss_tracker_entry
       pass_issue || pass_end || (|ack) || (tracker.home == HOME_BACKOFF) || snoop_lost ||
       complete;
 
-  sp_clock_gate u_gate (
+  /* verilator lint_off PINCONNECTEMPTY */
+  sp_idle_gate #(
+      .IDLE_BITS(IDLE_COUNT_BITS)
+  ) u_gate (
       .clk        (clk),
-      .enable     (write),
+      .rst        (rst),
       .test_enable(test_enable),
+      .active     (write),
+      .idle_limit (cfg.entry_idle),
+      .gate_enable(),
       .gated_clk  (entry_clk)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge entry_clk) begin
     if (rst) begin

@@ -11,7 +11,8 @@ module sp_snoop_handler
     sp_msg_if.sink   snoop_in,
     sp_msg_if.source bank_snoop[cfg_banks(SIZE)],
     sp_msg_if.sink   bank_rsp  [cfg_banks(SIZE)],
-    sp_msg_if.source snoop_rsp
+    sp_msg_if.source snoop_rsp,
+    output logic     idle
 );
 
   localparam int BANKS = cfg_banks(SIZE);
@@ -87,6 +88,7 @@ module sp_snoop_handler
   end
 
   assign snoop_rsp.valid = held_valid && !rst;
+  assign idle = !held_valid;
   assign snoop_rsp.hdr   = held.hdr;
   assign snoop_rsp.data  = held.data;
 

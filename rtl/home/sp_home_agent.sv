@@ -479,6 +479,7 @@ module sp_home_agent
       .clk                (clk),
       .rst                (rst),
       .test_enable        (test_enable),
+      .idle_limit         (cfg.entry_idle),
       .node_id            (node_id),
       .alloc_valid        (alloc_valid),
       .alloc_index        (alloc_index),

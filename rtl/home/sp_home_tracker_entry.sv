@@ -4,9 +4,10 @@ module sp_home_tracker_entry
   import sp_pkg::*;
   import sp_home_pkg::*;
 (
-    input logic clk,
-    input logic rst,
-    input logic test_enable,
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       test_enable,
+    input logic [IDLE_COUNT_BITS-1:0] idle_limit,
 
     // Allocation by the decision stage
     input logic           alloc_valid,
@@ -214,12 +215,15 @@ module sp_home_tracker_entry
       complete_sent || complete_done || write_loaded || write_done || answer_taken ||
       (tracker.kind == TRK_EVICT && finished);
 
-  assign gate_enable = write;
-
-  sp_clock_gate u_gate (
+  sp_idle_gate #(
+      .IDLE_BITS(IDLE_COUNT_BITS)
+  ) u_gate (
       .clk        (clk),
-      .enable     (write),
+      .rst        (rst),
       .test_enable(test_enable),
+      .active     (write),
+      .idle_limit (idle_limit),
+      .gate_enable(gate_enable),
       .gated_clk  (entry_clk)
   );
 

@@ -6,10 +6,11 @@ module sp_home_trackers
 #(
     parameter int TRACKERS = 64
 ) (
-    input logic     clk,
-    input logic     rst,
-    input logic     test_enable,
-    input node_id_t node_id,
+    input logic                           clk,
+    input logic                           rst,
+    input logic                           test_enable,
+    input logic     [IDLE_COUNT_BITS-1:0] idle_limit,
+    input node_id_t                       node_id,
 
     // Allocation by the decision stage
     input logic           alloc_valid,
@@ -114,6 +115,7 @@ module sp_home_trackers
         .clk(clk),
         .rst(rst),
         .test_enable(test_enable),
+        .idle_limit(idle_limit),
         .alloc_valid    ((alloc_valid && alloc_index == TRACKER_BITS'(i)) ||
                          (evict_valid && evict_index == TRACKER_BITS'(i))),
         .alloc((evict_valid && evict_index == TRACKER_BITS'(i)) ? evict : alloc),

@@ -270,11 +270,16 @@ package sp_pkg;
     return (size == SIZE_FULL) ? int'({addr[11:8], addr[5:0]}) : int'({addr[8:8], addr[5:0]});
   endfunction
 
+  // Idle count of the tracker, engine and ring stop clock gates
+  localparam int IDLE_COUNT_BITS = 4;
+
   // Run-time settings, written by the register block
   typedef struct packed {
     logic [RETRY_COUNT_BITS-1:0] retry_limit;
     logic [7:0]                  retry_backoff;
     logic [7:0]                  gate_idle;
+    logic [IDLE_COUNT_BITS-1:0]  entry_idle;
+    logic [IDLE_COUNT_BITS-1:0]  ring_idle;
     logic [11:0]                 sleep_idle;
     logic [WAY_GROUPS-1:0]       way_group_enable;
   } cfg_t;
@@ -283,6 +288,8 @@ package sp_pkg;
       retry_limit: 4'd4,
       retry_backoff: 8'd8,
       gate_idle: 8'd8,
+      entry_idle: '0,
+      ring_idle: '0,
       sleep_idle: 12'd256,
       way_group_enable: '1
   };

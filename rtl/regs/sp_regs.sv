@@ -1,4 +1,4 @@
-// Register block and power controls
+// Register block
 
 module sp_regs
   import sp_pkg::*;
@@ -30,10 +30,10 @@ module sp_regs
     input err_report_t                       mem_err,
     input err_report_t                       io_err,
 
-    input  logic power_req_valid,
-    input  logic power_req_on,
-    output logic power_accept,
-    output logic power_deny,
+    output logic        way_write,
+    output logic        ctrl_write,
+    input  logic        write_grant,
+    input  power_regs_t power_regs,
 
     output cfg_t cfg,
     output logic irq
@@ -45,6 +45,7 @@ module sp_regs
   logic      access;
   logic      write;
   reg_addr_t offset;
+  logic      write_wait;
 
   assign access = apb_psel && apb_penable && !apb_pready;
   assign write  = access && apb_pwrite;
@@ -52,9 +53,9 @@ module sp_regs
 
   // Writable state
   reg_data_t                    scratch;
-  power_ctrl_t                  power_ctrl;
-  logic        [CATEGORIES-1:0] irq_status;
-  logic        [CATEGORIES-1:0] irq_enable;
+  cfg_t                         settings;
+  logic        [  IRQ_BITS-1:0] irq_status;
+  logic        [  IRQ_BITS-1:0] irq_enable;
 
   // Error counters and logs
   err_report_t [   SOURCES-1:0] report;
@@ -95,26 +96,25 @@ module sp_regs
   );
 
   // Register writes
-  logic [CATEGORIES-1:0] irq_status_next;
-  logic [CATEGORIES-1:0] irq_enable_next;
+  logic [IRQ_BITS-1:0] irq_status_next;
+  logic [IRQ_BITS-1:0] irq_enable_next;
 
   always_comb begin
     irq_status_next = irq_status;
     irq_enable_next = irq_enable;
     if (write && (offset == REG_IRQ_STATUS)) begin
-      irq_status_next = irq_status & ~apb_pwdata[CATEGORIES-1:0];
+      irq_status_next = irq_status & ~apb_pwdata[IRQ_BITS-1:0];
     end
     if (write && (offset == REG_IRQ_ENABLE)) begin
-      irq_enable_next = apb_pwdata[CATEGORIES-1:0];
+      irq_enable_next = apb_pwdata[IRQ_BITS-1:0];
     end
-    irq_status_next = irq_status_next | ue_seen;
+    irq_status_next = irq_status_next | {power_regs.done, ue_seen};
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      cfg        <= CFG_DEFAULT;
+      settings   <= CFG_DEFAULT;
       scratch    <= '0;
-      power_ctrl <= '0;
       irq_status <= '0;
       irq_enable <= '0;
       irq        <= 1'b0;
@@ -126,25 +126,31 @@ module sp_regs
         case (offset)
           REG_SCRATCH: scratch <= apb_pwdata;
           REG_RETRY: begin
-            cfg.retry_limit   <= apb_pwdata[0+:$bits(cfg.retry_limit)];
-            cfg.retry_backoff <= apb_pwdata[8+:$bits(cfg.retry_backoff)];
+            settings.retry_limit   <= apb_pwdata[0+:$bits(cfg.retry_limit)];
+            settings.retry_backoff <= apb_pwdata[8+:$bits(cfg.retry_backoff)];
           end
           REG_GATE: begin
-            cfg.gate_idle  <= apb_pwdata[0+:$bits(cfg.gate_idle)];
-            cfg.sleep_idle <= apb_pwdata[16+:$bits(cfg.sleep_idle)];
+            settings.gate_idle  <= apb_pwdata[0+:$bits(cfg.gate_idle)];
+            settings.entry_idle <= apb_pwdata[8+:$bits(cfg.entry_idle)];
+            settings.ring_idle  <= apb_pwdata[12+:$bits(cfg.ring_idle)];
+            settings.sleep_idle <= apb_pwdata[16+:$bits(cfg.sleep_idle)];
           end
-          REG_WAY_ENABLE: begin
-            // Keep one group open, because a miss with no way to allocate into would wait for ever
-            if (apb_pwdata[WAY_GROUPS-1:0] != '0) begin
-              cfg.way_group_enable <= apb_pwdata[WAY_GROUPS-1:0];
-            end
-          end
-          REG_POWER_CTRL: power_ctrl <= power_ctrl_t'(apb_pwdata[$bits(power_ctrl)-1:0]);
           default: ;
         endcase
       end
     end
   end
+
+  // Settings, with the groups open for allocation from the power manager
+  always_comb begin
+    cfg = settings;
+    cfg.way_group_enable = power_regs.allocate_groups;
+  end
+
+  // Writes to the power registers wait for the power manager's grant
+  assign way_write  = write && (offset == REG_WAY_ENABLE);
+  assign ctrl_write = write && (offset == REG_POWER_CTRL);
+  assign write_wait = (way_write || ctrl_write) && !write_grant;
 
   // Register reads
   reg_data_t read_data;
@@ -170,10 +176,14 @@ module sp_regs
     retry_value.backoff      = cfg.retry_backoff;
     gate_value               = '0;
     gate_value.gate_idle     = cfg.gate_idle;
+    gate_value.entry_idle    = cfg.entry_idle;
+    gate_value.ring_idle     = cfg.ring_idle;
     gate_value.sleep_idle    = cfg.sleep_idle;
     power_value              = '0;
-    power_value.cache_state  = CACHE_ON;
-    power_value.group_active = cfg.way_group_enable;
+    power_value.cache_state  = power_regs.status.cache_state;
+    power_value.busy         = power_regs.status.busy;
+    power_value.group_active = power_regs.status.group_active;
+    power_value.step         = power_regs.status.step;
     ue_value                 = '0;
     ue_value.valid           = ue_log.valid;
     ue_value.overflow        = ue_log.overflow;
@@ -195,11 +205,11 @@ module sp_regs
       REG_SCRATCH: read_data = scratch;
       REG_RETRY: read_data = retry_value;
       REG_GATE: read_data = gate_value;
-      REG_WAY_ENABLE: read_data[WAY_GROUPS-1:0] = cfg.way_group_enable;
-      REG_POWER_CTRL: read_data[$bits(power_ctrl)-1:0] = power_ctrl;
+      REG_WAY_ENABLE: read_data[WAY_GROUPS-1:0] = power_regs.way_enable;
+      REG_POWER_CTRL: read_data[$bits(power_ctrl_t)-1:0] = power_regs.ctrl;
       REG_POWER_STATUS: read_data = power_value;
-      REG_IRQ_STATUS: read_data[CATEGORIES-1:0] = irq_status;
-      REG_IRQ_ENABLE: read_data[CATEGORIES-1:0] = irq_enable;
+      REG_IRQ_STATUS: read_data[IRQ_BITS-1:0] = irq_status;
+      REG_IRQ_ENABLE: read_data[IRQ_BITS-1:0] = irq_enable;
       REG_UE_LOG: read_data = ue_value;
       REG_UE_ADDR_LO: read_data = addr_low_reg_t'{addr: ue_log.addr[25:0], reserved: '0};
       REG_UE_ADDR_HI:
@@ -227,24 +237,9 @@ module sp_regs
       apb_pslverr <= 1'b0;
       apb_prdata  <= '0;
     end else begin
-      apb_pready  <= access;
-      apb_pslverr <= access && !mapped;
+      apb_pready  <= access && !write_wait;
+      apb_pslverr <= access && !write_wait && !mapped;
       apb_prdata  <= (access && !apb_pwrite) ? read_data : '0;
-    end
-  end
-
-  // SoC handshake: the cache is always on, so only requests to stay on are accepted
-  logic power_answered;
-
-  assign power_answered = power_accept || power_deny;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      power_accept <= 1'b0;
-      power_deny   <= 1'b0;
-    end else begin
-      power_accept <= power_req_valid && !power_answered && power_req_on;
-      power_deny   <= power_req_valid && !power_answered && !power_req_on;
     end
   end
 

@@ -39,6 +39,18 @@ package sp_regs_pkg;
     CACHE_WAKING   = 2'd3
   } cache_state_e;
 
+  // Power sequence steps
+  typedef enum logic [3:0] {
+    STEP_IDLE       = 4'd0,
+    STEP_QUIESCE    = 4'd1,
+    STEP_FLUSH      = 4'd2,
+    STEP_DRAIN      = 4'd3,
+    STEP_STOP       = 4'd4,
+    STEP_INITIALIZE = 4'd5,
+    STEP_GROUP_WAKE = 4'd6
+  } power_step_e;
+
+
   // Identification
   localparam logic [15:0] ID_PART = 16'h5350;
   localparam logic [7:0] ID_MAJOR = 8'd1;
@@ -56,6 +68,9 @@ package sp_regs_pkg;
   } category_e;
 
   localparam int CATEGORIES = 7;
+
+  // IRQ_STATUS holds the error categories and, above them, the power event
+  localparam int IRQ_BITS = CATEGORIES + 1;
 
   // Report sources: banks first, then the other units
   localparam int SOURCES = MAX_BANKS + 4;
@@ -96,17 +111,28 @@ package sp_regs_pkg;
   typedef struct packed {
     logic [3:0]  reserved;
     logic [11:0] sleep_idle;
-    logic [7:0]  reserved_low;
+    logic [3:0]  ring_idle;
+    logic [3:0]  entry_idle;
     logic [7:0]  gate_idle;
   } gate_reg_t;
 
   typedef struct packed {
-    logic [23:0]           reserved;
+    logic [19:0]           reserved;
+    power_step_e           step;
     logic [WAY_GROUPS-1:0] group_active;
     logic                  reserved_low;
     logic                  busy;
     cache_state_e          cache_state;
   } power_status_reg_t;
+
+  // Power register values from the power manager, and its end-of-sequence pulse
+  typedef struct packed {
+    logic [WAY_GROUPS-1:0] way_enable;
+    power_ctrl_t           ctrl;
+    power_status_reg_t     status;
+    logic [WAY_GROUPS-1:0] allocate_groups;
+    logic                  done;
+  } power_regs_t;
 
   typedef struct packed {
     logic [19:0] reserved;

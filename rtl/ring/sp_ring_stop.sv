@@ -15,10 +15,11 @@ module sp_ring_stop
     parameter int SNP_SLOTS = 4,
     parameter int RSP_SLOTS = 12
 ) (
-    input logic     clk,
-    input logic     rst,
-    input node_id_t node_id,
-    input logic     test_enable,
+    input logic                           clk,
+    input logic                           rst,
+    input node_id_t                       node_id,
+    input logic                           test_enable,
+    input logic     [IDLE_COUNT_BITS-1:0] idle_limit,
 
     sp_link_if.out east_out,
     sp_link_if.out west_out,
@@ -73,11 +74,17 @@ module sp_ring_stop
 
   // Datapath clock gate
   logic gated_clk;
+  logic datapath_busy;
 
-  sp_clock_gate u_clock_gate (
+  sp_idle_gate #(
+      .IDLE_BITS(IDLE_COUNT_BITS)
+  ) u_clock_gate (
       .clk        (clk),
-      .enable     (gate_enable),
+      .rst        (rst),
       .test_enable(test_enable),
+      .active     (datapath_busy),
+      .idle_limit (idle_limit),
+      .gate_enable(gate_enable),
       .gated_clk  (gated_clk)
   );
 
@@ -288,7 +295,7 @@ module sp_ring_stop
   // Open the gate ahead of arriving flits and credits and while anything is
   // held. It also stays open until the stop is ready, because a flit sent
   // before a reset can follow a wake that arrived during the reset.
-  assign gate_enable = rst || !stop_ready || east_in.wake || west_in.wake || (wake_seen != '0) ||
+  assign datapath_busy = rst || !stop_ready || east_in.wake || west_in.wake || (wake_seen != '0) ||
       (inject_valid != '0) || (input_busy != '0) || (output_busy != '0);
 
 endmodule

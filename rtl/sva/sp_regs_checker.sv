@@ -12,20 +12,14 @@ module sp_regs_checker
     input logic apb_pready,
     input logic apb_pslverr,
 
-    input logic power_req_valid,
-    input logic power_accept,
-    input logic power_deny,
-
-    input logic [CATEGORIES-1:0] irq_status,
-    input logic [CATEGORIES-1:0] irq_enable,
-    input logic                  irq,
-    input logic [WAY_GROUPS-1:0] way_group_enable
+    input logic [IRQ_BITS-1:0] irq_status,
+    input logic [IRQ_BITS-1:0] irq_enable,
+    input logic                irq
 );
 
   // Nothing answers in reset
   closed_in_reset :
-  assert property (@(posedge clk) rst |=> !apb_pready && !apb_pslverr && !power_accept &&
-      !power_deny && !irq)
+  assert property (@(posedge clk) rst |=> !apb_pready && !apb_pslverr && !irq)
   else $error("register block answered in reset");
 
   // APB answers once, in the access phase
@@ -41,48 +35,23 @@ module sp_regs_checker
   assert property (@(posedge clk) disable iff (rst) apb_pslverr |-> apb_pready)
   else $error("PSLVERR without PREADY");
 
-  // One answer per SoC request
-  one_answer :
-  assert property (@(posedge clk) disable iff (rst) !(power_accept && power_deny))
-  else $error("SoC request accepted and denied at once");
-
-  answer_pulse :
-  assert property (@(posedge clk) disable iff (rst) power_accept || power_deny |=> !power_accept &&
-      !power_deny)
-  else $error("SoC answer held for two cycles");
-
-  answer_after_request :
-  assert property (@(posedge clk) disable iff (rst) power_accept || power_deny |-> $past(
-      power_req_valid
-  ))
-  else $error("SoC answer without a request");
-
   // Interrupt follows the registers
   irq_matches :
   assert property (@(posedge clk) disable iff (rst) irq == |(irq_status & irq_enable))
   else $error("irq does not match IRQ_STATUS and IRQ_ENABLE");
 
-  // One way group stays open
-  group_open :
-  assert property (@(posedge clk) disable iff (rst) way_group_enable != '0)
-  else $error("every way group closed");
-
 endmodule
 
 `ifndef SYNTHESIS
 bind sp_regs sp_regs_checker u_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .apb_psel        (apb_psel),
-    .apb_penable     (apb_penable),
-    .apb_pready      (apb_pready),
-    .apb_pslverr     (apb_pslverr),
-    .power_req_valid (power_req_valid),
-    .power_accept    (power_accept),
-    .power_deny      (power_deny),
-    .irq_status      (irq_status),
-    .irq_enable      (irq_enable),
-    .irq             (irq),
-    .way_group_enable(cfg.way_group_enable)
+    .clk        (clk),
+    .rst        (rst),
+    .apb_psel   (apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pready (apb_pready),
+    .apb_pslverr(apb_pslverr),
+    .irq_status (irq_status),
+    .irq_enable (irq_enable),
+    .irq        (irq)
 );
 `endif

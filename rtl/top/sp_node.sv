@@ -196,9 +196,13 @@ module sp_node
   // Settings from the register block
   cfg_t cfg;
 
-  // Cache domain reset, held by the power manager while the cache is off
+  // Cache domain reset and handover, driven by the power manager
   logic rst_cache;
-  assign rst_cache = rst;
+  logic cache_off;
+  logic cache_isolate;
+  logic quiesce;
+  logic quiesced;
+  logic core_enable;
 
   // Core ports and banks
   sp_bank_req_if bank_req[BANKS] ();
@@ -218,36 +222,54 @@ module sp_node
   logic        [    BANKS-1:0] bank_init_done;
   err_report_t                 core_err;
 
+  // Core port outputs, clamped while the cache domain is isolated
+  logic        [NUM_CORES-1:0] port_req_credit;
+  logic        [NUM_CORES-1:0] port_wdata_credit;
+  logic        [NUM_CORES-1:0] port_rsp_credit;
+  logic        [NUM_CORES-1:0] port_snp_valid;
+  logic        [NUM_CORES-1:0] port_fill_valid;
+  logic        [NUM_CORES-1:0] port_active;
+  logic                        port_quiesced;
+
+  assign core_req_credit   = port_req_credit & {NUM_CORES{!cache_isolate}};
+  assign core_wdata_credit = port_wdata_credit & {NUM_CORES{!cache_isolate}};
+  assign core_rsp_credit   = port_rsp_credit & {NUM_CORES{!cache_isolate}};
+  assign core_snp_valid    = port_snp_valid & {NUM_CORES{!cache_isolate}};
+  assign core_fill_valid   = port_fill_valid & {NUM_CORES{!cache_isolate}};
+  assign core_active       = port_active & {NUM_CORES{!cache_isolate}};
+  assign quiesced          = port_quiesced && !cache_isolate;
+
   sp_core_ports #(
       .SIZE(SIZE)
   ) u_core_ports (
       .clk              (clk),
       .rst              (rst_cache),
-      .init_done        (&bank_init_done),
-      .quiesce          (1'b0),
+      .init_done        ((&bank_init_done) && core_enable),
+      .quiesce          (quiesce),
+      .quiesced         (port_quiesced),
       .core_req_valid   (core_req_valid),
       .core_req_op      (core_req_op),
       .core_req_txn     (core_req_txn),
       .core_req_addr    (core_req_addr),
-      .core_req_credit  (core_req_credit),
+      .core_req_credit  (port_req_credit),
       .core_wdata_valid (core_wdata_valid),
       .core_wdata_kind  (core_wdata_kind),
       .core_wdata_txn   (core_wdata_txn),
       .core_wdata_beat  (core_wdata_beat),
       .core_wdata_data  (core_wdata_data),
-      .core_wdata_credit(core_wdata_credit),
+      .core_wdata_credit(port_wdata_credit),
       .core_rsp_valid   (core_rsp_valid),
       .core_rsp_op      (core_rsp_op),
       .core_rsp_txn     (core_rsp_txn),
       .core_rsp_state   (core_rsp_state),
       .core_rsp_has_data(core_rsp_has_data),
-      .core_rsp_credit  (core_rsp_credit),
-      .core_snp_valid   (core_snp_valid),
+      .core_rsp_credit  (port_rsp_credit),
+      .core_snp_valid   (port_snp_valid),
       .core_snp_op      (core_snp_op),
       .core_snp_id      (core_snp_id),
       .core_snp_addr    (core_snp_addr),
       .core_snp_credit  (core_snp_credit),
-      .core_fill_valid  (core_fill_valid),
+      .core_fill_valid  (port_fill_valid),
       .core_fill_kind   (core_fill_kind),
       .core_fill_txn    (core_fill_txn),
       .core_fill_beat   (core_fill_beat),
@@ -255,7 +277,7 @@ module sp_node
       .core_fill_error  (core_fill_error),
       .core_fill_poison (core_fill_poison),
       .core_fill_data   (core_fill_data),
-      .core_active      (core_active),
+      .core_active      (port_active),
       .bank_req         (bank_req),
       .bank_rsp         (bank_rsp),
       .snoop            (core_snoop),
@@ -309,6 +331,7 @@ module sp_node
 
   // Coherence engine
   logic engine_gate_enable;
+  logic engine_idle;
 
   sp_coherence_engine #(
       .SIZE(SIZE)
@@ -316,9 +339,11 @@ module sp_node
       .clk        (clk),
       .rst        (rst_cache),
       .test_enable(test_enable),
+      .entry_idle (cfg.entry_idle),
       .bank_engine(bank_engine),
       .snoop      (core_snoop),
-      .gate_enable(engine_gate_enable)
+      .gate_enable(engine_gate_enable),
+      .idle       (engine_idle)
   );
 
   // Writeback buffer and cache agent
@@ -328,6 +353,8 @@ module sp_node
   sp_msg_if cache_rsp_out ();
   sp_msg_if cache_rsp_in ();
   sp_msg_if cache_snp_in ();
+
+  logic agent_idle;
 
   sp_wb_buffer #(
       .SIZE(SIZE)
@@ -339,6 +366,11 @@ module sp_node
       .bank_wb    (bank_wb),
       .wb_out     (wb_msg)
   );
+
+  // Every bank sees the writeback buffer's entries
+  logic wb_empty;
+
+  assign wb_empty = (bank_wb[0].entry_valid == '0);
 
   sp_cache_agent #(
       .SIZE(SIZE)
@@ -356,7 +388,8 @@ module sp_node
       .snoop_rsp_in      (snoop_rsp),
       .req_out           (cache_req),
       .rsp_in            (cache_rsp_in),
-      .rsp_out           (cache_rsp_out)
+      .rsp_out           (cache_rsp_out),
+      .idle              (agent_idle)
   );
 
   // Snoops from homes. The responder stays up with the always-on domain and
@@ -364,8 +397,7 @@ module sp_node
   sp_msg_if handler_snoop ();
   sp_msg_if handler_rsp ();
 
-  logic cache_off;
-  assign cache_off = 1'b0;
+  logic handler_idle;
 
   sp_snoop_responder u_snoop_responder (
       .clk          (clk),
@@ -388,7 +420,8 @@ module sp_node
       .snoop_in  (handler_snoop),
       .bank_snoop(bank_snoop),
       .bank_rsp  (bank_snoop_rsp),
-      .snoop_rsp (handler_rsp)
+      .snoop_rsp (handler_rsp),
+      .idle      (handler_idle)
   );
 
   // I/O coherence port, in the always-on domain
@@ -490,6 +523,7 @@ module sp_node
         .rst        (rst),
         .node_id    (node_id),
         .test_enable(test_enable),
+        .idle_limit (cfg.ring_idle),
         .east_out   (east_out_link),
         .west_out   (west_out_link),
         .east_in    (east_in_link),
@@ -638,43 +672,83 @@ module sp_node
       .err          (mem_err)
   );
 
+  // Power manager and its registers
+  logic                                      way_enable_write;
+  logic                                      power_ctrl_write;
+  logic                                      power_write_grant;
+  sp_regs_pkg::power_regs_t                  power_regs;
+  logic                                      power_flush_req;
+  logic                     [WAY_GROUPS-1:0] power_flush_groups;
+  logic                     [WAY_GROUPS-1:0] power_group_sleep;
+
   // Registers, error logs and power controls, on the always-on reset
   sp_regs #(
       .RING_EN(RING_EN),
       .SIZE   (SIZE)
   ) u_regs (
-      .clk            (clk),
-      .rst            (rst),
-      .node_id        (node_id),
-      .apb_psel       (apb_psel),
-      .apb_penable    (apb_penable),
-      .apb_pwrite     (apb_pwrite),
-      .apb_paddr      (apb_paddr),
-      .apb_pwdata     (apb_pwdata),
-      .apb_pready     (apb_pready),
-      .apb_prdata     (apb_prdata),
-      .apb_pslverr    (apb_pslverr),
-      .init_done      (&bank_init_done),
-      .bank_err       (bank_err),
-      .core_err       (core_err),
-      .home_err       (home_err),
-      .mem_err        (mem_err),
-      .io_err         (io_err),
-      .power_req_valid(power_req_valid),
-      .power_req_on   (power_req_on),
-      .power_accept   (power_accept),
-      .power_deny     (power_deny),
-      .cfg            (cfg),
-      .irq            (irq)
+      .clk        (clk),
+      .rst        (rst),
+      .node_id    (node_id),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pready (apb_pready),
+      .apb_prdata (apb_prdata),
+      .apb_pslverr(apb_pslverr),
+      .init_done  (&bank_init_done),
+      .bank_err   (bank_err),
+      .core_err   (core_err),
+      .home_err   (home_err),
+      .mem_err    (mem_err),
+      .io_err     (io_err),
+      .way_write  (way_enable_write),
+      .ctrl_write (power_ctrl_write),
+      .write_grant(power_write_grant),
+      .power_regs (power_regs),
+      .cfg        (cfg),
+      .irq        (irq)
   );
 
-  // Way shutdown requests, until the power manager drives them
-  assign bank_flush_req    = '0;
-  assign bank_flush_groups = '0;
-  assign bank_group_sleep  = '0;
+  // Inputs from the cache domain are clamped while it is isolated
+  sp_power #(
+      .BANKS(BANKS)
+  ) u_power (
+      .clk             (clk),
+      .rst             (rst),
+      .way_enable_write(way_enable_write),
+      .power_ctrl_write(power_ctrl_write),
+      .write_data      (apb_pwdata),
+      .write_grant     (power_write_grant),
+      .registers       (power_regs),
+      .power_req_valid (power_req_valid),
+      .power_req_on    (power_req_on),
+      .power_accept    (power_accept),
+      .power_deny      (power_deny),
+      .flush_req       (power_flush_req),
+      .flush_groups    (power_flush_groups),
+      .group_sleep     (power_group_sleep),
+      .flush_busy      (bank_flush_busy & {BANKS{!cache_isolate}}),
+      .bank_idle       (bank_idle & {BANKS{!cache_isolate}}),
+      .init_done       (bank_init_done & {BANKS{!cache_isolate}}),
+      .engine_idle     (engine_idle && !cache_isolate),
+      .agent_idle      (agent_idle && wb_empty && !cache_isolate),
+      .handler_idle    (handler_idle && !cache_isolate),
+      .quiesce         (quiesce),
+      .quiesced        (quiesced),
+      .core_enable     (core_enable),
+      .cache_off       (cache_off),
+      .cache_isolate   (cache_isolate),
+      .rst_cache       (rst_cache)
+  );
 
-  logic unused_bank_power;
-  assign unused_bank_power = ^{bank_flush_busy, bank_idle};
+  // Every bank holds every way group
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_power
+    assign bank_flush_req[bank]    = power_flush_req;
+    assign bank_flush_groups[bank] = power_flush_groups;
+    assign bank_group_sleep[bank]  = power_group_sleep;
+  end
 
   // Collect what the missing units will read
   logic unused_inputs;
