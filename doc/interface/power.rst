@@ -186,9 +186,12 @@ accepted SoC request to turn the cache on, starts the cache-on sequence.
    falls, ``quiesce`` falls and the core ports are enabled, so
    ``core_active`` rises at the end of that cycle and the request, write data
    and response credits are granted afresh from the next. The groups in
-   ``WAY_ENABLE.GROUP`` open for allocation, and the other groups go back to
-   sleep. ``CACHE_STATE`` reads 0, ``BUSY`` 0, and ``IRQ_STATUS.POWER`` is
-   set.
+   ``WAY_ENABLE.GROUP`` open for allocation, and ``CACHE_STATE`` reads 0.
+3. Flush (``STEP`` 2), only when ``WAY_ENABLE.GROUP`` leaves groups out. A
+   bank leaves reset with every group in service, so the groups left out are
+   flushed as in a way shutdown, although they hold nothing, and then sleep.
+
+When the last step ends, ``BUSY`` reads 0 and ``IRQ_STATUS.POWER`` is set.
 
 SoC handshake
 -------------

@@ -289,12 +289,18 @@ always @(posedge clk) begin
         SP_NODE_STEP_INITIALIZE:
         if (!first_before && (&init_done)) begin
           m_alloc    = m_way;
-          m_sleep    = ~m_way;
           m_quiesce  = 0;
           m_enable   = 1;
           m_handover = 0;
           m_state    = STATE_ON;
-          end_sequence();
+          if (m_way != '1) begin
+            m_arm    = 1;
+            m_groups = ~m_way;
+            m_wake   = '0;
+            m_step   = SP_NODE_STEP_FLUSH;
+          end else begin
+            end_sequence();
+          end
         end
         default: ;
       endcase

@@ -249,13 +249,22 @@ module sp_power
         STEP_INITIALIZE: begin
           if (!step_first && (&init_done)) begin
             allocate_groups <= way_enable;
-            group_sleep     <= ~way_enable;
             quiesce         <= 1'b0;
             core_enable     <= 1'b1;
             cache_off       <= 1'b0;
             cache_state     <= CACHE_ON;
-            step            <= STEP_IDLE;
-            power_event     <= 1'b1;
+
+            // A bank leaves reset with every group in service, so the groups left out of
+            // WAY_ENABLE are flushed, though empty, before they may sleep
+            if (way_enable != '1) begin
+              flush_arm    <= 1'b1;
+              flush_groups <= ~way_enable;
+              wake_groups  <= '0;
+              step         <= STEP_FLUSH;
+            end else begin
+              step        <= STEP_IDLE;
+              power_event <= 1'b1;
+            end
           end
         end
 
