@@ -102,10 +102,10 @@ which step it is in.
        leave sleep
 
 ``BUSY`` is high exactly when ``STEP`` is not 0. ``GROUP_ACTIVE`` shows the
-way groups whose RAMs are awake (``group_sleep`` low). When no sequence is
-running and the cache is on, ``GROUP_ACTIVE`` equals ``WAY_ENABLE.GROUP`` and
-every group in it is open for allocation. While the cache is off
-``GROUP_ACTIVE`` is 0.
+way groups whose RAMs are awake (``group_sleep`` low) while the cache is not
+off, and it is 0 while the cache is off. When no sequence is running and the
+cache is on, ``GROUP_ACTIVE`` equals ``WAY_ENABLE.GROUP`` and every group in
+it is open for allocation.
 
 Way shutdown and group wake
 ---------------------------
@@ -165,11 +165,15 @@ accepted SoC request to turn the cache off, starts the cache-off sequence.
    cycle. Requests that a core sent with its remaining credits and that the
    port kept are dropped, and the core sends them again after
    ``core_active`` rises.
-5. Off. In the next cycle the cache domain's outputs are isolated,
-   ``rst_cache`` rises and ``group_sleep`` rises for every group, and
-   ``CACHE_STATE`` reads 2, ``BUSY`` 0 and ``GROUP_ACTIVE`` 0.
-   ``IRQ_STATUS.POWER`` is set. ``cache_off`` stays high while the cache is
-   off.
+5. Off. In the next cycle the cache domain's outputs are isolated and
+   ``rst_cache`` rises, and ``CACHE_STATE`` reads 2, ``BUSY`` 0 and
+   ``GROUP_ACTIVE`` 0. ``IRQ_STATUS.POWER`` is set. ``cache_off`` stays high
+   while the cache is off.
+
+The RAMs are not put to sleep while the cache is off. Every bank's reset
+walker writes its tags in each cycle of reset, so ``group_sleep`` falls for
+every group when the cache domain enters reset, including groups shut down
+earlier.
 
 Cache on
 --------
@@ -178,8 +182,8 @@ A write that clears ``POWER_CTRL.CACHE_OFF`` while the cache is off, or an
 accepted SoC request to turn the cache on, starts the cache-on sequence.
 ``CACHE_STATE`` reads 3 until the cache is on.
 
-1. Initialize (``STEP`` 5). ``group_sleep`` falls for every group,
-   ``rst_cache`` falls and the isolation is released. The banks' reset walker
+1. Initialize (``STEP`` 5). ``rst_cache`` falls and the isolation is
+   released. The banks' reset walker
    writes every tag and directory word invalid and sets ``init_done``. The
    snoop responder keeps answering until then.
 2. On. In the cycle after every bank shows ``init_done``, ``cache_off``

@@ -335,7 +335,7 @@ Power
      - 7:4
      - ``GROUP_ACTIVE``
      - 0xF
-     - Way groups whose RAMs are awake
+     - Way groups whose RAMs are awake, 0 while the cache is off
    * - ``POWER_STATUS``
      - 11:8
      - ``STEP``

@@ -144,6 +144,8 @@ module power_env
             env_error($sformatf("group %0d asleep and open for allocation", g));
         end
         if (flush_req && (flush_busy != '0)) env_error("flush_req during flush_busy");
+        if (rst_cache && group_sleep != '0)
+          env_error("RAMs asleep while the reset walker writes them");
         if (flush_req && ((flush_groups & allocate_groups) != '0))
           env_error("flush of a group still open for allocation");
         if (rst_cache && !prev_rst_cache && !prev_rst) begin

@@ -71,7 +71,7 @@ function automatic void model_reset();
 endfunction
 
 function automatic logic [31:0] model_status();
-  logic [WAY_GROUPS-1:0] awake = ~m_sleep;
+  logic [WAY_GROUPS-1:0] awake = (m_state == STATE_OFF) ? '0 : ~m_sleep;
   return (32'(m_step) << SP_NODE_POWER_STATUS_STEP_SHIFT) |
       (32'(awake) << SP_NODE_POWER_STATUS_GROUP_ACTIVE_SHIFT) |
       (32'(m_step != SP_NODE_STEP_IDLE) << SP_NODE_POWER_STATUS_BUSY_SHIFT) | 32'(m_state);
@@ -282,7 +282,7 @@ always @(posedge clk) begin
         if (!first_before) begin
           m_isolate    = 1;
           m_reset_hold = 1;
-          m_sleep      = '1;
+          m_sleep      = '0;
           m_state      = STATE_OFF;
           end_sequence();
         end

@@ -158,7 +158,7 @@ task automatic test_cache_off_register();
   expect_soc(1'b0, 1'b0, "during cache off");
   wait_idle("cache off");
   expect_reg(SP_NODE_POWER_STATUS_OFFSET, SP_NODE_CACHE_STATE_OFF, "POWER_STATUS when off");
-  if (!rst_cache || core_enable || !cache_off || !cache_isolate || group_sleep != '1)
+  if (!rst_cache || core_enable || !cache_off || !cache_isolate || group_sleep != '0)
     tb_error("cache domain not held off");
   if (env.resets == 0) tb_error("the cache domain was never reset");
 

@@ -237,9 +237,11 @@ module sp_power
         // Two cycles, so core_active is low for one cycle before the reset
         STEP_STOP: begin
           if (!step_first) begin
+            // Every bank's reset walker writes its tags in each cycle of reset, so the RAMs
+            // stay awake while the cache is off
             cache_isolate <= 1'b1;
             reset_hold    <= 1'b1;
-            group_sleep   <= '1;
+            group_sleep   <= '0;
             cache_state   <= CACHE_OFF;
             step          <= STEP_IDLE;
             power_event   <= 1'b1;
@@ -293,7 +295,7 @@ module sp_power
     registers.ctrl                = power_ctrl;
     registers.status.cache_state  = cache_state;
     registers.status.busy         = busy;
-    registers.status.group_active = ~group_sleep;
+    registers.status.group_active = (cache_state == CACHE_OFF) ? '0 : ~group_sleep;
     registers.status.step         = step;
     registers.allocate_groups     = allocate_groups;
     registers.done                = power_event;
