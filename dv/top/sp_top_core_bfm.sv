@@ -205,6 +205,46 @@ module sp_top_core_bfm
     snoop_credits_owed = 0;
   endfunction
 
+  // Cache off ends every request still kept at the port, and the cores must hold nothing by then
+  function automatic void drop_open_requests();
+    for (int t = 0; t < TXNS; t++) begin
+      line_addr_t addr = txn_addr[t];
+      if (!txn_busy[t] || txn_acked[t]) continue;
+      if (txn_filled[t]) begin
+        bfm_error($sformatf("core_active fell before the fill of line %h was acknowledged", addr));
+        retire(t);
+        continue;
+      end
+      requests_dropped[SLOT]++;
+      if (txn_op[t] == CORE_WB_DIRTY && !wb_given[addr])
+        bfm_error($sformatf("WbDirty of line %h dropped with the only copy of its data", addr));
+      wb_data.delete(addr);
+      wb_given.delete(addr);
+
+      // A directed read waiting for its fill is sent again
+      if (cmd_q[SLOT].size() != 0 && cmd_q[SLOT][0].kind == CMD_LOAD && cmd_q[SLOT][0].addr == addr)
+        cmd_q[SLOT][0].kind = CMD_READ;
+      if (verbose)
+        $display("[%0d] %s request txn %0d for line %h dropped", cycle, slot_name(SLOT), t, addr);
+      retire(t);
+    end
+    if (snoops_open[SLOT] != 0)
+      bfm_error($sformatf("%0d snoops still open when core_active fell", snoops_open[SLOT]));
+    foreach (line_state[addr]) begin
+      bfm_error($sformatf("still holds line %h in %s when core_active fell", addr, state_name(
+                line_state[addr])));
+      break;
+    end
+    responses.delete();
+    snoop_buffer.delete();
+    wb_beats.delete();
+    snoop_beats.delete();
+    snoop_beats_left.delete();
+    snoop_answered.delete();
+    snoops_open[SLOT] = 0;
+    first_request_done = 0;
+  endfunction
+
   // Count credit pulses, which are spendable from the next cycle
   function automatic void take_credits();
     if (req_credit) begin
@@ -782,7 +822,10 @@ module sp_top_core_bfm
     if (rst) begin
       clear_all();
     end else if (!active) begin
-      if (was_active) clear_credits();
+      if (was_active) begin
+        clear_credits();
+        drop_open_requests();
+      end
       was_active = 0;
     end else begin
       if (!was_active) begin

@@ -26,6 +26,12 @@ module sp_top_tb
   logic [NODES-1:0] node_apb_pready;
   logic [APB_DATA_BITS-1:0] node_apb_prdata[NODES];
   logic [NODES-1:0] node_apb_pslverr;
+
+  // SoC power port of each node
+  logic [NODES-1:0] node_power_req_valid;
+  logic [NODES-1:0] node_power_req_on;
+  logic [NODES-1:0] node_power_accept;
+  logic [NODES-1:0] node_power_deny;
   link_bundle_t east_out[NODES];
   link_bundle_t west_out[NODES];
   link_bundle_t east_in[NODES];
@@ -292,8 +298,8 @@ module sp_top_tb
         .apb_pready       (node_apb_pready[n]),
         .apb_prdata       (node_apb_prdata[n]),
         .apb_pslverr      (node_apb_pslverr[n]),
-        .power_req_valid  (1'b0),
-        .power_req_on     (1'b0),
+        .power_req_valid  (node_power_req_valid[n]),
+        .power_req_on     (node_power_req_on[n]),
         .power_accept     (power_accept),
         .power_deny       (power_deny),
         .irq              (node_irq[n])
@@ -438,9 +444,12 @@ module sp_top_tb
         .rready (s_axi_rready)
     );
 
+    assign node_power_accept[n] = power_accept;
+    assign node_power_deny[n] = power_deny;
+
     // The power port stays idle without a request
     always @(posedge clk) begin
-      if (!node_rst[n] && (power_accept || power_deny))
+      if (!node_rst[n] && (power_accept || power_deny) && !node_power_req_valid[n])
         tb_error($sformatf("node %0d: power port answered no request", n));
     end
   end
@@ -588,5 +597,6 @@ module sp_top_tb
   `include "sp_top_regs_tests.svh"
   `include "sp_top_io_tests.svh"
   `include "sp_top_snoop_tests.svh"
+  `include "sp_top_power_tests.svh"
 
 endmodule

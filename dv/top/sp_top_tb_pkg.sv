@@ -114,6 +114,7 @@ package sp_top_tb_pkg;
   longint unsigned first_credit_cycle[CORE_SLOTS];
   longint unsigned first_request_cycle[CORE_SLOTS];
   bit core_active_seen[CORE_SLOTS];
+  int requests_dropped[CORE_SLOTS];
 
   // I/O master commands and results, indexed by node
   typedef enum int {

@@ -57,6 +57,12 @@ TOP_RING_TESTS += top_io_read_rows top_io_write_rows top_io_owned_partial top_io
 TOP_SA_TESTS += top_sa_io_read_rows top_sa_io_write_rows top_sa_io_bursts top_sa_io_axi_special \
 	top_sa_io_poison top_sa_io_random top_sa_io_reset
 
+# Power manager, way shutdown and clock gate tests
+TOP_POWER_RING_TESTS := top_gate_idle
+TOP_POWER_SA_TESTS := top_sa_gate_idle
+TOP_RING_TESTS += $(TOP_POWER_RING_TESTS)
+TOP_SA_TESTS += $(TOP_POWER_SA_TESTS)
+
 $(foreach t,$(TOP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
 $(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
