@@ -656,6 +656,94 @@ The agent row I5 (an answer that the I/O agent does not expect) cannot be
 produced from the ports of a correct complex and is left to the I/O port's
 unit testbench.
 
+Power manager tests
+-------------------
+
+These tests reach the power manager through the APB and SoC power ports of
+``sp_node`` and run in both builds, the ``top_sa_`` form in the standalone
+build. The testbench plays the SoC power controller. It raises
+``power_req_valid``, lowers it in the cycle after the answer and checks that
+every request gets exactly one answer, two cycles after it was raised, or
+three when it met a register write. It reads ``POWER_STATUS`` until ``BUSY``
+falls to follow a sequence. A core model whose ``core_active`` falls outside
+a reset drops the requests that its port kept, fails if it still holds a
+line, an open snoop or an unacknowledged fill, and sends its queued
+commands once ``core_active`` rises again. The bank clock gate enables are
+read at the ``gate_enable`` output of each bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Serves
+   * - ``top_power_regs``
+     - Reset values of the power registers and ``GATE`` on every node,
+       read-only and reserved bits, writes of ``WAY_ENABLE`` that start no
+       sequence, a shutdown and a wake with ``IRQ_STATUS.POWER`` raising
+       ``irq``, and the idle count fields.
+     - register map, power interrupt
+   * - ``top_power_handshake``
+     - Every row of the SoC answer table: on with the cache on, off under
+       ``HOLD_ON``, off accepted, both requests denied during cache off and
+       cache on, a ``WAY_ENABLE`` write waiting for a sequence while a
+       request is denied, requests with the cache off, software turning the
+       cache off under ``HOLD_ON``, and an off request in the first cycle
+       after reset.
+     - SoC handshake, requests that meet
+   * - ``top_power_arbiter``
+     - A ``POWER_CTRL`` or ``WAY_ENABLE`` write whose first access cycle is
+       the first cycle of a SoC request: ``HOLD_ON`` set and cleared, cache
+       on and cache off started by the write, a way shutdown started by the
+       write, an unchanged ``WAY_ENABLE``, and a write stored with the cache
+       off. The write keeps its single wait state, and the answer comes one
+       cycle later than usual, decided against the state the write left.
+     - R14
+   * - ``top_way_shutdown``
+     - Under random traffic and stalls, one set is filled with dirty lines,
+       half of them in cores and half in the bank. The groups are shut down
+       to one (the second write waiting for the first shutdown), and the
+       cores may then hold at most four lines of that set. Eight lines of a
+       fresh set read twice must miss at least 12 times with one group, and
+       16 lines read twice must miss exactly 16 times after every group is
+       woken. Another node then reads the set back.
+     - way shutdown, group wake
+   * - ``top_way_shutdown_victim``
+     - A miss evicts a line that a core holds in M while that core holds
+       back its snoop answers, and the victim's group is shut down. In at
+       least one of two trials ``BUSY`` must still show the flush step 1,000
+       cycles later, and the shutdown must end once the core answers.
+     - requirements corner case
+   * - ``top_cache_off_traffic``
+     - Node 0 has dirty lines in every bank and core while every core and
+       I/O port runs random traffic. Its cache is turned off once through
+       the SoC handshake and once through ``POWER_CTRL``, stays off for
+       2,000 cycles while the other nodes and the I/O ports keep reading and
+       writing its memory, and is turned on with a read queued at every
+       port, which must leave with the first request credit. Every I/O line
+       is read back at the end.
+     - R8, R18
+   * - ``top_power_reset``
+     - Random core and I/O traffic, a way shutdown on node 0 and a cache off
+       on node 3, then every node reset in the access phase of an APB read,
+       which must complete in the second cycle after reset with the reset
+       value, a SoC request in the first cycle after reset, a burst and a
+       read per port that must be taken at once. Every node must come up on
+       with its power registers at reset. The cache domain is then reset
+       alone by cache off and on in mid-traffic, with a read per port in the
+       first cycle.
+     - reset rules of the requirements
+   * - ``top_gate_idle``
+     - ``GATE_IDLE`` written to 8, 0, 1, 4, 30 and 200 on every node. A
+       bank gate must close the same number of cycles after the idle count
+       at every count, counted from the last transfer at the core ports, at
+       most four. At the default count every bank gate must be closed 32
+       cycles after the last transfer, and a hit on a closed bank may take
+       at most two cycles more than on an open one. Prints the share of
+       closed bank gates and the wake cost as figures.
+     - clock gating target, at bank level
+
 Tests not written yet
 ---------------------
 
@@ -679,12 +767,6 @@ Tests not written yet
    * - ``top_poison_writeback``
      - a poisoned dirty line leaving the cache
      - R7
-   * - ``top_cache_off_traffic``
-     - the power manager and registers
-     - R8, R18
-   * - ``top_power_request_race``
-     - the power manager and registers
-     - R14
    * - ``top_stream_stores`` as a separate target
      - reported today beside ``perf_stream``
      - R10

@@ -485,7 +485,7 @@ module sp_top_core_bfm
     state_e next;
     bit with_data = 0;
     line_data_t data = '0;
-    if (snoop_buffer.size() == 0 || bp_phase == PHASE_HOLD) return;
+    if (snoop_buffer.size() == 0 || bp_phase == PHASE_HOLD || snoop_hold[SLOT]) return;
     if (snoop_buffer[0].due > edge_count) return;
     snoop = snoop_buffer.pop_front();
     snoop_credits_owed++;

@@ -115,6 +115,7 @@ package sp_top_tb_pkg;
   longint unsigned first_request_cycle[CORE_SLOTS];
   bit core_active_seen[CORE_SLOTS];
   int requests_dropped[CORE_SLOTS];
+  bit snoop_hold[CORE_SLOTS];
 
   // I/O master commands and results, indexed by node
   typedef enum int {

@@ -1062,7 +1062,22 @@ initial begin
         "top_snp_wb_overtake", "top_snp_set_evict", "top_snp_random", "top_snp_random_seed2",
         "top_snp_reset":
     run_snoop_test(test_name);
-    "top_gate_idle", "top_sa_gate_idle": test_gate_idle();
+    "top_power_regs": test_power_regs();
+    "top_sa_power_regs": test_power_regs();
+    "top_power_handshake": test_power_handshake();
+    "top_sa_power_handshake": test_power_handshake();
+    "top_power_arbiter": test_power_arbiter();
+    "top_sa_power_arbiter": test_power_arbiter();
+    "top_way_shutdown": test_way_shutdown();
+    "top_sa_way_shutdown": test_way_shutdown();
+    "top_way_shutdown_victim": test_way_shutdown_victim();
+    "top_sa_way_shutdown_victim": test_way_shutdown_victim();
+    "top_cache_off_traffic": test_cache_off_traffic();
+    "top_sa_cache_off_traffic": test_cache_off_traffic();
+    "top_power_reset": test_power_reset();
+    "top_sa_power_reset": test_power_reset();
+    "top_gate_idle": test_gate_idle();
+    "top_sa_gate_idle": test_gate_idle();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

@@ -58,10 +58,13 @@ TOP_SA_TESTS += top_sa_io_read_rows top_sa_io_write_rows top_sa_io_bursts top_sa
 	top_sa_io_poison top_sa_io_random top_sa_io_reset
 
 # Power manager, way shutdown and clock gate tests
-TOP_POWER_RING_TESTS := top_gate_idle
-TOP_POWER_SA_TESTS := top_sa_gate_idle
+TOP_POWER_TESTS := power_regs power_handshake power_arbiter way_shutdown way_shutdown_victim \
+	cache_off_traffic power_reset gate_idle
+TOP_POWER_RING_TESTS := $(addprefix top_,$(TOP_POWER_TESTS))
+TOP_POWER_SA_TESTS := $(addprefix top_sa_,$(TOP_POWER_TESTS))
 TOP_RING_TESTS += $(TOP_POWER_RING_TESTS)
 TOP_SA_TESTS += $(TOP_POWER_SA_TESTS)
+$(foreach t,$(TOP_POWER_RING_TESTS),$(eval $(t)_TIMEOUT := 2400))
 
 $(foreach t,$(TOP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
