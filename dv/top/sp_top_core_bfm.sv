@@ -209,7 +209,11 @@ module sp_top_core_bfm
   function automatic void drop_open_requests();
     for (int t = 0; t < TXNS; t++) begin
       line_addr_t addr = txn_addr[t];
-      if (!txn_busy[t] || txn_acked[t]) continue;
+      if (!txn_busy[t]) continue;
+      if (txn_acked[t]) begin
+        retire(t);
+        continue;
+      end
       if (txn_filled[t]) begin
         bfm_error($sformatf("core_active fell before the fill of line %h was acknowledged", addr));
         retire(t);

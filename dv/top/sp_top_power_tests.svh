@@ -46,13 +46,18 @@ initial begin
   node_power_req_on = '0;
 end
 
+// The answers are registers with a synchronous reset, so they are checked from the second edge
+int reset_edges[NODES];
+
 always @(posedge clk) begin
   for (int n = 0; n < NODES; n++) begin
     if (node_rst[n]) begin
-      if (node_power_accept[n] || node_power_deny[n])
+      if (reset_edges[n] >= 1 && (node_power_accept[n] || node_power_deny[n]))
         tb_error($sformatf("node %0d: SoC answer during reset", n));
+      reset_edges[n]++;
       continue;
     end
+    reset_edges[n] = 0;
     if (node_power_accept[n] && node_power_deny[n])
       tb_error($sformatf("node %0d: power_accept and power_deny in one cycle", n));
     if (node_power_accept[n]) soc_accepts[n]++;
