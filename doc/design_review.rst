@@ -110,7 +110,9 @@ known issues.
        rises), ``cache_agent_basic`` (writeback numbers kept across a
        cache-domain reset), ``power_unit`` (``core_active`` dropped a cycle
        before the cache-domain reset, which comes only after the flush and
-       drain). ``top_cache_off_traffic`` is not written yet
+       drain). ``top_cache_off_traffic`` and ``top_sa_cache_off_traffic``
+       (request in the first cycle after ``core_active`` rises again), both
+       in ``dv/known_issues.txt``
    * - R9
      - Two banks finish lines for one core in the same cycle. With no output
        buffering, the second line and the hits behind it for other cores
@@ -156,7 +158,8 @@ known issues.
      - SoC requests and power register writes pass through one arbiter.
      - ``power_unit`` and ``power_unit_layout`` (a SoC request in the first
        access cycle of a ``HOLD_ON``, ``WAY_ENABLE`` and ``CACHE_OFF``
-       write). ``top_power_request_race`` is not written yet
+       write). ``top_power_arbiter`` and ``top_sa_power_arbiter``, both in
+       ``dv/known_issues.txt``
    * - R15
      - Node A holds V in S and core 3 holds it too. A miss picks V as a clean
        victim and reports it in its request while core 3 is still being
@@ -201,7 +204,7 @@ known issues.
        responder, and only then does ``core_active`` drop. The core port and
        power manager carry most of this change.
      - ``coreport_basic`` (quiesce under traffic). ``top_cache_off_traffic``
-       is not written yet, because the power manager is not built
+       and ``top_sa_cache_off_traffic``, both in ``dv/known_issues.txt``
    * - R19
      - In a full filter set, a miss whose victim's WB or clean address has not
        arrived yet finds no free way and evicts a live line with SnpInv. With
