@@ -225,9 +225,13 @@ module sp_top_core_bfm
       wb_data.delete(addr);
       wb_given.delete(addr);
 
-      // A directed read waiting for its fill is sent again
-      if (cmd_q[SLOT].size() != 0 && cmd_q[SLOT][0].kind == CMD_LOAD && cmd_q[SLOT][0].addr == addr)
-        cmd_q[SLOT][0].kind = CMD_READ;
+      // A directed command waiting for this fill has its request sent again
+      if (cmd_q[SLOT].size() != 0 && cmd_q[SLOT][0].addr == addr && txn_op[t] != CORE_WB_DIRTY) begin
+        if (cmd_q[SLOT][0].kind == CMD_LOAD) cmd_q[SLOT][0].kind = CMD_READ;
+        else
+          cmd_q[SLOT].push_front('{kind: txn_op[t] == CORE_RD_SHARED ? CMD_RD_SHARED : CMD_RD_UNIQUE,
+                                   addr: addr, raw_op: 3'd0});
+      end
       if (verbose)
         $display("[%0d] %s request txn %0d for line %h dropped", cycle, slot_name(SLOT), t, addr);
       retire(t);
