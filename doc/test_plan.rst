@@ -656,6 +656,97 @@ The agent row I5 (an answer that the I/O agent does not expect) cannot be
 produced from the ports of a correct complex and is left to the I/O port's
 unit testbench.
 
+Error tests
+-----------
+
+These tests follow each row of the errors table of the architecture through
+the whole node, in the four-node build and, where the row exists there, in
+the standalone build. Faults come only from the testbench: the memory model
+answers SLVERR or returns poison on ``RUSER`` for the lines a test names, and
+a probe bound into every RAM model (``sp_top_ram_probe``, compiled into the
+top-level builds alone) flips or reads stored bits. A probe finds its RAM by
+instance path, and a test finds a line's way by searching the data array for
+the line's data, laid out as the data array section gives it. Directory and
+filter words are hit by flipping bits that changed when the test last updated
+that line, so the flips always land in the line's own SECDED word.
+
+After every step ``check_errors`` reads, on every node, all seven error
+counters, both logs with their addresses and ``IRQ_STATUS`` through APB,
+checks ``irq`` against them and clears them. A report that the step did not
+expect, or one missing, fails the test. The reference model checks every
+fill, load and memory write as in every other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Serves
+   * - ``top_err_poison``, ``top_sa_err_poison``
+     - A line with poison on one ``RUSER`` beat reaches the ring with that
+       beat's ``poison`` bit, is stored with inverted check bits on that beat
+       alone, fills a second core of the node from the array and a core of
+       another node from memory with the same beat poisoned, and answers an
+       I/O read SLVERR on that beat. A line whose memory read fails reaches
+       the ring with both beats poisoned and ``error`` set, completes with the
+       error flag and is logged at its home as ``ERR_MEM_READ``.
+     - errors table, R7
+   * - ``top_err_data_ue``, ``top_sa_err_data_ue``
+     - Two bits flipped in a dirty line of the array are delivered poisoned on
+       a hit and logged, the eviction sends a WB with that beat poisoned, and
+       memory stores it on ``WUSER`` and returns it on ``RUSER`` to a core of
+       another node and to the I/O port. In the four-node build a second line
+       is read by another node through a snoop, and its poisoned data reaches
+       memory the same way.
+     - errors table, R7
+   * - ``top_err_dir_ue``, ``top_sa_err_dir_ue``
+     - A directory double-bit error on a line shared by two cores and another
+       die. The next RdUnique of a core writes the line back before its
+       request leaves, both cores are invalidated, the home does not write
+       the WB of a node that is not the owner, and the other die's copy is
+       invalidated before the store. A dirty line with the same error reaches
+       memory.
+     - R6, R20
+   * - ``top_err_filter_ue``
+     - A filter double-bit error on a line owned dirty by another node. The
+       next request snoops every node but the requester and gets the dirty
+       data, and the line is served normally afterwards.
+     - R6
+   * - ``top_err_tag_ue``, ``top_sa_err_tag_ue``
+     - A tag double-bit error in a way that also holds dirty lines and core
+       copies of other sets. Every line of the way but the failed one must
+       keep its data, read back by another node and by its own.
+     - R6, errors table
+   * - ``top_err_corrected``, ``top_sa_err_corrected``
+     - Single-bit errors in data, tag, directory and filter words, injected
+       one at a time while four cores of every node run random traffic, are
+       corrected, counted and logged with their line.
+     - errors table
+   * - ``top_err_mem_write``, ``top_sa_err_mem_write``
+     - An I/O write and a dirty eviction whose memory writes answer SLVERR are
+       both counted, and the second sets ``OVERFLOW`` of the log that holds the
+       first.
+     - errors table
+   * - ``top_err_same_cycle``, ``top_sa_err_same_cycle``
+     - A tag and a directory error found by one lookup, a corrected and an
+       uncorrected word in one data read, and a second uncorrected error while
+       the log holds the first. Every report is counted.
+     - registers, errors table
+   * - ``top_err_protocol``, ``top_sa_err_protocol``
+     - An illegal opcode on one core of every node completes with the error
+       flag and is logged with its line. In the four-node build the link model
+       then puts a SnpRsp that no tracker waits for on the link into its home
+       (row H21) and takes back the credit that the home returns for it. The
+       home logs it, and the ring and home serve traffic from every node
+       afterwards.
+     - errors table, H21
+
+``top_err_tag_ue`` needs the flush walker, which writes back and invalidates
+the other lines of the failed way. ``top_err_same_cycle`` needs a bank that
+reports more than one error in a cycle. Both are listed in
+``dv/known_issues.txt`` until then.
+
 Tests not written yet
 ---------------------
 
@@ -673,12 +764,6 @@ Tests not written yet
      - the remote snoop handler, shared lines and a footprint above the cache size,
        reporting ring messages per remote miss and filter evictions
      - R3, R11, R19
-   * - ``top_error_injection``
-     - a way to inject array errors from the ports
-     - R6, R20
-   * - ``top_poison_writeback``
-     - a poisoned dirty line leaving the cache
-     - R7
    * - ``top_cache_off_traffic``
      - the power manager and registers
      - R8, R18

@@ -981,6 +981,8 @@ task automatic test_io_posted_order();
   $display("[%0d] flag seen after %0d polls, data read back", cycle, polls);
 endtask
 
+`include "sp_top_error_tests.svh"
+
 // Test selection
 int seed;
 
@@ -1062,6 +1064,15 @@ initial begin
         "top_snp_wb_overtake", "top_snp_set_evict", "top_snp_random", "top_snp_random_seed2",
         "top_snp_reset":
     run_snoop_test(test_name);
+    "top_err_poison", "top_sa_err_poison": test_error_poison();
+    "top_err_data_ue", "top_sa_err_data_ue": test_error_data_ue();
+    "top_err_dir_ue", "top_sa_err_dir_ue": test_error_dir_ue();
+    "top_err_filter_ue": test_error_filter_ue();
+    "top_err_tag_ue", "top_sa_err_tag_ue": test_error_tag_ue();
+    "top_err_corrected", "top_sa_err_corrected": test_error_corrected();
+    "top_err_mem_write", "top_sa_err_mem_write": test_error_mem_write();
+    "top_err_same_cycle", "top_sa_err_same_cycle": test_error_same_cycle();
+    "top_err_protocol", "top_sa_err_protocol": test_error_protocol();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

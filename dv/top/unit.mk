@@ -3,6 +3,9 @@
 TOP_TB_FILES := dv/top/sp_top_tb.vlt dv/top/sp_top_tb_pkg.sv dv/top/sp_top_core_bfm.sv \
 	dv/top/sp_top_io_bfm.sv dv/top/sp_top_mem_model.sv dv/top/sp_top_link_model.sv dv/top/sp_top_tb.sv
 
+# RAM probes and link faults of the error tests
+TOP_TB_FILES := dv/top/sp_top_fault_pkg.sv dv/top/sp_top_ram_probe.sv $(TOP_TB_FILES)
+
 # The register tests read the offsets from the C header
 TOP_TB_FILES := dv/regs/regs_tb.vlt $(BUILD_DIR)/gen/sp_node_regs_pkg.sv $(TOP_TB_FILES)
 
@@ -56,6 +59,12 @@ TOP_RING_TESTS += top_io_read_rows top_io_write_rows top_io_owned_partial top_io
 	top_io_random top_io_random_seed2 top_io_reset
 TOP_SA_TESTS += top_sa_io_read_rows top_sa_io_write_rows top_sa_io_bursts top_sa_io_axi_special \
 	top_sa_io_poison top_sa_io_random top_sa_io_reset
+
+# Error tests
+TOP_RING_TESTS += top_err_poison top_err_data_ue top_err_dir_ue top_err_filter_ue top_err_tag_ue \
+	top_err_corrected top_err_mem_write top_err_same_cycle top_err_protocol
+TOP_SA_TESTS += top_sa_err_poison top_sa_err_data_ue top_sa_err_dir_ue top_sa_err_tag_ue \
+	top_sa_err_corrected top_sa_err_mem_write top_sa_err_same_cycle top_sa_err_protocol
 
 $(foreach t,$(TOP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
