@@ -88,7 +88,9 @@ known issues.
        snoops every other node as a possible owner and applies the writeback
        wait.
      - ``make model`` (filter error), ``bank_ecc`` (tag and directory
-       errors). ``top_error_injection`` is not written yet
+       errors), ``top_err_dir_ue``, ``top_err_filter_ue``,
+       ``top_err_corrected``. ``top_err_tag_ue`` is written and fails until
+       the flush walker is built
    * - R7
      - A poisoned dirty line written to memory over AXI4 returns clean to the
        next reader.
@@ -96,7 +98,7 @@ known issues.
      - Poison per beat travels on the ring, on WUSER and RUSER, and as a fixed
        uncorrectable pattern in the data array.
      - ``data_array_ecc`` (poisoned beats read back poisoned),
-       ``memport_errors``. ``top_poison_writeback`` is not written yet
+       ``memport_errors``, ``top_err_poison``, ``top_err_data_ue``
    * - R8
      - A node reset alone loses passing messages and doubles its neighbour's
        credits. Cache off resets the writeback numbers. Cores keep credits
@@ -222,4 +224,4 @@ known issues.
        request, the home waits for the writeback count whenever the
        requester's presence bit is set, not only for the owner.
      - ``make model`` (counterexamples C4 and C5), ``home_counterexamples``
-       (C5). ``top_dir_error_shared`` is not written yet
+       (C5), ``top_err_dir_ue``
