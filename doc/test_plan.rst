@@ -743,9 +743,11 @@ fill, load and memory write as in every other test.
      - errors table, H21
 
 ``top_err_tag_ue`` needs the flush walker, which writes back and invalidates
-the other lines of the failed way. ``top_err_same_cycle`` needs a bank that
-reports more than one error in a cycle. Both are listed in
-``dv/known_issues.txt`` until then.
+the other lines of the failed way. ``top_sa_err_tag_ue`` passes with it, and
+``top_err_tag_ue`` stays listed in ``dv/known_issues.txt`` until it has run in
+the four-node build with the walker. ``top_err_same_cycle`` and
+``top_sa_err_same_cycle`` need a bank that reports more than one error in a
+cycle and are listed until then.
 
 Tests not written yet
 ---------------------
