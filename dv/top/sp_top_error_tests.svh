@@ -19,12 +19,14 @@ localparam int QUIET_SET_FIRST = 61;
 
 typedef sp_top_fault_pkg::probe_word_t probe_word_t;
 
-// A report of an uncorrectable tag names the line from the raw tag, so only its set is known
+// A report of an uncorrectable tag names the line from the raw tag, so only its set is known. A
+// corrected error that a unit counts behind an uncorrected one of the same cycle fills no log.
 typedef struct {
   err_kind_e  kind;
   int         source;
   line_addr_t addr;
   bit         set_only;
+  bit         no_log;
 } err_expect_t;
 
 err_expect_t reports_due[MAX_NODES][$];
@@ -224,8 +226,9 @@ function automatic bit corrected_kind(err_kind_e kind);
 endfunction
 
 function automatic void expect_error(int node, err_kind_e kind, int source, line_addr_t addr,
-                                     bit set_only = 0);
-  reports_due[node].push_back('{kind: kind, source: source, addr: addr, set_only: set_only});
+                                     bit set_only = 0, bit no_log = 0);
+  reports_due[node].push_back('{kind: kind, source: source, addr: addr, set_only: set_only,
+                              no_log: no_log});
 endfunction
 
 function automatic bit log_matches(err_expect_t due, logic [31:0] log_value, logic [31:0] low,
@@ -255,8 +258,10 @@ task automatic check_log(int node, bit uncorrected, err_expect_t due[$], string 
   logic [31:0] low;
   logic [31:0] high;
   bit error;
+  err_expect_t fills[$];
+  foreach (due[i]) if (!due[i].no_log) fills.push_back(due[i]);
   apb_transfer(node, 1'b0, log_offset, '0, log_value, error);
-  if (due.size() == 0) begin
+  if (fills.size() == 0) begin
     if (log_value[1:0] != 2'b00)
       tb_error($sformatf("%s: node %0d %s is %h with no error expected", step, node, name,
                          log_value));
@@ -273,9 +278,9 @@ task automatic check_log(int node, bit uncorrected, err_expect_t due[$], string 
     tb_error($sformatf("%s: node %0d %s overflow %0d with %0d error(s) expected", step, node,
                        name, log_value[1], due.size()));
   if (log_order_free) begin
-    foreach (due[i]) if (log_matches(due[i], log_value, low, high)) return;
+    foreach (fills[i]) if (log_matches(fills[i], log_value, low, high)) return;
   end
-  if (!log_matches(due[0], log_value, low, high))
+  if (!log_matches(fills[0], log_value, low, high))
     tb_error($sformatf(
              "%s: node %0d %s holds kind %0d source %0d line %h, expected %s source %0d line %h",
              step,
@@ -284,9 +289,9 @@ task automatic check_log(int node, bit uncorrected, err_expect_t due[$], string 
              log_value[7:4],
              log_value[11:8],
              {high[13:0], low[31:6]},
-             due[0].kind.name(),
-             due[0].source,
-             due[0].addr
+             fills[0].kind.name(),
+             fills[0].source,
+             fills[0].addr
              ));
 endtask
 
@@ -952,7 +957,7 @@ task automatic test_error_same_cycle();
   wait_idle();
   expect_fill_poison(node, 4, 2'b10, 1'b0, "corrected and uncorrected beats");
   expect_error(node, ERR_DATA_UE, bank_source(held), held);
-  expect_error(node, ERR_DATA_CE, bank_source(held), held);
+  expect_error(node, ERR_DATA_CE, bank_source(held), held, 0, 1);
   check_errors("corrected and uncorrected words of one read");
 
   // A second uncorrected error while the first is held in the log
