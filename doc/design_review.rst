@@ -52,8 +52,9 @@ known issues.
        reported in request headers. Eviction remains as a fallback.
      - ``home_filter`` (filter exact under clean-victim traffic, evictions
        counted). ``top_snp_set_evict`` (no snoop reaches a node for a line it
-       dropped clean or dirty). ``top_random_footprint``, reporting ring
-       messages per remote miss, is not written yet
+       dropped clean or dirty). ``perf_ring_messages`` reports ring
+       messages and snoops per remote miss with caches that evict. Filter
+       evictions are not counted at the top level
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -133,13 +134,15 @@ known issues.
      - minor
      - The budget states it.
      - ``ring_util`` reports link utilization at the ring stop.
-       ``top_random_four_node`` is not written yet
+       ``perf_ring_messages`` reports the load of every link direction
+       under the four-node random workload
    * - R12
      - A tracker held past the miss latency covers less than 27 bytes per
        cycle.
      - minor
      - The request leaves at allocation, in parallel with victim handling.
-     - ``top_miss_bandwidth`` reporting tracker hold time is not written yet
+     - ``perf_miss_bandwidth`` and ``perf_miss_bandwidth_dirty`` report
+       fill bandwidth, tracker occupancy and hold time at a 150-cycle miss
    * - R13
      - Credit slots were sized for the three classes together, but the
        response class carries three quarters of the flits.

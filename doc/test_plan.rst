@@ -207,6 +207,12 @@ at a given cycle.
      - 0
      - ``SIZE_FULL``
      - ``perf_sa_hit_latency``
+   * - ``perf_complex``
+     - 4 on one ring
+     - 1
+     - ``SIZE_FULL``
+     - ``perf_ring_messages``, ``perf_miss_bandwidth``,
+       ``perf_miss_bandwidth_dirty``, ``perf_gating``
 
 Tests
 -----
@@ -349,6 +355,39 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        for 10,000 cycles each, with no core running. The figures are bytes
        per cycle.
      - reported, the requirements give no target
+   * - ``perf_ring_messages``
+     - Every core of the four nodes runs random traffic on its own lines
+       and on lines that one core of every node shares, a tenth of the
+       total. The lines are spread over one set of each home and bank, and
+       there are half as many again as those sets have ways (96 per core at
+       full size), so the caches evict.
+       After 3,000 cycles of warm-up, every ring message is counted once, on
+       the link where it leaves its source, for 10,000 cycles. The figure is
+       messages per remote miss (a first RdShared, RdUnique or Upgrade sent
+       to another home). Beside it the test reports snoops, Retries and WBs
+       per remote miss, the store fraction and the load of every link
+       direction.
+     - at most 2.5
+   * - ``perf_miss_bandwidth``, ``perf_miss_bandwidth_dirty``
+     - Every core of the four nodes keeps 16 (15 with dirty victims) misses
+       in flight to fresh lines over the four homes and all banks, in two
+       sets of each, after the sets have been filled once. Each line is
+       dropped with EvictClean, or stored and written back with WbDirty, so
+       every miss evicts a clean or a dirty victim. The memory latency is
+       moved in 2,000-cycle windows until the average miss, from the
+       request leaving its bank to its Data or GrantE reaching the bank, is
+       150 cycles. Over the next 6,000 cycles the test reports fill bytes
+       per cycle per node, the average number of busy miss and home
+       trackers, and the hold time that follows from them.
+     - at least 27 bytes per cycle per node at a 150-cycle miss
+   * - ``perf_gating``
+     - After a burst of hits on every bank of node 0, the share of bank and
+       tracker flops whose clock gate is closed is taken from the gate
+       enables in every cycle after the last transfer on any port, with the
+       flop count of each gate from the Power sections of the cache bank and
+       home agent specifications. A hit to each bank is then timed with its
+       gate closed and again while it is still open.
+     - at least 90% within 32 idle cycles, waking adds at most 2 cycles
 
 Tests that snoop cores and nodes
 --------------------------------
@@ -688,7 +727,3 @@ Tests not written yet
    * - ``top_stream_stores`` as a separate target
      - reported today beside ``perf_stream``
      - R10
-   * - ``top_miss_bandwidth``
-     - misses from every core to every home, reporting how long each miss
-       tracker is held against the miss latency
-     - R12

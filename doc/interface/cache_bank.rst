@@ -377,6 +377,23 @@ adds no cycle to a hit. Each tracker is also clocked only in cycles that
 change it. The tag, directory and data RAMs sleep after ``cfg.sleep_idle``
 idle cycles.
 
+Each tracker's own gate is fed from the bank's gated clock, so a closed bank
+gate stops the trackers too. The flops of one bank at full size, counted in
+the elaborated design by ``make gate_flops`` (memories that are not macros
+count as flops), are split over the gates as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Flops
+   * - Bank gate
+     - 14,587
+   * - Miss tracker entry gate, behind the bank gate
+     - 228 per entry, 1,824 for the eight entries
+   * - Free-running clock (gate control)
+     - 12
+
 After reset the walker writes every tag and directory word invalid, one set
 per cycle (512 cycles at full size), then sets ``init_done``.
 

@@ -291,6 +291,12 @@ the entry changes (allocation, a snoop sent, a response or writeback for it,
 its writeback count reached, its memory read, completion write, memory write or
 answer, and ``rst``). ``gate_enable`` is the OR of these enables.
 
+At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
+file keeps 320 more flops on the free-running clock, and the rest of the home
+agent (ingress, filter pipeline, writeback slots and reservations) holds
+21,485 flops on the free-running clock. ``make gate_flops`` counts them in the
+elaborated design.
+
 Pipeline model
 --------------
 

@@ -698,9 +698,11 @@ task automatic test_stream();
   tick(500);
   start_beats = beats_total(0);
   start_slots = tag_slots;
+  slot_kinds_start();
   tick(STREAM_CYCLES);
   read_beats = beats_total(0) - start_beats;
   read_slots = tag_slots - start_slots;
+  slot_kinds_report("read", read_beats / longint'(BEATS_PER_LINE));
   stop_random();
   wait_idle();
   if (memory_reads() != 0) tb_error($sformatf("%0d misses in the hit stream", memory_reads()));
@@ -750,10 +752,12 @@ task automatic store_stream(int cores, int cycles, output longint unsigned beats
   start_beats = beats_total(0) + beats_total(1);
   start_slots = tag_slots;
   start_fills = data_fills();
+  slot_kinds_start();
   tick(cycles);
   beats = beats_total(0) + beats_total(1) - start_beats;
   tag_uses = tag_slots - start_slots;
   lines = data_fills() - start_fills;
+  slot_kinds_report("store", lines);
   stop_random();
   wait_idle();
 endtask
@@ -1056,6 +1060,10 @@ initial begin
     "top_io_random", "top_io_random_seed2", "top_sa_io_random": test_io_random();
     "top_io_reset", "top_sa_io_reset": test_io_reset();
     "perf_io_bandwidth", "perf_sa_io_bandwidth": test_io_bandwidth();
+    "perf_ring_messages": test_ring_messages();
+    "perf_miss_bandwidth": test_miss_bandwidth(0);
+    "perf_miss_bandwidth_dirty": test_miss_bandwidth(1);
+    "perf_gating": test_gating();
     "top_snp_shared_rows", "top_snp_inv_rows", "top_snp_lost_victim", "top_snp_wb_buffer",
         "top_snp_held_fill", "top_snp_upgrade_cross", "top_snp_backoff", "top_snp_before_fill",
         "top_snp_backinv_upgrade", "top_snp_core_wb_race", "top_snp_wb_credits",
@@ -1066,3 +1074,5 @@ initial begin
   endcase
   finish_test();
 end
+
+`include "sp_top_perf_tests.svh"

@@ -76,6 +76,22 @@ TOP_PERF_TESTS += perf_io_bandwidth perf_sa_io_bandwidth
 $(foreach t,$(TOP_PERF_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
 perf_stream_TIMEOUT := 1800
 
+# Four nodes at full size for the ring, miss bandwidth and gating figures
+perf_complex_TOP := sp_top_tb
+perf_complex_FILES := -f rtl/sp_node_ring.f $(TOP_TB_FILES)
+perf_complex_FLAGS := -Idv/top -GNODES=4 -GRING_EN=1 -GLAYOUT=0 $(TOP_OPT)
+TOP_BUILDS += perf_complex
+PERF_COMPLEX_TESTS := perf_ring_messages perf_miss_bandwidth perf_miss_bandwidth_dirty perf_gating
+$(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_BUILD := perf_complex))
+$(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_TIMEOUT := 7200))
+$(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+TOP_PERF_TESTS += $(PERF_COMPLEX_TESTS)
+
+# Flops behind each clock gate, for the gating figure and the specification
+.PHONY: gate_flops
+gate_flops:
+	@scripts/gate_flops.sh
+
 # Each build is compiled once and its tests run that binary with +test and +seed, so a test
 # names its build in <test>_BUILD instead of listing sources of its own
 define top_build
