@@ -396,7 +396,7 @@ endfunction
 task automatic test_miss_bandwidth(bit dirty);
   int sets = 2;
   int span = 6000;
-  int windows = 8;
+  int windows = 6;
   int lag = dirty ? 15 : 16;
   int capacity;
   longint unsigned warm_fills;
@@ -471,7 +471,7 @@ task automatic test_miss_bandwidth(bit dirty);
     if (rate < worst_rate) worst_rate = rate;
     $display("  node %0d: %0.1f fill bytes/cycle, %0.1f miss and %0.1f home trackers busy, miss %0.1f cycles, %0.3f retries per miss, hold %0.1f cycles",
              n, rate, miss_held, home_held,
-             real'(miss_latency_sum[n]) / real'(miss_latency_count[n] + 1),
+             per_miss(miss_latency_sum[n], miss_latency_count[n]),
              per_miss(miss_retries[n], miss_latency_count[n]),
              rate == 0.0 ? 0.0 : miss_held * LINE_BYTES / rate);
   end
@@ -490,15 +490,15 @@ task automatic test_miss_bandwidth(bit dirty);
   $display("FIGURE %s_miss_latency %0.1f cycles", test_name, latency);
   $display("FIGURE %s_memory_latency %0d cycles", test_name, mem_latency_min);
   $display("FIGURE %s_core_latency %0.1f cycles", test_name,
-           real'(core_latency_sum) / real'(core_latency_count + 1));
+           per_miss(core_latency_sum, core_latency_count));
   $display("FIGURE %s_miss_trackers %0.1f busy of %0d per node", test_name,
            average_occupancy(miss_occupancy_sum), banks * MISS_TRACKERS_PER_BANK);
   $display("FIGURE %s_home_trackers %0.1f busy of %0d per node", test_name,
            average_occupancy(home_occupancy_sum), HOME_TRACKERS);
   $display("FIGURE %s_link_load %0d %% busiest link direction", test_name, busiest_link(span));
-  if (latency > real'(MISS_LATENCY_TARGET) + 5.0)
-    tb_error($sformatf("average miss %0.1f cycles even at memory latency %0d", latency,
-                       mem_latency_min));
+  if (latency > real'(MISS_LATENCY_TARGET) + 5.0 || latency < real'(MISS_LATENCY_TARGET) - 5.0)
+    tb_error($sformatf("average miss %0.1f cycles at memory latency %0d, not %0d", latency,
+                       mem_latency_min, MISS_LATENCY_TARGET));
   if (rate_sum / real'(NODES) < MISS_BYTES_TARGET)
     tb_error($sformatf("%0.1f fill bytes per cycle per node at a %0.1f-cycle miss, sizing %0.1f",
                        rate_sum / real'(NODES), latency, MISS_BYTES_TARGET));
