@@ -76,6 +76,11 @@ TOP_PERF_TESTS += perf_io_bandwidth perf_sa_io_bandwidth
 $(foreach t,$(TOP_PERF_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
 perf_stream_TIMEOUT := 1800
 
+# Compile the one-node full-size builds like the four-node ones. At the default optimization the
+# largest C++ file of perf_ring was still compiling after 100 minutes on a loaded machine.
+perf_ring_FLAGS += $(TOP_OPT)
+perf_sa_FLAGS += $(TOP_OPT)
+
 # Four nodes at full size for the ring, miss bandwidth and gating figures
 perf_complex_TOP := sp_top_tb
 perf_complex_FILES := -f rtl/sp_node_ring.f $(TOP_TB_FILES)
