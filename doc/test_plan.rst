@@ -201,7 +201,8 @@ at a given cycle.
      - 1, ring links idle
      - 1
      - ``SIZE_FULL``
-     - ``perf_hit_latency``, ``perf_stream``
+     - ``perf_hit_latency``, ``perf_stream``, ``perf_io_bandwidth``,
+       ``perf_gating``
    * - ``perf_sa``
      - 1
      - 0
@@ -212,7 +213,7 @@ at a given cycle.
      - 1
      - ``SIZE_FULL``
      - ``perf_ring_messages``, ``perf_miss_bandwidth``,
-       ``perf_miss_bandwidth_dirty``, ``perf_gating``
+       ``perf_miss_bandwidth_dirty``
 
 Tests
 -----

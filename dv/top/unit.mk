@@ -81,16 +81,18 @@ perf_stream_TIMEOUT := 1800
 perf_ring_FLAGS += $(TOP_OPT)
 perf_sa_FLAGS += $(TOP_OPT)
 
-# Four nodes at full size for the ring, miss bandwidth and gating figures
+# Four nodes at full size for the ring message and miss bandwidth figures
 perf_complex_TOP := sp_top_tb
 perf_complex_FILES := -f rtl/sp_node_ring.f $(TOP_TB_FILES)
 perf_complex_FLAGS := -Idv/top -GNODES=4 -GRING_EN=1 -GLAYOUT=0 $(TOP_OPT)
 TOP_BUILDS += perf_complex
-PERF_COMPLEX_TESTS := perf_ring_messages perf_miss_bandwidth perf_miss_bandwidth_dirty perf_gating
+PERF_COMPLEX_TESTS := perf_ring_messages perf_miss_bandwidth perf_miss_bandwidth_dirty
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_BUILD := perf_complex))
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_TIMEOUT := 7200))
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
-TOP_PERF_TESTS += $(PERF_COMPLEX_TESTS)
+perf_gating_BUILD := perf_ring
+perf_gating_ARGS := +test=perf_gating +seed=1 +verilator+seed+1
+TOP_PERF_TESTS += $(PERF_COMPLEX_TESTS) perf_gating
 
 # Flops behind each clock gate, for the gating figure and the specification
 .PHONY: gate_flops
