@@ -348,8 +348,9 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        beats) over 5,000 cycles. ``perf_stream_tag_slots`` and
        ``perf_stream_store_tag_slots`` give the tag pipeline slots of node 0
        per line read and per line stored, counting every operation in the
-       read stage except reply passes. Each stream also prints the operations in the read
-       stage by kind and the core requests by opcode, per line.
+       read stage except reply passes.
+       Each stream also prints the operations in the read stage by kind and
+       the core requests by opcode, per line.
      - at least 80%
    * - ``perf_io_bandwidth``, ``perf_sa_io_bandwidth``
      - The I/O port of a node writes, then reads, one-line INCR bursts over
