@@ -623,6 +623,7 @@ endtask
 task automatic test_gating();
   int worst_wake = -1000;
   int first_closed = -1;
+  real burst_share;
   if (LAYOUT) fatal("the flop counts are those of the full size");
   start_complex();
   make_stream_pools(8, 4608);
@@ -646,6 +647,12 @@ task automatic test_gating();
   tick(2000);
   stop_random();
   wait_idle();
+
+  // Take the share after the burst, which ends with every bank busy
+  while (cycle - last_transfer_cycle <= longint'(GATE_WINDOW * 2)) tick();
+  burst_share = gate_share_after[GATE_WINDOW];
+  $display("[%0d] %0.1f%% of bank and tracker flops gated %0d cycles after the burst", cycle,
+           burst_share, GATE_WINDOW);
 
   // Clear the core-valid bits that the silent drops left, so later hits snoop no core
   for (int core = 0; core < NUM_CORES; core++) begin
@@ -685,13 +692,14 @@ task automatic test_gating();
     wait_idle();
   end
 
-  $display("FIGURE %s %0.1f %% gated %0d cycles after the last transfer", test_name,
-           gate_share_after[GATE_WINDOW], GATE_WINDOW);
+  if (gate_share_after[GATE_WINDOW] < burst_share) burst_share = gate_share_after[GATE_WINDOW];
+  $display("FIGURE %s %0.1f %% gated %0d cycles after the last transfer", test_name, burst_share,
+           GATE_WINDOW);
   $display("FIGURE %s_close %0d cycles to %0d %%", test_name, first_closed, GATE_SHARE_TARGET);
   $display("FIGURE %s_wake %0d cycles", test_name, worst_wake);
-  if (gate_share_after[GATE_WINDOW] < real'(GATE_SHARE_TARGET))
+  if (burst_share < real'(GATE_SHARE_TARGET))
     tb_error($sformatf("%0.1f%% of bank and tracker flops gated after %0d idle cycles, target %0d%%",
-                       gate_share_after[GATE_WINDOW], GATE_WINDOW, GATE_SHARE_TARGET));
+                       burst_share, GATE_WINDOW, GATE_SHARE_TARGET));
   if (worst_wake > WAKE_TARGET)
     tb_error($sformatf("waking a bank adds %0d cycles to a hit, target at most %0d", worst_wake,
                        WAKE_TARGET));
