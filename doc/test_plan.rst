@@ -388,8 +388,10 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        tracker flops whose clock gate is closed is taken from the gate
        enables in every cycle after the last transfer on any port, with the
        flop count of each gate from the Power sections of the cache bank and
-       home agent specifications. A hit to each bank is then timed with its
-       gate closed and again while it is still open.
+       home agent specifications. The share is taken after the burst and
+       again after a pass that reads and drops the lines one at a time, and
+       the figure is the lower of the two. A hit to each bank is then timed
+       with its gate closed and again while it is still open.
      - at least 90% within 32 idle cycles, waking adds at most 2 cycles
 
 Tests that snoop cores and nodes
