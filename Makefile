@@ -64,6 +64,11 @@ help:
 # Print the time a step took, keeping its exit status
 step_time = echo "time $(1): $$(( $$(date +%s) - start )) s on $(CORES) cores, load $$(cut -d ' ' -f 1 /proc/loadavg)"
 
+# Print the wall time of each Verilator build from its report
+build_times = for log in $(BUILD_DIR)/test/*/build.log; do \
+	sed -n "s/^- Verilator: Walltime \([0-9.]*\) s (elab=[0-9.]*, cvt=\([0-9.]*\), bld=\([0-9.]*\)).*/time build $$(basename $$(dirname $$log)): \1 s, verilation \2 s, compile \3 s/p" $$log; \
+	done
+
 # Lint and elaboration of each build and size, full sizes first because they take longest
 CHECK_ORDER := lib $(filter %-full,$(COMBINATIONS)) $(filter-out %-full,$(COMBINATIONS))
 
@@ -131,14 +136,27 @@ $(foreach b,$(sort $(VERILATOR_OWNERS)),$(eval $(call verilator_build,$(b))))
 LONG_TESTS = $(TOP_RING_TESTS) $(TOP_SA_TESTS) $(HOME_TESTS)
 TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TEST_TARGETS))) $(filter-out $(LONG_TESTS),$(TEST_TARGETS))
 
-test:
+# The four-node tests run in a make of their own with a job per core, because their one build
+# is the longest and the simulations behind it are single-threaded. The slowest start first.
+SLOW_RING_TESTS := top_io_bursts top_io_random top_io_random_seed2 top_hot_lines top_snp_random \
+	top_snp_random_seed2 top_snp_set_evict top_random top_random_seed2 top_snp_wb_credits
+RING_TEST_ORDER = $(foreach t,$(SLOW_RING_TESTS),$(filter $(t),$(TOP_RING_TESTS))) \
+	$(filter-out $(SLOW_RING_TESTS),$(TOP_RING_TESTS))
+OTHER_TEST_ORDER = $(filter-out $(TOP_RING_TESTS),$(TEST_ORDER))
+
+# Generate the register package before the test makes start. A build that waits on a
+# prerequisite is otherwise queued behind every other goal.
+test: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@rm -f $(foreach t,$(TEST_TARGETS),$(BUILD_DIR)/test/$(t)/result)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TEST_ORDER) || true; \
+	$(MAKE) --no-print-directory -k -j $(CORES) -O $(RING_TEST_ORDER) & ring=$$!; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(OTHER_TEST_ORDER) || true; \
+	wait $$ring || true; \
 	$(call step_time,test)
+	@$(call build_times)
 	@scripts/summary.sh dv/known_issues.txt $(TEST_TARGETS)
 
-perf:
+perf: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@rm -f $(foreach t,$(PERF_TARGETS),$(BUILD_DIR)/test/$(t)/result)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(PERF_TARGETS) || true
 	@scripts/summary.sh dv/known_issues.txt $(PERF_TARGETS)

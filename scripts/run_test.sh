@@ -14,8 +14,10 @@ mkdir -p "$dir"
 rm -f "$dir/result"
 
 # Keep the simulator's own output on screen and in the log
+started=$(date +%s)
 timeout --kill-after=10 "$time_limit" "$@" 2>&1 | tee "$dir/run.log"
 status=${PIPESTATUS[0]}
+echo "time $test_name: $(($(date +%s) - started)) s"
 
 own=$(grep -E "^(PASS|FAIL) $test_name(:|$)" "$dir/run.log" | tail -n 1 || true)
 
