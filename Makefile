@@ -25,6 +25,11 @@ endif
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -x-initial unique -x-assign unique \
 	-j 2 rtl/lint_waivers.vlt
 SIM_FLAGS := +verilator+rand+reset+2
+
+# Unit testbenches simulate for seconds, so they compile the evaluation code at -O1 and the
+# rest at -O0, which builds much faster than Verilator's -Os and runs nearly as fast. The
+# top-level builds choose their own levels.
+UNIT_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 TEST_TIMEOUT ?= 900
 
 # Unit fragments append to these lists
@@ -127,6 +132,7 @@ $(1): $(2)_build
 	fi
 endef
 
+$(foreach t,$(VERILATOR_TESTS),$(eval $(t)_FLAGS += $(UNIT_OPT)))
 VERILATOR_OWNERS := $(foreach t,$(VERILATOR_TESTS),$(call verilator_owner,$(t)))
 $(foreach t,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(t),$(call verilator_owner,$(t)))))
 $(foreach b,$(sort $(VERILATOR_OWNERS)),$(eval $(call verilator_build,$(b))))

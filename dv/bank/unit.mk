@@ -12,6 +12,8 @@ BANK_TB_DEPENDS := rtl/lib.f rtl/lint_waivers.vlt dv/bank/bank.f \
 BANK_CONFIGS := full layout
 bank_full_FLAGS :=
 bank_layout_FLAGS := +define+BANK_LAYOUT
+bank_full_FLAGS += $(UNIT_OPT)
+bank_layout_FLAGS += $(UNIT_OPT)
 
 # Each test is a configuration and its plusargs
 bank_hits_RUN := full +TEST=bank_hits +SEED=1

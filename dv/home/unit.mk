@@ -12,6 +12,9 @@ HOME_CONFIGS := ring full standalone
 home_ring_FLAGS := -GRING_EN=1 -GLAYOUT=1
 home_full_FLAGS := -GRING_EN=1 -GLAYOUT=0
 home_standalone_FLAGS := -GRING_EN=0 -GLAYOUT=1
+home_ring_FLAGS += $(UNIT_OPT)
+home_full_FLAGS += $(UNIT_OPT)
+home_standalone_FLAGS += $(UNIT_OPT)
 
 # Each test is a configuration and its plusargs
 home_table_RUN := ring +test=home_table +seed=1

@@ -14,6 +14,8 @@ RING_DEPENDS := rtl/lib.f rtl/lint_waivers.vlt $(wildcard rtl/pkg/*.sv rtl/if/*.
 RING_CONFIGS := default min_slots
 ring_default_FLAGS :=
 ring_min_slots_FLAGS := -GSLOT_OVERRIDE=1 -GREQ_SLOTS=2 -GSNP_SLOTS=2 -GRSP_SLOTS=2
+ring_default_FLAGS += $(UNIT_OPT)
+ring_min_slots_FLAGS += $(UNIT_OPT)
 
 # Each test is a configuration and its plusargs
 ring_random_RUN := default +test=ring_random +seed=1
