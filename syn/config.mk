@@ -29,6 +29,7 @@ export VERILOG_FILES = $(shell cd $(SP_ROOT) && scripts/flist.sh rtl/sp_node_$(S
 export VERILOG_DEFINES = -D SP_ASAP7_MACROS -D SP_ASAP7_CELLS
 export VERILOG_TOP_PARAMS = RING_EN $(sp_ring_en) SIZE $(sp_size_param)
 export SDC_FILE = $(SP_ROOT)/syn/constraint.sdc
+export PRE_CTS_TCL = $(SP_ROOT)/syn/time_reset.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -64,5 +64,6 @@ sp_port_delay in  {node_id* test_enable rst} 1100 40
 
 # Reset paths before placement
 # The reset net is not buffered until placement, so its unbuffered fanout would hide every
-# data path. Only data pins are timed here, and the reset tree is timed once it is buffered.
+# data path. Only data pins are timed here. syn/time_reset.tcl removes this exception before
+# clock tree synthesis, once placement has buffered the reset net, so routing times it.
 set_false_path -from [get_ports rst]
