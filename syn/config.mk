@@ -32,7 +32,9 @@ export SDC_FILE = $(SP_ROOT)/syn/constraint.sdc
 export PRE_CTS_TCL = $(SP_ROOT)/syn/time_reset.tcl
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# Yosys's SAT-based resource sharing ran past 15 minutes and 5.9 GB on the full size without
+# finishing, so it is skipped
+export SYNTH_ARGS = -noabc -noshare
 
 # RAM macros that the RAM wrappers can tile with
 sp_macros = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x34 fakeram7_256x32 \
