@@ -439,11 +439,14 @@ is in Backoff. The test prints how often each row was reached and fails when
 a row it targets was never reached. After a snoop invalidated the copy of a
 node whose Upgrade was retried, the resend must be a RdUnique.
 
-The tests use three controls of their own. A core model can hold back its
-fill acknowledgments, a node's memory model can stop accepting reads or
-writes, and a directed command that a race has made illegal (an Upgrade of a
-line that is no longer in S, a store or WbDirty of a line that is no longer
-writable) is skipped and counted instead of failing the test.
+The tests use five controls of their own. A core model can hold back its
+fill acknowledgments, hold back its snoop answers, and set aside the write
+data credits that the node returns, so that its WbDirty beats wait. A node's
+memory model can stop accepting reads or writes, and a directed command that
+a race has made illegal (an Upgrade of a line that is no longer in S, a store
+or WbDirty of a line that is no longer writable) is skipped and counted
+instead of failing the test. The core models also log every snoop they take,
+so a test can tell which line a miss evicted.
 
 .. list-table::
    :header-rows: 1
@@ -471,11 +474,15 @@ writable) is skipped and counted instead of failing the test.
        without data.
      - S2
    * - ``top_snp_wb_buffer``
-     - Memory writes are held at the home while a node overfills one set with
-       dirty lines, until its WBs stop leaving the node. Another node then
-       takes every stored line whose WB has not left. Each line's dirty data
-       must leave the node exactly once, as a WB or as snoop data, and more
-       lines must be answered with data than the set holds.
+     - Memory writes are held at a home one hop away while a node's cores
+       fill one set with dirty lines. The node then misses in that set one
+       line at a time, each miss evicting a line that a core holds dirty,
+       until a miss gets no fill because its victim cannot leave. Another
+       node takes the four newest victims whose WB never reached the ring.
+       Each line's dirty data must leave the node exactly once, as a WB or as
+       snoop data. A victim answered with data and never sent as a WB was
+       taken from the writeback buffer, and the buffer's checker must have
+       counted the take.
      - S3, dirty eviction racing a snoop at node level
    * - ``top_snp_held_fill``
      - The requester's core holds back its fill acknowledgment while another
@@ -489,14 +496,18 @@ writable) is skipped and counted instead of failing the test.
        and the loser's resend must be a RdUnique.
      - Upgrades crossing on the ring, S1 in Sent, T6, T9
    * - ``top_snp_backoff``
-     - A held memory read at the home keeps a shared line busy while two
-       sharers upgrade it, so both are retried and one is snooped while it
-       backs off.
-     - T10 (with S5)
+     - A held memory read at the home keeps a shared line busy while a
+       sharer upgrades it, so the Upgrade is retried. That node's backoff is
+       set to 255 cycles through its ``RETRY`` register, and the other
+       sharer's Upgrade snoops it while it backs off.
+     - T10 (with S5), T9
    * - ``top_snp_before_fill``
-     - A node has 15 misses to one home in flight and the last one's line is
-       taken by another node right after, so the snoop can overtake the Data
-       waiting behind the others.
+     - The home is two hops from the node. The node between them holds back
+       one Upgrade answer (a core does not answer its snoop) and has four
+       more answers from the home behind it, so its ring buffer holds the
+       Data that passes it. The node's read is then taken by the fourth node,
+       whose SnpInv passes on the snoop class and must be held until the Data
+       and the fill acknowledgment.
      - snoop before the requester's fill, S1 in Sent
    * - ``top_snp_backinv_upgrade``
      - The four oldest ways of a full set, shared with another node, are
@@ -505,19 +516,23 @@ writable) is skipped and counted instead of failing the test.
        the Upgrade must end in E or M with the current data.
      - back-invalidation meets an Upgrade
    * - ``top_snp_core_wb_race``
-     - A core holding a line in M sends WbDirty 0 to 30 cycles after another
-       node's RdUnique for it, over 16 trials.
+     - A core holding a line in M holds back its answer to the snoop of
+       another node's RdUnique, sends WbDirty for the line, and answers 2 to
+       26 cycles later. The answer must carry the line, and the WbDirty must
+       still be completed.
      - dirty eviction racing a snoop at core level
    * - ``top_snp_wb_credits``
-     - As above, with three more WbDirty requests of the same core ahead of
-       it, so the core's four write data credits are spent while its snoop
-       data is sent.
+     - A core spends its four write data credits on two WbDirty requests,
+       sets aside the credits that come back, and sends WbDirty for a third
+       line, whose beats then wait. Another node's RdUnique of that line
+       snoops the core, whose snoop data must get through with no credit.
      - R5
    * - ``top_snp_wb_overtake``
-     - Memory writes are held at a home two hops from the node, which
-       overfills one set with dirty lines until its WBs back up on the ring,
-       then reads every line whose WB has left. A read must reach the home
-       ahead of its WB, and every read must return the stored data.
+     - Memory writes are held at a home two hops from the node, whose cores
+       fill one set with dirty lines. The node then misses in that set one
+       line at a time until the WB of a victim leaves the node and does not
+       reach the home, and reads that victim again. The read must reach the
+       home ahead of its WB and return the stored data.
      - R4
    * - ``top_snp_set_evict``
      - A node overfills one set by eight lines, first with lines its cores
@@ -538,10 +553,22 @@ writable) is skipped and counted instead of failing the test.
        shared traffic again.
      - reset in mid-traffic with snoops in flight
 
-Row S4 (node S, SnpShared) is not reached from the ports. A home sends
-SnpShared only to an owner, and a node in S is never the owner, except in a
-filter set marked unknown after a filter double-bit error, which no port can
-inject.
+Row S4 (node S, SnpShared) is not reached from the ports of the ring build.
+A home sends SnpShared only to an owner, and a node in S is never the owner,
+except in a filter set marked unknown after a filter double-bit error, which
+no port can inject. In the standalone build every RdOnce sends SnpShared to
+the cache, so a second I/O read of a line that the first left in S reaches
+S4. No test checks that yet.
+
+``top_sa_snp_init`` runs on the ``top_sa`` build. In three rounds it offers
+four I/O reads and four I/O writes to the port as the reset ends, so their
+snoops reach the node while the tags are initialized and the always-on
+responder answers them. Every request that completes before ``core_active``
+rises must have been answered by the responder, whose checker counts its own
+answers, and the cores then read every line. In the ring build no snoop can
+reach a node while its tags are initialized: the filters are cleared by the
+same reset, a node enters a filter only through its own cache requests, which
+wait for ``core_active``, and the cache-off sequence is not built.
 
 Tests that need the I/O port
 ----------------------------

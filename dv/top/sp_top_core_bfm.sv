@@ -106,6 +106,7 @@ module sp_top_core_bfm
   // Credits
   int req_credits;
   int wdata_credits;
+  int wdata_credits_held;
   int rsp_credits;
   int node_snoop_credits;
   int snoop_credits_owed;
@@ -187,6 +188,7 @@ module sp_top_core_bfm
     end
     req_credits = 0;
     wdata_credits = 0;
+    wdata_credits_held = 0;
     rsp_credits = 0;
     node_snoop_credits = 0;
     snoop_credits_owed = 0;
@@ -200,6 +202,7 @@ module sp_top_core_bfm
   function automatic void clear_credits();
     req_credits = 0;
     wdata_credits = 0;
+    wdata_credits_held = 0;
     rsp_credits = 0;
     node_snoop_credits = 0;
     snoop_credits_owed = 0;
@@ -212,9 +215,16 @@ module sp_top_core_bfm
       if (first_credit_cycle[SLOT] == 0) first_credit_cycle[SLOT] = cycle;
       if (req_credits > CORE_CREDITS) bfm_error("more than 4 request credits");
     end
+    // Keep returned write data credits aside while a test holds them
     if (wdata_credit) begin
-      wdata_credits++;
-      if (wdata_credits > CORE_CREDITS) bfm_error("more than 4 write data credits");
+      if (wdata_credit_hold[SLOT]) wdata_credits_held++;
+      else wdata_credits++;
+      if (wdata_credits + wdata_credits_held > CORE_CREDITS)
+        bfm_error("more than 4 write data credits");
+    end
+    if (!wdata_credit_hold[SLOT]) begin
+      wdata_credits += wdata_credits_held;
+      wdata_credits_held = 0;
     end
     if (rsp_credit) begin
       rsp_credits++;
@@ -424,6 +434,8 @@ module sp_top_core_bfm
     snoops_open[SLOT]++;
     if (snoops_open[SLOT] > MAX_SNOOPS_AT_CORE)
       bfm_error($sformatf("%0d snoops open at the core", snoops_open[SLOT]));
+    if (core_snoop_log_on)
+      core_snoop_log.push_back('{cycle: cycle, slot: SLOT, op: snp_op, addr: snp_addr});
     snoop_beats_left[int'(snp_id)] = 0;
     snoop_answered[int'(snp_id)]   = 0;
     snoop_buffer.push_back('{op: snp_op, id: snp_id, addr: snp_addr,
@@ -445,7 +457,7 @@ module sp_top_core_bfm
     state_e next;
     bit with_data = 0;
     line_data_t data = '0;
-    if (snoop_buffer.size() == 0 || bp_phase == PHASE_HOLD) return;
+    if (snoop_buffer.size() == 0 || bp_phase == PHASE_HOLD || snoop_hold[SLOT]) return;
     if (snoop_buffer[0].due > edge_count) return;
     snoop = snoop_buffer.pop_front();
     snoop_credits_owed++;

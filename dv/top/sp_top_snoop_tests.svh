@@ -3,6 +3,10 @@
 localparam int SWEEP_TRIALS = 8;
 localparam int HOLD_WAIT = 300;
 localparam int BACKUP_QUIET = 300;
+localparam int SLOW_BACKOFF = 255;
+localparam int RACE_TRIALS = 12;
+localparam int BACKUP_ATTEMPTS = 2;
+localparam int INIT_ROUNDS = 3;
 
 // Ring events, each message seen once leaving its source and once arriving at its destination
 typedef struct {
@@ -160,7 +164,11 @@ function automatic void snoop_setup();
     snoops_on_upgrade[slot] = 0;
     snoops_from_wb[slot] = 0;
     snoop_beats_no_credit[slot] = 0;
+    snoop_hold[slot] = 0;
+    wdata_credit_hold[slot] = 0;
   end
+  core_snoop_log.delete();
+  core_snoop_log_on = 1;
   for (int n = 0; n < MAX_NODES; n++) begin
     mem_read_hold[n]  = 0;
     mem_write_hold[n] = 0;
@@ -182,11 +190,22 @@ function automatic void set_lines(int home, int set_free, int count, int tag_bas
   for (int k = 0; k < count; k++) lines.push_back(make_line(home, 1 % banks, set_free, tag_base + k));
 endfunction
 
+// Index of the first event at or after a cycle, found by halving since the log is in cycle order
+function automatic int first_at(longint unsigned after);
+  int low = 0;
+  int high = ring_log.size();
+  while (low < high) begin
+    int middle = (low + high) / 2;
+    if (ring_log[middle].cycle < after) low = middle + 1;
+    else high = middle;
+  end
+  return low;
+endfunction
+
 // Index of the first event after a cycle that matches a line, a type and a node
 function automatic int find_event(line_addr_t addr, msg_type_e kind, int node, bit at_input,
                                   longint unsigned after);
-  foreach (ring_log[i]) begin
-    if (ring_log[i].cycle < after) continue;
+  for (int i = first_at(after); i < ring_log.size(); i++) begin
     if (ring_log[i].header.addr == addr && ring_log[i].header.msg_type == kind &&
         ring_log[i].node == node && ring_log[i].at_input == at_input)
       return i;
@@ -205,6 +224,60 @@ function automatic int count_events(line_addr_t addr, msg_type_e kind, int node,
   end
   return count;
 endfunction
+
+// Wait up to a number of cycles for a ring event, and say whether it came
+task automatic wait_event(line_addr_t addr, msg_type_e kind, int node, bit at_input,
+                          longint unsigned after, int limit, output bit seen);
+  seen = find_event(addr, kind, node, at_input, after) >= 0;
+  for (int i = 0; i < limit && !seen; i++) begin
+    tick();
+    seen = find_event(addr, kind, node, at_input, after) >= 0;
+  end
+endtask
+
+// Node that a message between two opposite nodes passes
+function automatic int middle_node(int from);
+  return (from % 2 == 0) ? (from + 1) % MAX_NODES : (from + MAX_NODES - 1) % MAX_NODES;
+endfunction
+
+// Newest WB that left a node after a cycle for one of a list of lines, or -1
+function automatic int newest_wb(int node, line_addr_t lines[$], longint unsigned after);
+  for (int i = ring_log.size() - 1; i >= 0 && ring_log[i].cycle >= after; i--) begin
+    if (ring_log[i].at_input || ring_log[i].node != node || ring_log[i].header.msg_type != MSG_WB)
+      continue;
+    foreach (lines[k]) if (lines[k] == ring_log[i].header.addr) return i;
+  end
+  return -1;
+endfunction
+
+// Lines of a list that a node's cores were asked to invalidate after a cycle, oldest first
+function automatic void invalidated_since(int node, line_addr_t lines[$], longint unsigned after,
+                                          ref line_addr_t found[$]);
+  bit listed[line_addr_t];
+  foreach (lines[k]) listed[lines[k]] = 1;
+  foreach (core_snoop_log[i]) begin
+    core_snoop_t snoop = core_snoop_log[i];
+    if (snoop.cycle < after || snoop.slot / NUM_CORES != node || snoop.op != CORE_SNP_INV) continue;
+    if (listed.exists(snoop.addr)) found.push_back(snoop.addr);
+  end
+endfunction
+
+task automatic set_backoff(int node, int cycles);
+  import sp_node_regs_pkg::*;
+  apb_write(node, SP_NODE_RETRY_OFFSET,
+            (SP_NODE_RETRY_RESET & ~SP_NODE_RETRY_BACKOFF_MASK) |
+                (32'(cycles) << SP_NODE_RETRY_BACKOFF_SHIFT));
+endtask
+
+// Counts kept by the bound checkers, for cases that the ports show only in part
+logic [31:0] unsent_takes[NODES];
+logic [31:0] responder_answers[NODES];
+
+for (genvar n = 0; n < NODES; n++) begin : checker_counts
+  assign unsent_takes[n] = nodes[n].dut.u_wb_buffer.u_sp_wb_buffer_checker.unsent_takes;
+  assign responder_answers[n] =
+      nodes[n].dut.u_snoop_responder.u_sp_snoop_responder_checker.own_answers;
+end
 
 // The snoop that reached a node after a cycle, and its answer, against one row of the snoop table
 function automatic void expect_answer(string row, line_addr_t addr, int node, msg_type_e snoop,
@@ -511,63 +584,68 @@ task automatic test_snoop_lost_victim();
   require_rows('{"S2 node I"});
 endtask
 
-// Dirty lines of one set, one per core, until a WB from the node stops showing on the ring
-task automatic fill_until_backed_up(int node, int home, line_addr_t lines[$], ref int used);
-  int last_wbs = -1;
-  int quiet = 0;
-  while (used < lines.size() && quiet < 3) begin
-    int wbs;
-    for (int core = 0; core < NUM_CORES && used < lines.size(); core++) begin
-      issue(node, core, CMD_RD_UNIQUE, lines[used]);
-      issue(node, core, CMD_STORE, lines[used]);
-      issue(node, core, CMD_WB_DIRTY, lines[used]);
-      used++;
-    end
-    tick(BACKUP_QUIET);
-    wbs = 0;
-    foreach (lines[k]) wbs += count_events(lines[k], MSG_WB, node, 0, 0);
-    if (wbs == last_wbs) quiet++;
-    else quiet = 0;
-    last_wbs = wbs;
+// Evict one dirty line of a set at a time, until a miss gets no fill because its victim cannot
+// leave, and list the lines that the cores gave up
+task automatic evict_until_stalled(int node, line_addr_t lines[$], ref int used,
+                                   ref line_addr_t evicted[$]);
+  bit stalled = 0;
+  while (used < lines.size() && !stalled) begin
+    int core = used % NUM_CORES;
+    int slot = slot_of(node, core);
+    int fills_before = fills_done[slot];
+    longint unsigned since = cycle;
+    issue(node, core, CMD_RD_UNIQUE, lines[used]);
+    issue(node, core, CMD_STORE, lines[used]);
+    used++;
+    for (int i = 0; i < BACKUP_QUIET && fills_done[slot] == fills_before; i++) tick();
+    stalled = fills_done[slot] == fills_before;
+    invalidated_since(node, lines, since, evicted);
   end
-  $display("[%0d] node %0d: %0d lines dirtied, %0d WBs left the node", cycle, node, used,
-           last_wbs);
+  $display("[%0d] node %0d: %0d lines used, %0d evicted, %s", cycle, node, used, evicted.size(),
+           pick(stalled, "the last miss waits for its victim", "no miss stalled"));
 endtask
 
-// Row S3: with memory writes held at the home, dirty victims back up in the writeback buffer
+// Row S3: memory writes held at the home until dirty victims stay in the writeback buffer
 task automatic test_snoop_wb_buffer();
+  string row = "S3 writeback buffer entry not sent";
   start_complex();
   snoop_setup();
-  for (int trio = 0; trio < 1; trio++) begin
+  for (int attempt = 0; attempt < BACKUP_ATTEMPTS && hits_of(row) == 0; attempt++) begin
+    int trio = attempt;
     int home = trio_home[trio];
     int node = trio_node[trio];
     int requester = trio_requester[trio];
+    int entries = cfg_wb_entries(SIZE);
     line_addr_t lines[$];
-    line_addr_t taken[$];
-    int used = 0;
-    int with_data = 0;
+    line_addr_t evicted[$];
+    line_addr_t waiting[$];
+    int used = WAYS;
+    int takes_before;
     longint unsigned since;
 
-    set_lines(home, 44 + trio, 6 * WAYS, 8000 + 200 * trio, lines);
+    // Fill one set with lines that the cores hold dirty
+    set_lines(home, 44 + attempt, 6 * WAYS, 8000 + 200 * attempt, lines);
     for (int k = 0; k < WAYS; k++) begin
       issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
       issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
-      issue(node, k % NUM_CORES, CMD_WB_DIRTY, lines[k]);
     end
-    used = WAYS;
     wait_idle();
-    $display("[%0d] node %0d holds a full set of dirty lines, memory writes at home %0d held",
-             cycle, node, home);
+    $display("[%0d] node %0d holds a set of dirty lines, memory writes at home %0d held", cycle,
+             node, home);
     mem_write_hold[home] = 1;
-    fill_until_backed_up(node, home, lines, used);
+    evict_until_stalled(node, lines, used, evicted);
 
-    // Take every stored line whose WB has not left
+    // The newest victims whose WB never reached the ring wait in the writeback buffer
+    for (int k = evicted.size() - 1; k >= 0 && waiting.size() < entries; k--) begin
+      if (count_events(evicted[k], MSG_WB, node, 0, 0) == 0) waiting.push_back(evicted[k]);
+    end
+    $display("[%0d] %0d victims of node %0d have not left it, snooping them from node %0d", cycle,
+             waiting.size(), node, requester);
+    takes_before = unsent_takes[node];
     since = cycle;
-    for (int k = 0; k < used; k++) begin
-      if (ref_model.version_count(lines[k]) < 2) continue;
-      if (count_events(lines[k], MSG_WB, node, 0, 0) != 0) continue;
-      taken.push_back(lines[k]);
-      issue(requester, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+    foreach (waiting[k]) begin
+      issue(requester, k, CMD_RD_UNIQUE, waiting[k]);
+      issue(requester, k, CMD_STORE, waiting[k]);
     end
     tick(HOLD_WAIT);
     mem_write_hold[home] = 0;
@@ -575,34 +653,37 @@ task automatic test_snoop_wb_buffer();
     wait_idle();
     tick(200);
 
-    // Dirty data leaves the node once, as a WB or as snoop data
-    foreach (taken[k]) begin
-      int wbs = count_events(taken[k], MSG_WB, node, 0, 0);
-      int answer = find_event(taken[k], MSG_SNP_RSP, node, 0, since);
+    // Dirty data leaves the node once, and snoop data with no WB ever sent came from the buffer
+    foreach (waiting[k]) begin
+      int wbs = count_events(waiting[k], MSG_WB, node, 0, 0);
+      int answer = find_event(waiting[k], MSG_SNP_RSP, node, 0, since);
       bit data = answer >= 0 && ring_log[answer].header.has_data;
-      if (data) with_data++;
       if (wbs + int'(data) != 1)
         tb_error($sformatf(
                  "line %h: node %0d sent %0d WBs and %0d snoop answers with data",
-                 taken[k],
+                 waiting[k],
                  node,
                  wbs,
                  int'(data)
                  ));
+      else if (data) begin
+        hit(row);
+        $display("[%0d] S3: node %0d answered for victim %h with its data and never sent the WB",
+                 cycle, node, waiting[k]);
+      end
     end
+    $display("[%0d] the writeback buffer checker of node %0d counted %0d snoop takes", cycle, node,
+             unsent_takes[node] - takes_before);
+    if (hits_of(row) != 0 && unsent_takes[node] == takes_before)
+      tb_error("snoops answered from unsent WBs, but the writeback buffer counted no take");
 
-    // A set holds at most WAYS lines, so the rest of the answers with data came from the buffer
-    $display("[%0d] node %0d answered %0d snoops with data, %0d more than the set holds", cycle,
-             node, with_data, with_data - WAYS);
-    for (int k = WAYS; k < with_data; k++) hit("S3 writeback buffer entry not sent");
-    for (int k = 0; k < used; k++) begin
-      if (ref_model.version_count(lines[k]) < 2) continue;
-      issue(requester, k % NUM_CORES, CMD_READ, lines[k]);
-    end
+    // Read every line back where it went
+    foreach (waiting[k]) issue(requester, k, CMD_READ, waiting[k]);
+    for (int k = 0; k < used; k++) issue(node, k % NUM_CORES, CMD_READ, lines[k]);
     wait_idle();
   end
   report_rows();
-  require_rows('{"S3 writeback buffer entry not sent"});
+  require_rows('{row});
 endtask
 
 // Rows S1 and T7 in Fill and T11: the requester's core holds back its fill acknowledgment
@@ -731,35 +812,43 @@ task automatic test_snoop_upgrade_cross();
                "T6 held snoop answered at Retry", "T9 Upgrade resent as RdUnique"});
 endtask
 
-// Row T10: a line kept busy at its home by a held memory read, while two sharers upgrade it
+// Row T10: one sharer backs off for the longest backoff while the other sharer's Upgrade snoops it
 task automatic test_snoop_backoff();
+  string row = "T10 snoop answered in Backoff";
   start_complex();
   snoop_setup();
-  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+  for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
     int trio = trial % 4;
     int home = trio_home[trio];
     int node = trio_node[trio];
     int sharer = trio_requester[trio];
     int reader = fourth_node(trio);
-    int offset = (trial / 4) * 5;
     line_addr_t line = fresh_line(home);
+    longint unsigned start;
+    bit retried;
     issue(node, 1, CMD_RD_SHARED, line);
     wait_idle();
     issue(sharer, 6, CMD_RD_SHARED, line);
     wait_idle();
+    set_backoff(node, SLOW_BACKOFF);
 
-    // The third reader's memory read keeps the line busy while both Upgrades are retried
+    // A held memory read keeps the line busy, so the node's Upgrade is retried
+    start = cycle;
     mem_read_hold[home] = 1;
     issue(reader, 3, CMD_RD_SHARED, line);
     tick(30);
     issue(node, 1, CMD_UPGRADE, line);
     issue(node, 1, CMD_STORE, line);
-    tick(offset);
+    wait_event(line, MSG_RETRY, node, 1, start, HOLD_WAIT, retried);
+    if (!retried) $display("[%0d] node %0d: no Retry for line %h", cycle, node, line);
+
+    // The sharer's Upgrade is served while the node still backs off
     issue(sharer, 6, CMD_UPGRADE, line);
     issue(sharer, 6, CMD_STORE, line);
-    tick(40 + 7 * (trial % 5));
+    tick(10 + 5 * (trial % 4));
     mem_read_hold[home] = 0;
     wait_idle();
+    set_backoff(node, int'(CFG_DEFAULT.retry_backoff));
     classify(line, node);
     classify(line, sharer);
     classify(line, reader);
@@ -767,44 +856,71 @@ task automatic test_snoop_backoff();
     wait_idle();
   end
   report_rows();
-  require_rows('{"T10 snoop answered in Backoff"});
+  require_rows('{row});
 endtask
 
-// A snoop overtakes the requester's Data, which waits behind Data for the node's other misses
+// A snoop overtakes its requester's Data, which waits on the ring behind answers that the middle
+// node cannot take while one of its cores holds back a snoop answer
 task automatic test_snoop_before_fill();
+  string row = "snoop reached requester before its fill";
   start_complex();
   snoop_setup();
-  for (int trial = 0; trial < SWEEP_TRIALS; trial++) begin
-    int trio = trial % 6;
+  for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
+    int trio = 4 + trial % 2;
     int home = trio_home[trio];
     int node = trio_node[trio];
-    int requester = trio_requester[trio];
+    int middle = middle_node(home);
+    int writer = 6 - home - node - middle;
+    int hold_slot = slot_of(middle, 6);
+    line_addr_t upgraded = fresh_line(home);
     line_addr_t line = fresh_line(home);
-    line_addr_t lines[$];
-    longint unsigned start = cycle;
-    for (int core = 1; core < NUM_CORES; core++) begin
-      for (int k = 0; k < 2; k++) begin
-        line_addr_t load = fresh_line(home);
-        lines.push_back(load);
-        issue(node, core, CMD_RD_SHARED, load);
-      end
-    end
-    issue(node, 0, CMD_RD_SHARED, line);
+    line_addr_t loads[$];
+    longint unsigned start;
+    bit seen;
 
-    // Send the RdUnique once the RdShared is on the ring, so it reaches the home second
-    for (int i = 0; i < IDLE_TIMEOUT && find_event(line, MSG_RD_SHARED, node, 0, start) < 0; i++)
-    tick();
-    tick(trial % 6);
-    issue(requester, 3, CMD_RD_UNIQUE, line);
-    issue(requester, 3, CMD_STORE, line);
+    // The middle node holds a line in S in two cores, and the writer's node shares it
+    issue(writer, 0, CMD_RD_SHARED, upgraded);
+    wait_idle();
+    issue(middle, 5, CMD_RD_SHARED, upgraded);
+    wait_idle();
+    issue(middle, 6, CMD_RD_SHARED, upgraded);
+    wait_idle();
+
+    // Its Upgrade answer waits for a core snoop that is not answered, and stops the answers behind it
+    snoop_hold[hold_slot] = 1;
+    start = cycle;
+    issue(middle, 5, CMD_UPGRADE, upgraded);
+    issue(middle, 5, CMD_STORE, upgraded);
+    for (int i = 0; i < HOLD_WAIT && first_answer_at(upgraded, middle, start) < 0; i++) tick();
+    for (int core = 0; core < 4; core++) begin
+      line_addr_t load = fresh_line(home);
+      loads.push_back(load);
+      issue(middle, core, CMD_RD_SHARED, load);
+    end
+    foreach (loads[k]) wait_event(loads[k], MSG_DATA, middle, 1, start, HOLD_WAIT, seen);
+
+    // The node's read, then a write from the fourth node once the read is on the ring
+    start = cycle;
+    issue(node, 0, CMD_RD_SHARED, line);
+    wait_event(line, MSG_RD_SHARED, node, 0, start, HOLD_WAIT, seen);
+    tick(trial % 4);
+    issue(writer, 3, CMD_RD_UNIQUE, line);
+    issue(writer, 3, CMD_STORE, line);
+    wait_event(line, MSG_SNP_INV, node, 1, start, 4 * HOLD_WAIT, seen);
+    $display("[%0d] node %0d: SnpInv for line %h %s, Data %s", cycle, node, line, pick(
+             seen, "arrived", "did not arrive"), pick(
+             find_event(line, MSG_DATA, node, 1, start) >= 0, "arrived", "still on the ring"));
+    tick(20);
+    snoop_hold[hold_slot] = 0;
     wait_idle();
     classify(line, node);
     issue(node, 0, CMD_READ, line);
-    foreach (lines[k]) issue(node, 1 + (k / 2), CMD_DROP, lines[k]);
+    issue(middle, 5, CMD_READ, upgraded);
+    foreach (loads[k]) issue(middle, k, CMD_DROP, loads[k]);
     wait_idle();
   end
   report_rows();
-  require_rows('{"snoop reached requester before its fill"});
+  require_rows('{row});
 endtask
 
 function automatic int upgrade_core(int way);
@@ -872,40 +988,56 @@ task automatic test_snoop_backinv_upgrade();
   require_rows('{"back-invalidation meets an Upgrade in flight"});
 endtask
 
-// A core writes back a modified line while the snoop for it is on its way
+// A core writes back a modified line after the snoop for it has reached the core, before answering
 task automatic test_snoop_core_wb_race();
+  string row = "snoop meets a core WbDirty";
   start_complex();
   snoop_setup();
-  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+  for (int trial = 0; trial < RACE_TRIALS && hits_of(row) < 4; trial++) begin
     int trio = trial % 6;
     int home = trio_home[trio];
     int node = trio_node[trio];
     int requester = trio_requester[trio];
     int slot = slot_of(node, 7);
-    int count_before = snoops_from_wb[slot];
+    int from_wb_before = snoops_from_wb[slot];
+    int seen_before;
+    int comps_before;
     line_addr_t line = fresh_line(home);
     issue(node, 7, CMD_RD_UNIQUE, line);
     issue(node, 7, CMD_STORE, line);
     wait_idle();
+
+    // Hold the snoop at the core, send the WbDirty, then answer
+    snoop_hold[slot] = 1;
+    seen_before = snoops_seen[slot];
+    comps_before = wb_comps_done[slot];
     issue(requester, 1, CMD_RD_UNIQUE, line);
-    tick(2 * trial);
+    for (int i = 0; i < 4 * HOLD_WAIT && snoops_seen[slot] == seen_before; i++) tick();
     issue(node, 7, CMD_WB_DIRTY, line);
+    for (int i = 0; i < HOLD_WAIT && cmd_q[slot].size() != 0; i++) tick();
+    tick(2 + 8 * (trial % 4));
+    snoop_hold[slot] = 0;
     wait_idle();
-    if (snoops_from_wb[slot] > count_before) hit("snoop meets a core WbDirty");
+    if (snoops_from_wb[slot] > from_wb_before && wb_comps_done[slot] > comps_before) begin
+      hit(row);
+      $display("[%0d] %s answered the snoop for line %h from its WbDirty, which then completed",
+               cycle, slot_name(slot), line);
+    end
     issue(requester, 1, CMD_STORE, line);
     issue(requester, 1, CMD_LOAD, line);
     issue(node, 7, CMD_READ, line);
     wait_idle();
   end
   report_rows();
-  require_rows('{"snoop meets a core WbDirty"});
+  require_rows('{row});
 endtask
 
 // R5: the core's write data credits are spent on writebacks while snoop data must get through
 task automatic test_snoop_wb_credits();
+  string row = "snoop data sent with no write data credit";
   start_complex();
   snoop_setup();
-  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+  for (int trial = 0; trial < RACE_TRIALS && hits_of(row) < 4; trial++) begin
     int trio = trial % 6;
     int home = trio_home[trio];
     int node = trio_node[trio];
@@ -913,9 +1045,10 @@ task automatic test_snoop_wb_credits();
     int slot = slot_of(node, 6);
     int count_before = snoop_beats_no_credit[slot];
     int wb_before = snoops_from_wb[slot];
+    longint unsigned beats_before;
     line_addr_t line = fresh_line(home);
     line_addr_t others[$];
-    for (int k = 0; k < 3; k++) others.push_back(fresh_line(trio_node[trio]));
+    for (int k = 0; k < 2; k++) others.push_back(fresh_line(trio_node[trio]));
     issue(node, 6, CMD_RD_UNIQUE, line);
     issue(node, 6, CMD_STORE, line);
     foreach (others[k]) begin
@@ -923,12 +1056,29 @@ task automatic test_snoop_wb_credits();
       issue(node, 6, CMD_STORE, others[k]);
     end
     wait_idle();
-    issue(requester, 1, CMD_RD_UNIQUE, line);
-    tick(2 * trial);
+
+    // Spend every credit on two other writebacks and keep the returned ones aside
+    wdata_credit_hold[slot] = 1;
+    beats_before = wdata_beats[slot];
     foreach (others[k]) issue(node, 6, CMD_WB_DIRTY, others[k]);
     issue(node, 6, CMD_WB_DIRTY, line);
+    for (int i = 0; i < HOLD_WAIT; i++) begin
+      if (cmd_q[slot].size() == 0 && wdata_beats[slot] - beats_before >= 2 * BEATS_PER_LINE) break;
+      tick();
+    end
+    tick(2 * (trial % 4));
+
+    // The snoop for the last line finds its WbDirty waiting for data at the port
+    issue(requester, 1, CMD_RD_UNIQUE, line);
+    for (int i = 0; i < 4 * HOLD_WAIT && snoops_from_wb[slot] == wb_before; i++) tick();
+    tick(20);
+    wdata_credit_hold[slot] = 0;
     wait_idle();
-    if (snoop_beats_no_credit[slot] > count_before) hit("snoop data sent with no write data credit");
+    if (snoop_beats_no_credit[slot] > count_before) begin
+      hit(row);
+      $display("[%0d] %s sent snoop data for line %h while its WbDirty beats had no credit", cycle,
+               slot_name(slot), line);
+    end
     if (snoops_from_wb[slot] > wb_before) hit("snoop meets a core WbDirty");
     issue(requester, 1, CMD_STORE, line);
     issue(requester, 1, CMD_LOAD, line);
@@ -937,60 +1087,84 @@ task automatic test_snoop_wb_credits();
     wait_idle();
   end
   report_rows();
-  require_rows('{"snoop data sent with no write data credit"});
+  require_rows('{row, "snoop meets a core WbDirty"});
 endtask
 
-// R4: a node reads its own dirty victim again while the WB waits behind held memory writes
+// R4: a node reads its dirty victim again while the WB waits on the ring behind held memory writes
 task automatic test_snoop_wb_overtake();
+  string row = "R4 request reaches the home before its WB";
   start_complex();
   snoop_setup();
-  for (int trio = 4; trio < 5; trio++) begin
+  for (int attempt = 0; attempt < BACKUP_ATTEMPTS && hits_of(row) == 0; attempt++) begin
+    int trio = 4 + attempt;
     int home = trio_home[trio];
     int node = trio_node[trio];
     line_addr_t lines[$];
-    int used = 0;
-    int overtaken = 0;
+    line_addr_t victim;
+    bit stuck = 0;
+    bit seen;
+    int used = WAYS;
+    int request;
+    int writeback;
     longint unsigned since;
-    set_lines(home, 52 + trio, 6 * WAYS, 9500 + 200 * trio, lines);
+
+    // Fill one set with lines that the cores hold dirty
+    set_lines(home, 52 + attempt, 6 * WAYS, 9500 + 200 * attempt, lines);
     for (int k = 0; k < WAYS; k++) begin
       issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
       issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
-      issue(node, k % NUM_CORES, CMD_WB_DIRTY, lines[k]);
     end
-    used = WAYS;
     wait_idle();
     mem_write_hold[home] = 1;
-    fill_until_backed_up(node, home, lines, used);
 
-    // Read again every line whose WB has left the node
-    since = cycle;
-    for (int k = 0; k < used; k++) begin
-      if (count_events(lines[k], MSG_WB, node, 0, 0) == 0) continue;
-      issue(node, (k + 3) % NUM_CORES, CMD_RD_SHARED, lines[k]);
+    // Evict one line at a time until a WB leaves the node and does not reach the home
+    while (used < lines.size() && !stuck) begin
+      int core = used % NUM_CORES;
+      int wb = -1;
+      since = cycle;
+      issue(node, core, CMD_RD_UNIQUE, lines[used]);
+      issue(node, core, CMD_STORE, lines[used]);
+      used++;
+      for (int i = 0; i < BACKUP_QUIET && wb < 0; i++) begin
+        tick();
+        wb = newest_wb(node, lines, since);
+      end
+      if (wb < 0) break;
+      victim = ring_log[wb].header.addr;
+      tick(100);
+      stuck = find_event(victim, MSG_WB, home, 1, since) < 0;
     end
-    tick(HOLD_WAIT);
+    $display("[%0d] node %0d: %0d lines used, %s", cycle, node, used, pick(
+             stuck, "the last WB waits on the ring", "no WB waits on the ring"));
+
+    // Read the victim again from another core
+    since = cycle;
+    if (stuck) begin
+      issue(node, (used + 3) % NUM_CORES, CMD_RD_SHARED, victim);
+      wait_event(victim, MSG_RD_SHARED, home, 1, since, HOLD_WAIT, seen);
+      tick(50);
+    end
     mem_write_hold[home] = 0;
     progress_cycle = cycle;
     wait_idle();
     tick(200);
 
-    // The request reached the home before the WB it waits for
-    for (int k = 0; k < used; k++) begin
-      int request = find_event(lines[k], MSG_RD_SHARED, home, 1, since);
-      int writeback = find_event(lines[k], MSG_WB, home, 1, 0);
+    // The request reached the home before the WB that it waits for
+    if (stuck) begin
+      request   = find_event(victim, MSG_RD_SHARED, home, 1, since);
+      writeback = find_event(victim, MSG_WB, home, 1, 0);
       if (request >= 0 && writeback >= 0 && ring_log[request].cycle < ring_log[writeback].cycle)
       begin
-        overtaken++;
-        hit("R4 request reaches the home before its WB");
+        hit(row);
+        $display("[%0d] R4: RdShared for line %h reached home %0d at cycle %0d, its WB at %0d",
+                 cycle, victim, home, ring_log[request].cycle, ring_log[writeback].cycle);
       end
     end
-    $display("[%0d] node %0d: %0d rereads reached home %0d ahead of their WB", cycle, node,
-             overtaken, home);
     for (int k = 0; k < used; k++) issue(node, (k + 3) % NUM_CORES, CMD_READ, lines[k]);
     wait_idle();
   end
   report_rows();
-  require_rows('{"R4 request reaches the home before its WB"});
+  require_rows('{row});
 endtask
 
 // Snoops that reached a node for a list of lines after a cycle
@@ -1182,6 +1356,66 @@ task automatic test_snoop_reset();
   if (ring_snoops() == 0) tb_error("no snoop on the ring after the reset");
   if (total_fills() < 10 * slots())
     tb_error($sformatf("little progress after the reset, %0d fills", total_fills()));
+endtask
+
+// The responder answers for the cache while the tags are initialized. In the standalone build the
+// home snoops the cache for every I/O read and write, so I/O queued through a reset meets the walk.
+task automatic test_snoop_init();
+  line_addr_t written[$];
+  if (RING_EN) fatal("needs the standalone build");
+  start_complex();
+  snoop_setup();
+  for (int round = 0; round < INIT_ROUNDS; round++) begin
+    line_addr_t reads[$];
+    int reads_before = io_reads_done[0];
+    int writes_before = io_writes_done[0];
+    int early_reads = 0;
+    int early_writes = 0;
+
+    // Read what the last round wrote and write new lines, all offered as the reset ends
+    reads = written;
+    written.delete();
+    for (int k = 0; k < 4; k++) written.push_back(make_line(0, k % banks, 30, 13000 + 8 * round + k));
+    if (round == 0) foreach (written[k]) reads.push_back(make_line(0, k % banks, 31, 13100 + k));
+    foreach (reads[k]) io_issue(0, IO_READ, k, reads[k], '0);
+    foreach (written[k]) io_issue(0, IO_WRITE, 4 + k, written[k], k % 2 == 0 ? '1 : 64'h00ff_0000_ffff_00f0);
+    watchdog_on = 0;
+    reset_complex(0);
+
+    // Count the I/O that completes before the core ports become active
+    for (int i = 0; i < ACTIVE_TIMEOUT && !all_active(); i++) begin
+      early_reads  = io_reads_done[0] - reads_before;
+      early_writes = io_writes_done[0] - writes_before;
+      tick();
+    end
+    wait_active();
+    watchdog_on = 1;
+    progress_cycle = cycle;
+    wait_idle();
+    $display("[%0d] round %0d: %0d I/O reads and %0d writes done before core_active, %0d snoops answered by the responder",
+             cycle, round, early_reads, early_writes, responder_answers[0]);
+
+    // Every early completion had its snoop answered while the handler could not look it up
+    if (responder_answers[0] < early_reads + early_writes)
+      tb_error($sformatf(
+               "%0d I/O requests completed during the tag walk, but the responder answered %0d snoops",
+               early_reads + early_writes,
+               responder_answers[0]
+               ));
+    else if (early_reads + early_writes != 0) hit("snoop answered by the responder during the tag walk");
+    if (io_reads_done[0] - reads_before != reads.size() ||
+        io_writes_done[0] - writes_before != written.size())
+      tb_error($sformatf("round %0d: %0d of %0d I/O reads and %0d of %0d writes completed", round,
+                         io_reads_done[0] - reads_before, reads.size(),
+                         io_writes_done[0] - writes_before, written.size()));
+
+    // The cores read every line the port touched
+    foreach (written[k]) issue(0, k, CMD_READ, written[k]);
+    foreach (reads[k]) issue(0, 4 + k % 4, CMD_READ, reads[k]);
+    wait_idle();
+  end
+  report_rows();
+  require_rows('{"snoop answered by the responder during the tag walk"});
 endtask
 
 task automatic run_snoop_test(string name);

@@ -269,6 +269,19 @@ package sp_top_tb_pkg;
   bit mem_write_hold[MAX_NODES];
   bit skip_illegal[CORE_SLOTS];
   int commands_skipped[CORE_SLOTS];
+  bit snoop_hold[CORE_SLOTS];
+  bit wdata_credit_hold[CORE_SLOTS];
+
+  // Snoops taken by the core models, in arrival order
+  typedef struct {
+    longint unsigned cycle;
+    int              slot;
+    core_snp_op_e    op;
+    line_addr_t      addr;
+  } core_snoop_t;
+
+  core_snoop_t core_snoop_log[$];
+  bit core_snoop_log_on;
 
   // Report a check that failed
   function automatic void tb_error(string message);

@@ -1062,6 +1062,7 @@ initial begin
         "top_snp_wb_overtake", "top_snp_set_evict", "top_snp_random", "top_snp_random_seed2",
         "top_snp_reset":
     run_snoop_test(test_name);
+    "top_sa_snp_init": test_snoop_init();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();

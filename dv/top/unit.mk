@@ -56,6 +56,7 @@ TOP_RING_TESTS += top_io_read_rows top_io_write_rows top_io_owned_partial top_io
 	top_io_random top_io_random_seed2 top_io_reset
 TOP_SA_TESTS += top_sa_io_read_rows top_sa_io_write_rows top_sa_io_bursts top_sa_io_axi_special \
 	top_sa_io_poison top_sa_io_random top_sa_io_reset
+TOP_SA_TESTS += top_sa_snp_init
 
 $(foreach t,$(TOP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))

@@ -39,8 +39,16 @@ module sp_snoop_responder_checker
   ))
   else $error("snoop answer changed before it was taken");
 
-  logic unused_valid;
-  assign unused_valid = snoop_in_valid;
+  // Snoops answered by the responder itself, counted for the top-level tests
+  logic [31:0] own_answers;
+
+  always_ff @(posedge clk) begin
+    if (rst) own_answers <= '0;
+    else if (snoop_in_valid && snoop_in_ready && respond) own_answers <= own_answers + 32'd1;
+  end
+
+  own_answer :
+  cover property (@(posedge clk) disable iff (rst) snoop_in_valid && snoop_in_ready && respond);
 
 endmodule
 

@@ -119,6 +119,17 @@ module sp_wb_buffer_checker
   ))
   else $error("writeback buffer WB changed while waiting");
 
+  // Snoops that took an unsent WB, counted for the top-level tests
+  logic [31:0] unsent_takes;
+
+  always_ff @(posedge clk) begin
+    if (rst) unsent_takes <= '0;
+    else unsent_takes <= unsent_takes + $unsigned($countones(take_valid & take_hit));
+  end
+
+  unsent_taken :
+  cover property (@(posedge clk) disable iff (rst) (take_valid & take_hit) != '0);
+
 endmodule
 
 `ifndef SYNTHESIS
