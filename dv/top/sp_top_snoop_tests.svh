@@ -177,8 +177,9 @@ endfunction
 
 // Line that no earlier trial touched, in the sets below 40, which set_lines never uses
 function automatic line_addr_t fresh_line(int home);
-  line_addr_t line = make_line(home, fresh_count % banks, (fresh_count / banks) % 40,
-                               6000 + fresh_count / (banks * 40));
+  line_addr_t line = make_line(
+      home, fresh_count % banks, (fresh_count / banks) % 40, 6000 + fresh_count / (banks * 40)
+  );
   fresh_count++;
   return line;
 endfunction
@@ -187,7 +188,8 @@ endfunction
 function automatic void set_lines(int home, int set_free, int count, int tag_base,
                                   ref line_addr_t lines[$]);
   lines.delete();
-  for (int k = 0; k < count; k++) lines.push_back(make_line(home, 1 % banks, set_free, tag_base + k));
+  for (int k = 0; k < count; k++)
+  lines.push_back(make_line(home, 1 % banks, set_free, tag_base + k));
 endfunction
 
 // Index of the first event at or after a cycle, found by halving since the log is in cycle order
@@ -343,12 +345,11 @@ function automatic void classify(line_addr_t addr, int node);
     if (!event_now.at_input && (header.msg_type == MSG_RD_SHARED ||
         header.msg_type == MSG_RD_UNIQUE || header.msg_type == MSG_UPGRADE)) begin
       if (backing_off && copy_gone && header.msg_type == MSG_UPGRADE)
-        tb_error($sformatf(
-                 "line %h: node %0d resent its Upgrade after a snoop invalidated its copy",
-                 addr,
-                 node
-                 ));
-      else if (backing_off && copy_gone && request_kind == MSG_UPGRADE) hit("T9 Upgrade resent as RdUnique");
+        tb_error(
+            $sformatf(
+            "line %h: node %0d resent its Upgrade after a snoop invalidated its copy", addr, node));
+      else if (backing_off && copy_gone && request_kind == MSG_UPGRADE)
+        hit("T9 Upgrade resent as RdUnique");
       if (snoop_open && in_backoff) in_backoff = 0;
       request_out = event_now.cycle;
       request_kind = header.msg_type;
@@ -398,7 +399,7 @@ function automatic void classify(line_addr_t addr, int node);
         hit("T10 snoop answered in Backoff");
       end
       held_in_sent = 0;
-      in_backoff = 0;
+      in_backoff   = 0;
     end
   end
 endfunction
@@ -466,11 +467,19 @@ endfunction
 function automatic string setup_row(setup_e setup, bit invalidate, bit dirty_core);
   case (setup)
     SETUP_E_CLEAN, SETUP_E_DIRTY:
-    return $sformatf("%s node E, core %s", pick(invalidate, "S7", "S6"), pick(
-                     dirty_core, "dirty", "clean"));
+    return $sformatf(
+        "%s node E, core %s", pick(invalidate, "S7", "S6"), pick(dirty_core, "dirty", "clean")
+    );
     SETUP_M_ARRAY, SETUP_M_CORE:
-    return $sformatf("%s node M, %s", pick(invalidate, "S9", "S8"), pick(
-                     setup == SETUP_M_CORE, "core dirty", "array only"));
+    return $sformatf(
+        "%s node M, %s",
+        pick(
+            invalidate, "S9", "S8"
+        ),
+        pick(
+            setup == SETUP_M_CORE, "core dirty", "array only"
+        )
+    );
     default: return "S5 node S";
   endcase
 endfunction
@@ -487,7 +496,7 @@ task automatic snoop_row(int trio, setup_e setup, bit invalidate);
   string row;
   setup_line(setup, node, other, line);
   dirty = core_dirty(node, line) || setup == SETUP_M_ARRAY || setup == SETUP_M_CORE;
-  row = setup_row(setup, invalidate, core_dirty(node, line));
+  row   = setup_row(setup, invalidate, core_dirty(node, line));
   since = cycle;
   issue(requester, 3, invalidate ? CMD_RD_UNIQUE : CMD_RD_SHARED, line);
   wait_idle();
@@ -565,8 +574,9 @@ task automatic test_snoop_lost_victim();
     if (ref_model.state_of(lines[k], slot_of(node, k % NUM_CORES)) == STATE_I)
       victims.push_back(lines[k]);
     if (victims.size() != 1) begin
-      tb_error($sformatf("node %0d: %0d lines of a full set left the cores, expected 1", node,
-                         victims.size()));
+      tb_error($sformatf(
+               "node %0d: %0d lines of a full set left the cores, expected 1", node, victims.size()
+               ));
       continue;
     end
     $display("[%0d] node %0d dropped line %h, its address waits for the next request to home %0d",
@@ -708,18 +718,17 @@ task automatic held_in_fill(int trio, cmd_kind_e first, bit store, cmd_kind_e se
   if (find_event(line, invalidate ? MSG_SNP_INV : MSG_SNP_SHARED, node, 1, since) < 0)
     tb_error($sformatf("line %h: no snoop reached node %0d while its fill was open", line, node));
   if (find_event(line, MSG_SNP_RSP, node, 0, since) >= 0)
-    tb_error($sformatf("line %h: node %0d answered before its core acknowledged the fill", line,
-                       node));
+    tb_error($sformatf(
+             "line %h: node %0d answered before its core acknowledged the fill", line, node));
   ack_hold[slot] = 0;
   wait_idle();
   answered = find_event(line, MSG_SNP_RSP, node, 0, since);
   if (answered >= 0 && ring_log[answered].cycle > last_ack_cycle[slot]) begin
     hit("S1 and T7 held in Fill");
     hit("T11 answered after the acknowledgment");
-    $display("[%0d] node %0d held the snoop for line %h until cycle %0d, then answered %s%s",
-             cycle, node, line, ring_log[answered].cycle, state_name(
-             ring_log[answered].header.state), pick(ring_log[answered].header.has_data,
-                                                     " and data", ""));
+    $display("[%0d] node %0d held the snoop for line %h until cycle %0d, then answered %s%s", cycle,
+             node, line, ring_log[answered].cycle, state_name(ring_log[answered].header.state),
+             pick(ring_log[answered].header.has_data, " and data", ""));
   end else begin
     tb_error($sformatf("line %h: node %0d did not answer after the acknowledgment", line, node));
   end
@@ -802,7 +811,8 @@ task automatic test_snoop_upgrade_cross();
     int home = trio_home[trio];
     int offset = (trial / 4) * 5;
     line_addr_t line = fresh_line(home);
-    if (trial % 2 == 0) upgrade_pair(home, trio_node[trio], trio_requester[trio], offset, line, crossed);
+    if (trial % 2 == 0)
+      upgrade_pair(home, trio_node[trio], trio_requester[trio], offset, line, crossed);
     else upgrade_pair(home, trio_requester[trio], trio_node[trio], offset, line, crossed);
   end
   $display("[%0d] %0d of %0d pairs of Upgrades crossed on the ring", cycle, crossed,
@@ -908,8 +918,8 @@ task automatic test_snoop_before_fill();
     issue(writer, 3, CMD_STORE, line);
     wait_event(line, MSG_SNP_INV, node, 1, start, 4 * HOLD_WAIT, seen);
     $display("[%0d] node %0d: SnpInv for line %h %s, Data %s", cycle, node, line, pick(
-             seen, "arrived", "did not arrive"), pick(
-             find_event(line, MSG_DATA, node, 1, start) >= 0, "arrived", "still on the ring"));
+             seen, "arrived", "did not arrive"), pick(find_event(line, MSG_DATA, node, 1, start
+                                                      ) >= 0, "arrived", "still on the ring"));
     tick(20);
     snoop_hold[hold_slot] = 0;
     wait_idle();
@@ -1250,8 +1260,8 @@ task automatic test_snoop_set_evict();
                 10000 + 300 * trio);
     evict_phase("dirty", trio_home[trio], trio_node[trio], trio_requester[trio], 57 + 3 * trio,
                 10100 + 300 * trio);
-    evict_phase("core-held", trio_home[trio], trio_node[trio], trio_requester[trio],
-                58 + 3 * trio, 10200 + 300 * trio);
+    evict_phase("core-held", trio_home[trio], trio_node[trio], trio_requester[trio], 58 + 3 * trio,
+                10200 + 300 * trio);
   end
   report_rows();
   require_rows('{"clean victims leave the filter exact", "dirty victims leave the filter exact",
@@ -1266,7 +1276,7 @@ function automatic void make_shared_pools(int private_lines, int shared_lines, i
   shared.push_back(make_line(k % NODES, k % banks, 62 - (k / banks) % 4, tag_base + 500 + k));
   for (int slot = 0; slot < slots(); slot++) begin
     for (int k = 0; k < shared_lines / 2; k++)
-    pool[slot].push_back(shared[(slot + 3 * k) % shared_lines]);
+    pool[slot].push_back(shared[(slot+3*k)%shared_lines]);
   end
 endfunction
 
@@ -1375,10 +1385,12 @@ task automatic test_snoop_init();
     // Read what the last round wrote and write new lines, all offered as the reset ends
     reads = written;
     written.delete();
-    for (int k = 0; k < 4; k++) written.push_back(make_line(0, k % banks, 30, 13000 + 8 * round + k));
+    for (int k = 0; k < 4; k++)
+    written.push_back(make_line(0, k % banks, 30, 13000 + 8 * round + k));
     if (round == 0) foreach (written[k]) reads.push_back(make_line(0, k % banks, 31, 13100 + k));
     foreach (reads[k]) io_issue(0, IO_READ, k, reads[k], '0);
-    foreach (written[k]) io_issue(0, IO_WRITE, 4 + k, written[k], k % 2 == 0 ? '1 : 64'h00ff_0000_ffff_00f0);
+    foreach (written[k])
+    io_issue(0, IO_WRITE, 4 + k, written[k], k % 2 == 0 ? '1 : 64'h00ff_0000_ffff_00f0);
     watchdog_on = 0;
     reset_complex(0);
 
@@ -1392,8 +1404,9 @@ task automatic test_snoop_init();
     watchdog_on = 1;
     progress_cycle = cycle;
     wait_idle();
-    $display("[%0d] round %0d: %0d I/O reads and %0d writes done before core_active, %0d snoops answered by the responder",
-             cycle, round, early_reads, early_writes, responder_answers[0]);
+    $display(
+        "[%0d] round %0d: %0d I/O reads and %0d writes done before core_active, %0d snoops answered by the responder",
+        cycle, round, early_reads, early_writes, responder_answers[0]);
 
     // Every early completion had its snoop answered while the handler could not look it up
     if (responder_answers[0] < early_reads + early_writes)
@@ -1402,12 +1415,18 @@ task automatic test_snoop_init();
                early_reads + early_writes,
                responder_answers[0]
                ));
-    else if (early_reads + early_writes != 0) hit("snoop answered by the responder during the tag walk");
+    else if (early_reads + early_writes != 0)
+      hit("snoop answered by the responder during the tag walk");
     if (io_reads_done[0] - reads_before != reads.size() ||
         io_writes_done[0] - writes_before != written.size())
-      tb_error($sformatf("round %0d: %0d of %0d I/O reads and %0d of %0d writes completed", round,
-                         io_reads_done[0] - reads_before, reads.size(),
-                         io_writes_done[0] - writes_before, written.size()));
+      tb_error($sformatf(
+               "round %0d: %0d of %0d I/O reads and %0d of %0d writes completed",
+               round,
+               io_reads_done[0] - reads_before,
+               reads.size(),
+               io_writes_done[0] - writes_before,
+               written.size()
+               ));
 
     // The cores read every line the port touched
     foreach (written[k]) issue(0, k, CMD_READ, written[k]);
