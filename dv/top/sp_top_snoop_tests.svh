@@ -645,7 +645,7 @@ task automatic test_snoop_wb_buffer();
     mem_write_hold[home] = 1;
     evict_until_stalled(node, lines, used, evicted);
 
-    // The newest victims whose WB never reached the ring wait in the writeback buffer
+    // Snoop the newest victims whose WB never reached the ring, which wait in the writeback buffer
     for (int k = evicted.size() - 1; k >= 0 && waiting.size() < entries; k--) begin
       if (count_events(evicted[k], MSG_WB, node, 0, 0) == 0) waiting.push_back(evicted[k]);
     end
@@ -663,7 +663,7 @@ task automatic test_snoop_wb_buffer();
     wait_idle();
     tick(200);
 
-    // Dirty data leaves the node once, and snoop data with no WB ever sent came from the buffer
+    // Check that dirty data left once, and count snoop data with no WB ever sent as a take
     foreach (waiting[k]) begin
       int wbs = count_events(waiting[k], MSG_WB, node, 0, 0);
       int answer = find_event(waiting[k], MSG_SNP_RSP, node, 0, since);
@@ -842,7 +842,7 @@ task automatic test_snoop_backoff();
     wait_idle();
     set_backoff(node, SLOW_BACKOFF);
 
-    // A held memory read keeps the line busy, so the node's Upgrade is retried
+    // Keep the line busy with a held memory read, so the node's Upgrade is retried
     start = cycle;
     mem_read_hold[home] = 1;
     issue(reader, 3, CMD_RD_SHARED, line);
@@ -852,7 +852,7 @@ task automatic test_snoop_backoff();
     wait_event(line, MSG_RETRY, node, 1, start, HOLD_WAIT, retried);
     if (!retried) $display("[%0d] node %0d: no Retry for line %h", cycle, node, line);
 
-    // The sharer's Upgrade is served while the node still backs off
+    // Serve the sharer's Upgrade while the node still backs off
     issue(sharer, 6, CMD_UPGRADE, line);
     issue(sharer, 6, CMD_STORE, line);
     tick(10 + 5 * (trial % 4));
@@ -888,7 +888,7 @@ task automatic test_snoop_before_fill();
     longint unsigned start;
     bit seen;
 
-    // The middle node holds a line in S in two cores, and the writer's node shares it
+    // Share a line between two cores of the middle node and the writer's node
     issue(writer, 0, CMD_RD_SHARED, upgraded);
     wait_idle();
     issue(middle, 5, CMD_RD_SHARED, upgraded);
@@ -896,7 +896,7 @@ task automatic test_snoop_before_fill();
     issue(middle, 6, CMD_RD_SHARED, upgraded);
     wait_idle();
 
-    // Its Upgrade answer waits for a core snoop that is not answered, and stops the answers behind it
+    // Hold the middle node's Upgrade answer on a core snoop, which stops the answers behind it
     snoop_hold[hold_slot] = 1;
     start = cycle;
     issue(middle, 5, CMD_UPGRADE, upgraded);
@@ -909,7 +909,7 @@ task automatic test_snoop_before_fill();
     end
     foreach (loads[k]) wait_event(loads[k], MSG_DATA, middle, 1, start, HOLD_WAIT, seen);
 
-    // The node's read, then a write from the fourth node once the read is on the ring
+    // Read at the node, then write from the fourth node once the read is on the ring
     start = cycle;
     issue(node, 0, CMD_RD_SHARED, line);
     wait_event(line, MSG_RD_SHARED, node, 0, start, HOLD_WAIT, seen);
@@ -1078,7 +1078,7 @@ task automatic test_snoop_wb_credits();
     end
     tick(2 * (trial % 4));
 
-    // The snoop for the last line finds its WbDirty waiting for data at the port
+    // Snoop the last line, whose WbDirty waits for data at the port
     issue(requester, 1, CMD_RD_UNIQUE, line);
     for (int i = 0; i < 4 * HOLD_WAIT && snoops_from_wb[slot] == wb_before; i++) tick();
     tick(20);
@@ -1159,7 +1159,7 @@ task automatic test_snoop_wb_overtake();
     wait_idle();
     tick(200);
 
-    // The request reached the home before the WB that it waits for
+    // Check that the request reached the home before the WB that it waits for
     if (stuck) begin
       request   = find_event(victim, MSG_RD_SHARED, home, 1, since);
       writeback = find_event(victim, MSG_WB, home, 1, 0);
@@ -1408,7 +1408,7 @@ task automatic test_snoop_init();
         "[%0d] round %0d: %0d I/O reads and %0d writes done before core_active, %0d snoops answered by the responder",
         cycle, round, early_reads, early_writes, responder_answers[0]);
 
-    // Every early completion had its snoop answered while the handler could not look it up
+    // Match every early completion to a snoop that the responder answered
     if (responder_answers[0] < early_reads + early_writes)
       tb_error($sformatf(
                "%0d I/O requests completed during the tag walk, but the responder answered %0d snoops",
@@ -1428,7 +1428,7 @@ task automatic test_snoop_init();
                written.size()
                ));
 
-    // The cores read every line the port touched
+    // Read every line that the port touched from the cores
     foreach (written[k]) issue(0, k, CMD_READ, written[k]);
     foreach (reads[k]) issue(0, 4 + k % 4, CMD_READ, reads[k]);
     wait_idle();

@@ -39,7 +39,7 @@ module sp_snoop_responder_checker
   ))
   else $error("snoop answer changed before it was taken");
 
-  // Snoops answered by the responder itself, counted for the top-level tests
+  // Count the snoops that the responder answers itself, for the top-level tests
   logic [31:0] own_answers;
 
   always_ff @(posedge clk) begin

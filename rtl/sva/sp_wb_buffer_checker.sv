@@ -119,7 +119,7 @@ module sp_wb_buffer_checker
   ))
   else $error("writeback buffer WB changed while waiting");
 
-  // Snoops that took an unsent WB, counted for the top-level tests
+  // Count snoops that took an unsent WB, for the top-level tests
   logic [31:0] unsent_takes;
 
   always_ff @(posedge clk) begin
