@@ -1097,6 +1097,7 @@ initial begin
     "top_err_mem_write", "top_sa_err_mem_write": test_error_mem_write();
     "top_err_same_cycle", "top_sa_err_same_cycle": test_error_same_cycle();
     "top_err_protocol", "top_sa_err_protocol": test_error_protocol();
+    "top_sa_snp_init": test_snoop_init();
     default: tb_error($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
