@@ -10,6 +10,7 @@ module tb_io
 
   localparam int WATCHDOG = 4000;
   localparam int HOLD_QUIET = 150;
+  localparam longint TEST_CYCLES = 200000;
 
   logic clk;
   logic rst;
@@ -235,6 +236,16 @@ module tb_io
   always @(posedge clk) begin
     if (!rst && (cycle - progress_cycle > 4 * WATCHDOG)) begin
       tb_error($sformatf("watchdog: no progress for %0d cycles", 4 * WATCHDOG));
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $finish;
+    end
+  end
+
+  // Bound the whole test in cycles, so that a port that keeps exchanging
+  // messages without ever finishing a burst fails in simulated time too
+  always @(posedge clk) begin
+    if (cycle > TEST_CYCLES) begin
+      tb_error($sformatf("watchdog: test still running after %0d cycles", TEST_CYCLES));
       $display("FAIL %s: %0d errors", test_name, errors);
       $finish;
     end

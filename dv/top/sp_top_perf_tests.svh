@@ -5,7 +5,7 @@ localparam real MISS_BYTES_TARGET = 27.0;
 localparam int MISS_LATENCY_TARGET = 150;
 localparam int GATE_WINDOW = 32;
 localparam int GATE_SHARE_TARGET = 90;
-localparam int WAKE_TARGET = 2;
+localparam int WAKE_COST_TARGET = 2;
 localparam int CALIBRATION_WINDOW = 2000;
 
 // Ring messages counted once, on the link where they leave their source node
@@ -123,7 +123,7 @@ for (genvar n = 0; n < NODES; n++) begin : tracker_probe
         assign miss_tracker_busy[n][b*MISS_TRACKERS_PER_BANK+t] =
             nodes[n].dut.g_bank[b].u_bank.u_tracker.u_sp_miss_tracker_checker.trackers[t].busy;
         assign miss_entry_clocked[n][b*MISS_TRACKERS_PER_BANK+t] =
-            nodes[n].dut.g_bank[b].u_bank.u_tracker.gen_entry[t].u_entry.u_gate.enable;
+            nodes[n].dut.g_bank[b].u_bank.u_tracker.gen_entry[t].u_entry.u_gate.gate_enable;
       end
 
       // Time each miss from its first send to the first cycle its Data or grant is offered
@@ -160,7 +160,7 @@ for (genvar n = 0; n < NODES; n++) begin : tracker_probe
 
   for (genvar i = 0; i < HOME_TRACKERS; i++) begin : home_entry
     assign home_tracker_busy[n][i] = nodes[n].dut.u_home.u_sp_home_agent_checker.trackers[i].valid;
-    assign home_entry_clocked[n][i] = nodes[n].dut.u_home.u_trackers.gen_entry[i].u_entry.u_gate.enable;
+    assign home_entry_clocked[n][i] = nodes[n].dut.u_home.u_trackers.gen_entry[i].u_entry.u_gate.gate_enable;
   end
 end
 
@@ -700,7 +700,7 @@ task automatic test_gating();
   if (burst_share < real'(GATE_SHARE_TARGET))
     tb_error($sformatf("%0.1f%% of bank and tracker flops gated after %0d idle cycles, target %0d%%",
                        burst_share, GATE_WINDOW, GATE_SHARE_TARGET));
-  if (worst_wake > WAKE_TARGET)
+  if (worst_wake > WAKE_COST_TARGET)
     tb_error($sformatf("waking a bank adds %0d cycles to a hit, target at most %0d", worst_wake,
-                       WAKE_TARGET));
+                       WAKE_COST_TARGET));
 endtask

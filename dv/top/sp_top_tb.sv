@@ -533,6 +533,7 @@ module sp_top_tb
   // Cycle watchdog
   bit watchdog_on;
   string test_name;
+  bit test_matched;
 
   function automatic bit work_pending();
     for (int slot = 0; slot < NODES * NUM_CORES; slot++) begin

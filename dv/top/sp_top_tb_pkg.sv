@@ -271,7 +271,6 @@ package sp_top_tb_pkg;
   bit mem_write_hold[MAX_NODES];
   bit skip_illegal[CORE_SLOTS];
   int commands_skipped[CORE_SLOTS];
-  bit snoop_hold[CORE_SLOTS];
   bit wdata_credit_hold[CORE_SLOTS];
 
   // Snoops taken by the core models, in arrival order

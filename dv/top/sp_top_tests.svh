@@ -1025,81 +1025,279 @@ initial begin
     );
   end
 
-  case (test_name)
-    "top_remote_read": test_remote_read();
-    "top_local_read", "top_sa_local_read": test_local_read();
-    "top_read_hit", "top_sa_read_hit": test_read_hit();
-    "top_read_unique", "top_sa_read_unique": test_read_unique();
-    "top_bank_multi", "top_sa_bank_multi": test_bank_multi();
-    "top_random", "top_random_seed2", "top_sa_random": test_random();
-    "top_reset", "top_sa_reset": test_reset();
-    "top_illegal_opcode": test_illegal_opcode();
-    "top_memory_errors", "top_sa_memory_errors": test_memory_errors();
-    "top_wb_reread": test_wb_reread();
-    "top_sa_wb_reread": test_wb_reread_slow_memory();
-    "perf_hit_latency", "perf_sa_hit_latency": test_hit_latency();
-    "perf_stream": test_stream();
-    "top_store_stream", "top_sa_store_stream": test_store_stream();
-    "top_remote_dirty_read": test_remote_dirty_read();
-    "top_core_snoop", "top_sa_core_snoop": test_core_snoop();
-    "top_upgrade_cross": test_upgrade_cross();
-    "top_hot_lines": test_hot_lines();
-    "top_core_wb_snoop", "top_sa_core_wb_snoop": test_core_wb_snoop();
-    "top_clean_victim_core": test_clean_victim_core();
-    "top_io_basic", "top_sa_io_basic": test_io_basic();
-    "top_io_partial_shared": test_io_partial_shared();
-    "top_io_posted_order": test_io_posted_order();
-    "top_regs": test_regs();
-    "top_io_read_rows", "top_sa_io_read_rows": test_io_read_rows();
-    "top_io_write_rows", "top_sa_io_write_rows": test_io_write_rows();
-    "top_io_owned_partial": test_io_owned_partial();
-    "top_io_partial_sharers": test_io_partial_sharers();
-    "top_io_posted_rounds": test_io_posted_rounds();
-    "top_io_retry": test_io_retry();
-    "top_io_bursts", "top_sa_io_bursts": test_io_bursts();
-    "top_io_axi_special", "top_sa_io_axi_special": test_io_axi_special();
-    "top_io_poison", "top_sa_io_poison": test_io_poison();
-    "top_io_random", "top_io_random_seed2", "top_sa_io_random": test_io_random();
-    "top_io_reset", "top_sa_io_reset": test_io_reset();
-    "perf_io_bandwidth", "perf_sa_io_bandwidth": test_io_bandwidth();
-    "perf_ring_messages": test_ring_messages();
-    "perf_miss_bandwidth": test_miss_bandwidth(0);
-    "perf_miss_bandwidth_dirty": test_miss_bandwidth(1);
-    "perf_gating": test_gating();
-    "top_snp_shared_rows", "top_snp_inv_rows", "top_snp_lost_victim", "top_snp_wb_buffer",
-        "top_snp_held_fill", "top_snp_upgrade_cross", "top_snp_backoff", "top_snp_before_fill",
-        "top_snp_backinv_upgrade", "top_snp_core_wb_race", "top_snp_wb_credits",
-        "top_snp_wb_overtake", "top_snp_set_evict", "top_snp_random", "top_snp_random_seed2",
-        "top_snp_reset":
+  // Dispatch with one statement per test, so Verilator can split the test program
+  test_matched = 1'b0;
+  if (test_name == "top_remote_read") begin
+    test_matched = 1'b1;
+    test_remote_read();
+  end
+  if (test_name == "top_local_read" || test_name == "top_sa_local_read") begin
+    test_matched = 1'b1;
+    test_local_read();
+  end
+  if (test_name == "top_read_hit" || test_name == "top_sa_read_hit") begin
+    test_matched = 1'b1;
+    test_read_hit();
+  end
+  if (test_name == "top_read_unique" || test_name == "top_sa_read_unique") begin
+    test_matched = 1'b1;
+    test_read_unique();
+  end
+  if (test_name == "top_bank_multi" || test_name == "top_sa_bank_multi") begin
+    test_matched = 1'b1;
+    test_bank_multi();
+  end
+  if (test_name == "top_random" || test_name == "top_random_seed2" || test_name == "top_sa_random") begin
+    test_matched = 1'b1;
+    test_random();
+  end
+  if (test_name == "top_reset" || test_name == "top_sa_reset") begin
+    test_matched = 1'b1;
+    test_reset();
+  end
+  if (test_name == "top_illegal_opcode") begin
+    test_matched = 1'b1;
+    test_illegal_opcode();
+  end
+  if (test_name == "top_memory_errors" || test_name == "top_sa_memory_errors") begin
+    test_matched = 1'b1;
+    test_memory_errors();
+  end
+  if (test_name == "top_wb_reread") begin
+    test_matched = 1'b1;
+    test_wb_reread();
+  end
+  if (test_name == "top_sa_wb_reread") begin
+    test_matched = 1'b1;
+    test_wb_reread_slow_memory();
+  end
+  if (test_name == "perf_hit_latency" || test_name == "perf_sa_hit_latency") begin
+    test_matched = 1'b1;
+    test_hit_latency();
+  end
+  if (test_name == "perf_stream") begin
+    test_matched = 1'b1;
+    test_stream();
+  end
+  if (test_name == "top_store_stream" || test_name == "top_sa_store_stream") begin
+    test_matched = 1'b1;
+    test_store_stream();
+  end
+  if (test_name == "top_remote_dirty_read") begin
+    test_matched = 1'b1;
+    test_remote_dirty_read();
+  end
+  if (test_name == "top_core_snoop" || test_name == "top_sa_core_snoop") begin
+    test_matched = 1'b1;
+    test_core_snoop();
+  end
+  if (test_name == "top_upgrade_cross") begin
+    test_matched = 1'b1;
+    test_upgrade_cross();
+  end
+  if (test_name == "top_hot_lines") begin
+    test_matched = 1'b1;
+    test_hot_lines();
+  end
+  if (test_name == "top_core_wb_snoop" || test_name == "top_sa_core_wb_snoop") begin
+    test_matched = 1'b1;
+    test_core_wb_snoop();
+  end
+  if (test_name == "top_clean_victim_core") begin
+    test_matched = 1'b1;
+    test_clean_victim_core();
+  end
+  if (test_name == "top_io_basic" || test_name == "top_sa_io_basic") begin
+    test_matched = 1'b1;
+    test_io_basic();
+  end
+  if (test_name == "top_io_partial_shared") begin
+    test_matched = 1'b1;
+    test_io_partial_shared();
+  end
+  if (test_name == "top_io_posted_order") begin
+    test_matched = 1'b1;
+    test_io_posted_order();
+  end
+  if (test_name == "top_regs") begin
+    test_matched = 1'b1;
+    test_regs();
+  end
+  if (test_name == "top_io_read_rows" || test_name == "top_sa_io_read_rows") begin
+    test_matched = 1'b1;
+    test_io_read_rows();
+  end
+  if (test_name == "top_io_write_rows" || test_name == "top_sa_io_write_rows") begin
+    test_matched = 1'b1;
+    test_io_write_rows();
+  end
+  if (test_name == "top_io_owned_partial") begin
+    test_matched = 1'b1;
+    test_io_owned_partial();
+  end
+  if (test_name == "top_io_partial_sharers") begin
+    test_matched = 1'b1;
+    test_io_partial_sharers();
+  end
+  if (test_name == "top_io_posted_rounds") begin
+    test_matched = 1'b1;
+    test_io_posted_rounds();
+  end
+  if (test_name == "top_io_retry") begin
+    test_matched = 1'b1;
+    test_io_retry();
+  end
+  if (test_name == "top_io_bursts" || test_name == "top_sa_io_bursts") begin
+    test_matched = 1'b1;
+    test_io_bursts();
+  end
+  if (test_name == "top_io_axi_special" || test_name == "top_sa_io_axi_special") begin
+    test_matched = 1'b1;
+    test_io_axi_special();
+  end
+  if (test_name == "top_io_poison" || test_name == "top_sa_io_poison") begin
+    test_matched = 1'b1;
+    test_io_poison();
+  end
+  if (test_name == "top_io_random" || test_name == "top_io_random_seed2" || test_name == "top_sa_io_random") begin
+    test_matched = 1'b1;
+    test_io_random();
+  end
+  if (test_name == "top_io_reset" || test_name == "top_sa_io_reset") begin
+    test_matched = 1'b1;
+    test_io_reset();
+  end
+  if (test_name == "perf_io_bandwidth" || test_name == "perf_sa_io_bandwidth") begin
+    test_matched = 1'b1;
+    test_io_bandwidth();
+  end
+  if (test_name == "perf_ring_messages") begin
+    test_matched = 1'b1;
+    test_ring_messages();
+  end
+  if (test_name == "perf_miss_bandwidth") begin
+    test_matched = 1'b1;
+    test_miss_bandwidth(0);
+  end
+  if (test_name == "perf_miss_bandwidth_dirty") begin
+    test_matched = 1'b1;
+    test_miss_bandwidth(1);
+  end
+  if (test_name == "perf_gating") begin
+    test_matched = 1'b1;
+    test_gating();
+  end
+  if (test_name == "top_snp_shared_rows" || test_name == "top_snp_inv_rows" || test_name == "top_snp_lost_victim" || test_name == "top_snp_wb_buffer" || test_name == "top_snp_held_fill" || test_name == "top_snp_upgrade_cross" || test_name == "top_snp_backoff" || test_name == "top_snp_before_fill" || test_name == "top_snp_backinv_upgrade" || test_name == "top_snp_core_wb_race" || test_name == "top_snp_wb_credits" || test_name == "top_snp_wb_overtake" || test_name == "top_snp_set_evict" || test_name == "top_snp_random" || test_name == "top_snp_random_seed2" || test_name == "top_snp_reset") begin
+    test_matched = 1'b1;
     run_snoop_test(test_name);
-    "top_power_regs": test_power_regs();
-    "top_sa_power_regs": test_power_regs();
-    "top_power_handshake": test_power_handshake();
-    "top_sa_power_handshake": test_power_handshake();
-    "top_power_arbiter": test_power_arbiter();
-    "top_sa_power_arbiter": test_power_arbiter();
-    "top_way_shutdown": test_way_shutdown();
-    "top_sa_way_shutdown": test_way_shutdown();
-    "top_way_shutdown_victim": test_way_shutdown_victim();
-    "top_sa_way_shutdown_victim": test_way_shutdown_victim();
-    "top_cache_off_traffic": test_cache_off_traffic();
-    "top_sa_cache_off_traffic": test_cache_off_traffic();
-    "top_power_reset": test_power_reset();
-    "top_sa_power_reset": test_power_reset();
-    "top_gate_idle": test_gate_idle();
-    "top_sa_gate_idle": test_gate_idle();
-    "top_err_poison", "top_sa_err_poison": test_error_poison();
-    "top_err_data_ue", "top_sa_err_data_ue": test_error_data_ue();
-    "top_err_dir_ue", "top_sa_err_dir_ue": test_error_dir_ue();
-    "top_err_filter_ue": test_error_filter_ue();
-    "top_err_tag_ue", "top_sa_err_tag_ue": test_error_tag_ue();
-    "top_err_corrected", "top_sa_err_corrected": test_error_corrected();
-    "top_err_mem_write", "top_sa_err_mem_write": test_error_mem_write();
-    "top_err_same_cycle", "top_sa_err_same_cycle": test_error_same_cycle();
-    "top_err_protocol", "top_sa_err_protocol": test_error_protocol();
-    "top_sa_snp_init": test_snoop_init();
-    default: tb_error($sformatf("unknown test %s", test_name));
-  endcase
+  end
+  if (test_name == "top_power_regs") begin
+    test_matched = 1'b1;
+    test_power_regs();
+  end
+  if (test_name == "top_sa_power_regs") begin
+    test_matched = 1'b1;
+    test_power_regs();
+  end
+  if (test_name == "top_power_handshake") begin
+    test_matched = 1'b1;
+    test_power_handshake();
+  end
+  if (test_name == "top_sa_power_handshake") begin
+    test_matched = 1'b1;
+    test_power_handshake();
+  end
+  if (test_name == "top_power_arbiter") begin
+    test_matched = 1'b1;
+    test_power_arbiter();
+  end
+  if (test_name == "top_sa_power_arbiter") begin
+    test_matched = 1'b1;
+    test_power_arbiter();
+  end
+  if (test_name == "top_way_shutdown") begin
+    test_matched = 1'b1;
+    test_way_shutdown();
+  end
+  if (test_name == "top_sa_way_shutdown") begin
+    test_matched = 1'b1;
+    test_way_shutdown();
+  end
+  if (test_name == "top_way_shutdown_victim") begin
+    test_matched = 1'b1;
+    test_way_shutdown_victim();
+  end
+  if (test_name == "top_sa_way_shutdown_victim") begin
+    test_matched = 1'b1;
+    test_way_shutdown_victim();
+  end
+  if (test_name == "top_cache_off_traffic") begin
+    test_matched = 1'b1;
+    test_cache_off_traffic();
+  end
+  if (test_name == "top_sa_cache_off_traffic") begin
+    test_matched = 1'b1;
+    test_cache_off_traffic();
+  end
+  if (test_name == "top_power_reset") begin
+    test_matched = 1'b1;
+    test_power_reset();
+  end
+  if (test_name == "top_sa_power_reset") begin
+    test_matched = 1'b1;
+    test_power_reset();
+  end
+  if (test_name == "top_gate_idle") begin
+    test_matched = 1'b1;
+    test_gate_idle();
+  end
+  if (test_name == "top_sa_gate_idle") begin
+    test_matched = 1'b1;
+    test_gate_idle();
+  end
+  if (test_name == "top_err_poison" || test_name == "top_sa_err_poison") begin
+    test_matched = 1'b1;
+    test_error_poison();
+  end
+  if (test_name == "top_err_data_ue" || test_name == "top_sa_err_data_ue") begin
+    test_matched = 1'b1;
+    test_error_data_ue();
+  end
+  if (test_name == "top_err_dir_ue" || test_name == "top_sa_err_dir_ue") begin
+    test_matched = 1'b1;
+    test_error_dir_ue();
+  end
+  if (test_name == "top_err_filter_ue") begin
+    test_matched = 1'b1;
+    test_error_filter_ue();
+  end
+  if (test_name == "top_err_tag_ue" || test_name == "top_sa_err_tag_ue") begin
+    test_matched = 1'b1;
+    test_error_tag_ue();
+  end
+  if (test_name == "top_err_corrected" || test_name == "top_sa_err_corrected") begin
+    test_matched = 1'b1;
+    test_error_corrected();
+  end
+  if (test_name == "top_err_mem_write" || test_name == "top_sa_err_mem_write") begin
+    test_matched = 1'b1;
+    test_error_mem_write();
+  end
+  if (test_name == "top_err_same_cycle" || test_name == "top_sa_err_same_cycle") begin
+    test_matched = 1'b1;
+    test_error_same_cycle();
+  end
+  if (test_name == "top_err_protocol" || test_name == "top_sa_err_protocol") begin
+    test_matched = 1'b1;
+    test_error_protocol();
+  end
+  if (test_name == "top_sa_snp_init") begin
+    test_matched = 1'b1;
+    test_snoop_init();
+  end
+  if (!test_matched) begin
+    tb_error($sformatf("unknown test %s", test_name));
+  end
   finish_test();
 end
 

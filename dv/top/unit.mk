@@ -11,8 +11,9 @@ TOP_TB_FILES := dv/regs/regs_tb.vlt $(BUILD_DIR)/gen/sp_node_regs_pkg.sv $(TOP_T
 
 TOP_BUILDS := top_ring top_sa perf_ring perf_sa
 
-# The four-node C++ is large, so the test builds trade run speed for compile time
-TOP_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# The four-node C++ is large, so the test builds trade run speed for compile time, and its
+# functions are split so the compiler runs in parallel and in less memory
+TOP_OPT := --output-split-cfuncs 5000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Four nodes on one ring, layout size
 top_ring_TOP := sp_top_tb
