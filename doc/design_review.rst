@@ -52,9 +52,9 @@ known issues.
        reported in request headers. Eviction remains as a fallback.
      - ``home_filter`` (filter exact under clean-victim traffic, evictions
        counted). ``top_snp_set_evict`` (no snoop reaches a node for a line it
-       dropped clean or dirty). ``perf_ring_messages`` reports ring
-       messages and snoops per remote miss with caches that evict. Filter
-       evictions are not counted at the top level
+       dropped clean or dirty). ``perf_ring_messages``, written but not run
+       yet, reports ring messages and snoops per remote miss with caches that
+       evict. Filter evictions are not counted at the top level
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -64,8 +64,6 @@ known issues.
        merges into the tracker.
      - ``make model``, ``home_wb_merge``, ``top_wb_reread``.
        ``top_snp_wb_overtake`` (the reread reaches the home ahead of its WB)
-       is written and fails, because its stimulus has not yet made the reread
-       overtake the WB
    * - R5
      - A core evicts a modified line while a snoop for it is in flight. The
        WbDirty beats hold the core's write data channel and the snoop data
@@ -76,8 +74,7 @@ known issues.
      - ``coreport_snoop`` (snoop data sent with no write data credits),
        ``top_sa_core_wb_snoop``, ``top_core_wb_snoop``.
        ``top_snp_wb_credits`` (snoop data sent while the core holds no write
-       data credit) in the ring build is written and fails, because its
-       stimulus has not yet reached that state
+       data credit) in the ring build
    * - R6
      - A double-bit error in the directory word of a line held M by one core
        turns the lookup into a miss. The home does not snoop the requester,
@@ -114,8 +111,7 @@ known issues.
        cache-domain reset), ``power_unit`` (``core_active`` dropped a cycle
        before the cache-domain reset, which comes only after the flush and
        drain). ``top_cache_off_traffic`` and ``top_sa_cache_off_traffic``
-       (request in the first cycle after ``core_active`` rises again), both
-       in ``dv/known_issues.txt``
+       (request in the first cycle after ``core_active`` rises again)
    * - R9
      - Two banks finish lines for one core in the same cycle. With no output
        buffering, the second line and the hits behind it for other cores
@@ -141,14 +137,17 @@ known issues.
      - The budget states it.
      - ``ring_util`` reports link utilization at the ring stop.
        ``perf_ring_messages`` reports the load of every link direction
-       under the four-node random workload
+       under the four-node random workload. It is written but has not run,
+       because its four-node full-size build has not completed here
    * - R12
      - A tracker held past the miss latency covers less than 27 bytes per
        cycle.
      - minor
      - The request leaves at allocation, in parallel with victim handling.
      - ``perf_miss_bandwidth`` and ``perf_miss_bandwidth_dirty`` report
-       fill bandwidth, tracker occupancy and hold time at a 150-cycle miss
+       fill bandwidth, tracker occupancy and hold time at a 150-cycle miss.
+       Both are written but have not run, for the same reason as
+       ``perf_ring_messages``
    * - R13
      - Credit slots were sized for the three classes together, but the
        response class carries three quarters of the flits.
@@ -163,8 +162,7 @@ known issues.
      - SoC requests and power register writes pass through one arbiter.
      - ``power_unit`` and ``power_unit_layout`` (a SoC request in the first
        access cycle of a ``HOLD_ON``, ``WAY_ENABLE`` and ``CACHE_OFF``
-       write). ``top_power_arbiter`` and ``top_sa_power_arbiter``, both in
-       ``dv/known_issues.txt``
+       write). ``top_power_arbiter`` and ``top_sa_power_arbiter``
    * - R15
      - Node A holds V in S and core 3 holds it too. A miss picks V as a clean
        victim and reports it in its request while core 3 is still being
@@ -209,7 +207,7 @@ known issues.
        responder, and only then does ``core_active`` drop. The core port and
        power manager carry most of this change.
      - ``coreport_basic`` (quiesce under traffic). ``top_cache_off_traffic``
-       and ``top_sa_cache_off_traffic``, both in ``dv/known_issues.txt``
+       and ``top_sa_cache_off_traffic``
    * - R19
      - In a full filter set, a miss whose victim's WB or clean address has not
        arrived yet finds no free way and evicts a live line with SnpInv. With

@@ -902,11 +902,8 @@ fill, load and memory write as in every other test.
      - errors table, H21
 
 ``top_err_tag_ue`` needs the flush walker, which writes back and invalidates
-the other lines of the failed way. ``top_sa_err_tag_ue`` passes with it, and
-``top_err_tag_ue`` stays listed in ``dv/known_issues.txt`` until it has run in
-the four-node build with the walker. ``top_err_same_cycle`` and
-``top_sa_err_same_cycle`` need a bank that reports more than one error in a
-cycle and are listed until then.
+the other lines of the failed way. ``top_err_same_cycle`` and
+``top_sa_err_same_cycle`` need a bank that reports every error of a cycle.
 
 Tests not written yet
 ---------------------

@@ -66,7 +66,7 @@ which step it is in.
      - A cache-off sequence is running
    * - 2
      - Off
-     - The cache domain is held in reset and its RAMs are shut down
+     - The cache domain is held in reset. Its RAMs stay awake (see Cache off)
    * - 3
      - Waking
      - A cache-on sequence is running

@@ -300,6 +300,9 @@ Verification
      - A reset of the complex in mid-traffic with snoops in flight
 
 The bank testbench has no writeback buffer take, so a snoop that takes an
-unsent WB is exercised only by the top-level tests. No test yet sends a snoop
-while the tags are initialized, so the responder's own answers are checked
-only by its bound checker.
+unsent WB is exercised only by the top-level tests. The standalone test
+``top_sa_snp_init`` reaches the responder during the tag walk through I/O
+reads, which snoop the cache in that build. In the ring build no sequence of
+port events sends a snoop to a node while its tags are initialized, because
+the filter is cleared by the same reset and a node enters it only through its
+own requests.
