@@ -128,7 +128,7 @@ Not built or not measured:
 - While the cache is off its RAMs stay awake, because every bank's reset walker writes the tags in each cycle of reset. The architecture's Power section puts them in shutdown. Holding the walker until the cache domain leaves reset would allow it.
 - The `ENTRY_IDLE` and `RING_IDLE` fields of `GATE` are shown reaching the miss tracker, home tracker, engine entry and ring stop gates only by `regs_unit` and `lib_idle_gate`, with no top-level test. Each gated entry has a free-running idle counter of four flops, which the gating figure does not count, and the figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
 - The ring-message and miss-bandwidth workloads are written (`perf_ring_messages`, `perf_miss_bandwidth`, `perf_miss_bandwidth_dirty`, on the four-node full-size build `perf_complex`), but that build has not completed on this machine, so neither figure is measured.
-- `make synth` has not completed, so there is no cell count, area or slack. The writeback buffer keeps its 16 lines (8,192 bits) in flops, and the flow refuses an array over 4,096 bits that does not map to a macro. Moving the lines into `sp_ram_1r1w` adds a cycle to the buffer's send and take paths, so the Writeback buffer section of the specification, the buffer and the snoop handler's take path must change together. Runs of `make synth` with the flow's array limit raised to 8,192 bits, to measure everything else, did not reach timing. Yosys resource sharing ran out of memory at full size and is now skipped, and the last run, with no other large build beside it for most of its 45 minutes, was killed in technology mapping at a peak of 23.4 GB. The flattened full-size ring build does not fit this 24 GB machine, so synthesis has to run hierarchically or unit by unit.
+- `make synth` has not completed, so there is no cell count, area or slack. The writeback buffer keeps its 16 lines (8,192 bits) in flops, and the flow refuses an array over 4,096 bits that does not map to a macro. Moving the lines into `sp_ram_1r1w` adds a cycle to the buffer's send and take paths, so the Writeback buffer section of the specification, the buffer and the snoop handler's take path must change together. Runs of `make synth` with the flow's array limit raised to 8,192 bits, to measure everything else, did not reach timing. Yosys resource sharing ran out of memory at full size and is now skipped, and in the last run Yosys itself grew to 23.4 GB in technology mapping, after 45 minutes, and was killed. The flattened full-size ring build does not fit this 24 GB machine, so synthesis has to run hierarchically or unit by unit.
 - `make elab` counts 288,847 elaborated cells for the ring build at full size, 273,380 for the standalone build at full size, 111,016 for the ring build at layout size and 93,729 for the standalone build at layout size. All are above the roughly 60,000 cells that ASAP7 layout fits in 18 GB, so `make pnr` will have to run unit by unit.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
