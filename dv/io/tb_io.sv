@@ -231,21 +231,16 @@ module tb_io
     repeat (300) @(posedge clk);
   endtask
 
-  // Cycle watchdog over every phase, so that a port that stops taking or
-  // answering bursts fails the test in simulated time
+  // Cycle watchdogs over every phase, so that a port that stops, or keeps
+  // exchanging messages without ever finishing a burst, fails in simulated time
   always @(posedge clk) begin
-    if (!rst && (cycle - progress_cycle > 4 * WATCHDOG)) begin
-      tb_error($sformatf("watchdog: no progress for %0d cycles", 4 * WATCHDOG));
-      $display("FAIL %s: %0d errors", test_name, errors);
-      $finish;
-    end
-  end
-
-  // Bound the whole test in cycles, so that a port that keeps exchanging
-  // messages without ever finishing a burst fails in simulated time too
-  always @(posedge clk) begin
-    if (cycle > TEST_CYCLES) begin
-      tb_error($sformatf("watchdog: test still running after %0d cycles", TEST_CYCLES));
+    string reason;
+    reason = "";
+    if (!rst && (cycle - progress_cycle > 4 * WATCHDOG))
+      reason = $sformatf("no progress for %0d cycles", 4 * WATCHDOG);
+    else if (cycle > TEST_CYCLES) reason = $sformatf("test still running after %0d cycles", TEST_CYCLES);
+    if (reason != "") begin
+      tb_error({"watchdog: ", reason});
       $display("FAIL %s: %0d errors", test_name, errors);
       $finish;
     end
