@@ -148,6 +148,6 @@ Weaknesses found and not yet fixed:
 - Writes of different I/O IDs racing on one line are not covered at the top level, and I/O agent row I5 is reached only in the port's own testbench. Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build, and the cause has not been looked into.
 - The protocol model does not finish at four cache nodes with two lines and I/O within five minutes. The runs that are checked, and what each leaves out, are listed in `doc/interface/protocol.rst`.
 - The class-ordering proof is bounded at 38 cycles, pass-through and progress within a bound are not proved, the tracker proof harness sends no snoops, and `make formal` is not part of CI. Its one complete run took 546 s on a loaded machine (see `doc/formal.rst`).
-- CI misses its aim of ten minutes. On a clean clone on 8 cores, with a synthesis run beside it, `.ci/run` took 125 s for lint and 369 s for elab, and 2,302 s for the tests, which started beside them. The four-node build alone took 1,742 s (1,152 s in Verilator, 551 s compiling) and the standalone build 1,005 s. The mutants run beside the tests at a lower priority and finish after them. In that run M011 was stopped by the mutant time limit of 1,800 s while its copy of the bank testbench was still compiling, so CI now gives each mutant 5,400 s, build included.
+- CI misses its aim of ten minutes. On a clean clone on 8 cores, with a synthesis run beside it, `.ci/run` took 125 s for lint and 369 s for elab, and 2,302 s for the tests, which started beside them. The four-node build alone took 1,742 s (1,152 s in Verilator, 551 s compiling) and the standalone build 1,005 s. The mutants ran beside the tests at a lower priority and the whole run took 3,336 s. In that run M011 and M012 were stopped by the mutant time limit of 1,800 s while their copies of the bank testbench were still compiling, so CI now gives each mutant 5,400 s, build included. The other 29 rows that are not waived were killed.
 - The top-level testbenches compile at `-O0`, so they simulate slowly, and verilating them takes over ten minutes because the test program is large.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
