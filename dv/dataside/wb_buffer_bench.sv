@@ -33,6 +33,7 @@ module wb_buffer_bench
       .rst        (rst),
       .node_id    (node_id),
       .ring_enable(ring_enable),
+      .ram_shutdown(rst),
       .bank_wb    (bank_wb),
       .wb_out     (wb_out)
   );
@@ -42,6 +43,8 @@ module wb_buffer_bench
   line_addr_t             push_addr         [BANKS];
   line_data_t             push_data         [BANKS];
   poison_t                push_poison       [BANKS];
+  logic       [BANKS-1:0] take_request;
+  logic       [BANKS-1:0] take_allow;
   logic       [BANKS-1:0] take_valid;
   line_addr_t             take_addr         [BANKS];
   logic       [BANKS-1:0] push_ready;
@@ -61,12 +64,14 @@ module wb_buffer_bench
     assign bank_wb[b].push_addr   = push_addr[b];
     assign bank_wb[b].push_data   = push_data[b];
     assign bank_wb[b].push_poison = push_poison[b];
+    assign bank_wb[b].take_request = take_request[b];
     assign bank_wb[b].take_valid  = take_valid[b];
     assign bank_wb[b].take_addr   = take_addr[b];
     assign bank_wb[b].reserve_valid = reserve_valid[b];
     assign bank_wb[b].release_valid = release_valid[b];
     assign reserve_allow[b]       = bank_wb[b].reserve_allow;
     assign push_ready[b]          = bank_wb[b].push_ready;
+    assign take_allow[b]          = bank_wb[b].take_allow;
     assign take_hit[b]            = bank_wb[b].take_hit;
     assign take_data[b]           = bank_wb[b].take_data;
     assign take_poison[b]         = bank_wb[b].take_poison;
@@ -99,6 +104,16 @@ module wb_buffer_bench
 
   // Pushes accepted at the coming edge, withdrawn after it
   logic   [BANKS-1:0] push_taken;
+
+  // The RAM output holds the oldest line, so the next cycle may offer it
+  bit                 loaded;
+
+  // Take port: banks that asked and were allowed last cycle, and the line that a hit reads
+  logic   [BANKS-1:0] asked;
+  logic   [BANKS-1:0] allowed;
+  int                 read_bank;
+  entry_t             read_entry;
+  int                 refusals;
 
   // Lines in the buffer or waiting to enter it
   bit                 busy_lines  [line_addr_t];
@@ -181,11 +196,12 @@ module wb_buffer_bench
     end
   endtask
 
-  // Snoop takes: held lines, the oldest line, or lines not held
+  // Snoop takes where allowed: held lines, the oldest line, or lines not held
   task automatic new_takes(int percent);
     for (int b = 0; b < BANKS; b++) begin
+      take_request[b] = $urandom_range(99) < percent;
       take_valid[b] = 1'b0;
-      if ($urandom_range(99) < percent) begin
+      if (allowed[b] && $urandom_range(99) < 75) begin
         int choice;
         choice = $urandom_range(3);
         take_valid[b] = 1'b1;
@@ -219,7 +235,7 @@ module wb_buffer_bench
     // Outputs stay quiet in reset
     if (rst) begin
       if (wb_out.valid || push_ready != '0 || take_hit != '0 || done_valid != '0 ||
-          reserve_allow != '0) begin
+          reserve_allow != '0 || take_allow != '0) begin
         fail("buffer active in reset");
       end
       return;
@@ -244,7 +260,19 @@ module wb_buffer_bench
       end
     end
 
-    // The oldest entry goes out unless its bank takes another entry now
+    // A hit last cycle reads its line now
+    if (read_bank >= 0 && (take_data[read_bank] != read_entry.data ||
+                           take_poison[read_bank] != read_entry.poison)) begin
+      fail($sformatf("bank %0d take of %h returned wrong data", read_bank, read_entry.addr));
+    end
+
+    // One bank that asked last cycle may take next cycle
+    if ($countones(take_allow) != ((asked != '0) ? 1 : 0) || (take_allow & ~asked) != '0) begin
+      fail($sformatf("take allowed to %b after requests %b", take_allow, asked));
+    end
+    refusals += $countones(asked) - $countones(take_allow);
+
+    // The loaded oldest entry goes out unless its bank takes another entry now
     hold = 1'b0;
     if (model.size() != 0) begin
       oldest = model[0];
@@ -255,7 +283,7 @@ module wb_buffer_bench
         end
       end
     end
-    expect_valid = model.size() != 0 && !hold;
+    expect_valid = loaded && model.size() != 0 && !hold;
     if (hold) begin
       holds++;
     end
@@ -302,10 +330,6 @@ module wb_buffer_bench
              ));
       end else if (expect_hit[b]) begin
         take_hits++;
-        if (take_data[b] != model[hit_index[b]].data ||
-            take_poison[b] != model[hit_index[b]].poison) begin
-          fail($sformatf("bank %0d take of %h returned wrong data", b, take_addr[b]));
-        end
       end else if (take_valid[b]) begin
         take_misses++;
       end
@@ -357,6 +381,16 @@ module wb_buffer_bench
     end
 
     // Advance the reference
+    read_bank = -1;
+    for (int b = 0; b < BANKS; b++) begin
+      if (expect_hit[b]) begin
+        read_bank  = b;
+        read_entry = model[hit_index[b]];
+      end
+    end
+    loaded  = (read_bank < 0) && (loaded ? !send : model.size() != 0);
+    asked   = take_request;
+    allowed = take_allow;
     for (int b = BANKS - 1; b >= 0; b--) begin
       if (expect_hit[b]) begin
         busy_lines.delete(model[hit_index[b]].addr);
@@ -424,6 +458,7 @@ module wb_buffer_bench
       push_valid &= ~push_taken;
       push_taken   = '0;
       take_valid   = '0;
+      take_request = '0;
       reserve_valid = '0;
       release_valid = '0;
       wb_out.ready = 1'b1;
@@ -432,6 +467,10 @@ module wb_buffer_bench
     end
     model.delete();
     busy_lines.delete();
+    loaded    = 1'b0;
+    asked     = '0;
+    allowed   = '0;
+    read_bank = -1;
     for (int b = 0; b < BANKS; b++) begin
       held[b] = 0;
     end
@@ -458,8 +497,14 @@ module wb_buffer_bench
     push_valid = '0;
     push_taken = '0;
     take_valid = '0;
+    take_request = '0;
     reserve_valid = '0;
     release_valid = '0;
+    loaded = 1'b0;
+    asked = '0;
+    allowed = '0;
+    read_bank = -1;
+    refusals = 0;
     reserves = 0;
     releases = 0;
     for (int b = 0; b < BANKS; b++) begin
@@ -505,9 +550,10 @@ module wb_buffer_bench
     $display(
         "  %s: %0d pushes, %0d sends, %0d take hits, %0d misses, %0d races, %0d holds, %0d full cycles",
         NAME, pushes, sends, take_hits, take_misses, races, holds, full_cycles);
-    $display("  %s: %0d reservations, %0d given back", NAME, reserves, releases);
-    if (races == 0 || holds == 0 || full_cycles == 0 || releases == 0) begin
-      fail("a race, a hold, a full buffer or a released reservation was never reached");
+    $display("  %s: %0d reservations, %0d given back, %0d take requests refused", NAME, reserves,
+             releases, refusals);
+    if (races == 0 || holds == 0 || full_cycles == 0 || releases == 0 || refusals == 0) begin
+      fail("a race, a hold, a full buffer, a released reservation or a refused take was never reached");
     end
     done = 1'b1;
   end

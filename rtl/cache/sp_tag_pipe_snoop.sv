@@ -31,6 +31,7 @@ module sp_tag_pipe_snoop
     input tracker_t       [TRACKERS_PER_BANK-1:0] trackers,
     input logic                                   victim_held,
     input logic                                   wb_held,
+    input logic                                   take_allow,
     input logic                                   rsp_room,
     input logic                                   worker_free,
     input logic                                   tracker_free,
@@ -178,6 +179,10 @@ module sp_tag_pipe_snoop
         end
 
       end else if (!rsp_room) begin
+        outcome = SNOOP_REPLAY;
+
+      end else if (wb_held && !take_allow) begin
+        // Another bank has the writeback buffer's read port
         outcome = SNOOP_REPLAY;
 
       end else if (wb_held) begin

@@ -9,6 +9,7 @@ module sp_wb_buffer
     input logic rst,
     input node_id_t node_id,
     input logic ring_enable,
+    input logic ram_shutdown,
     sp_wb_if.buffer bank_wb[cfg_banks(SIZE)],
     sp_msg_if.source wb_out
 );
@@ -18,23 +19,41 @@ module sp_wb_buffer
   localparam int ENTRIES = cfg_wb_entries(SIZE);
   localparam int PORT_ENTRIES = FULL_WB_ENTRIES;
   localparam int COUNT_BITS = $clog2(ENTRIES + 1);
+  localparam int INDEX_BITS = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
 
   typedef logic [BANK_BITS-1:0] bank_t;
   typedef logic [ENTRIES-1:0] entry_mask_t;
   typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [INDEX_BITS-1:0] index_t;
 
-  // Entry state
+  typedef struct packed {
+    poison_t    poison;
+    line_data_t data;
+  } line_word_t;
+
+  function automatic index_t index_of(entry_mask_t mask);
+    index_t index;
+    index = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (mask[e]) begin
+        index |= index_t'(e);
+      end
+    end
+    return index;
+  endfunction
+
+  // Entry state, searched by the banks and kept in flops
   entry_mask_t             entry_valid;
   line_addr_t              entry_addr     [ENTRIES];
   bank_t                   entry_bank     [ENTRIES];
-  poison_t                 entry_poison   [ENTRIES];
-  line_data_t              entry_data     [ENTRIES];
 
   // Bank ports as flat arrays
   logic        [BANKS-1:0] push_valid;
   line_addr_t              push_addr      [  BANKS];
   line_data_t              push_data      [  BANKS];
   poison_t                 push_poison    [  BANKS];
+  logic        [BANKS-1:0] take_request;
+  logic        [BANKS-1:0] take_allow;
   logic        [BANKS-1:0] take_valid;
   line_addr_t              take_addr      [  BANKS];
   logic        [BANKS-1:0] take_hit;
@@ -93,10 +112,16 @@ module sp_wb_buffer
   entry_mask_t oldest_entry;
   bank_t       send_bank;
   line_addr_t  send_addr;
-  line_data_t  send_data;
-  poison_t     send_poison;
   logic        send_hold;
   logic        send_fire;
+
+  // Line RAM
+  logic        read_enable;
+  index_t      read_index;
+  line_word_t  read_word;
+  logic        write_enable;
+  index_t      write_index;
+  line_word_t  write_word;
 
   sp_age_matrix #(
       .N(ENTRIES)
@@ -109,16 +134,12 @@ module sp_wb_buffer
   );
 
   always_comb begin
-    send_bank   = '0;
-    send_addr   = '0;
-    send_data   = '0;
-    send_poison = '0;
+    send_bank = '0;
+    send_addr = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (oldest_entry[e]) begin
-        send_bank   = entry_bank[e];
-        send_addr   = entry_addr[e];
-        send_data   = entry_data[e];
-        send_poison = entry_poison[e];
+        send_bank = entry_bank[e];
+        send_addr = entry_addr[e];
       end
     end
   end
@@ -142,7 +163,23 @@ module sp_wb_buffer
     end
   end
 
-  assign wb_out.valid = (|entry_valid) && !send_hold && !rst;
+  // The oldest line is offered once the RAM output holds it. It stays the oldest until it is
+  // freed, and any take read overwrites the output, so both end the load.
+  logic loaded;
+  logic take_read;
+  logic send_read;
+
+  assign send_read = !take_read && !loaded && (|entry_valid) && !rst;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      loaded <= 1'b0;
+    end else begin
+      loaded <= !take_read && (loaded ? !send_fire : send_read);
+    end
+  end
+
+  assign wb_out.valid = loaded && !send_hold && !rst;
   assign send_fire    = wb_out.valid && wb_out.ready;
 
   // WB header
@@ -152,11 +189,11 @@ module sp_wb_buffer
     wb_out.hdr.src_node = node_id;
     wb_out.hdr.dst_node = ring_enable ? home_of(send_addr) : node_id;
     wb_out.hdr.addr     = send_addr;
-    wb_out.hdr.poison   = send_poison;
+    wb_out.hdr.poison   = read_word.poison;
     wb_out.hdr.has_data = 1'b1;
   end
 
-  assign wb_out.data = send_data;
+  assign wb_out.data = read_word.data;
 
   // A take loses to a send of the same entry in the same cycle
   entry_mask_t send_entry;
@@ -171,6 +208,29 @@ module sp_wb_buffer
       if (take_hit[b]) begin
         taken_entries |= take_match[b];
       end
+    end
+  end
+
+  assign take_read = |take_hit;
+
+  // Allow one bank a cycle to take, so a take never waits for the read port
+  logic [BANKS-1:0] take_grant;
+
+  sp_rr_arb #(
+      .N(BANKS)
+  ) u_take_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .request(take_request),
+      .accept (1'b1),
+      .grant  (take_grant)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      take_allow <= '0;
+    end else begin
+      take_allow <= take_grant;
     end
   end
 
@@ -235,53 +295,59 @@ module sp_wb_buffer
     end
   end
 
-  // Entry contents
+  // Entry addresses
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (push_accept && allocate_entry[e]) begin
-        entry_addr[e]   <= push_selected_addr;
-        entry_bank[e]   <= push_bank;
-        entry_poison[e] <= push_selected_poison;
-        entry_data[e]   <= push_selected_data;
+        entry_addr[e] <= push_selected_addr;
+        entry_bank[e] <= push_bank;
       end
     end
   end
 
-  // Take data for each bank
-  line_data_t take_selected_data  [BANKS];
-  poison_t    take_selected_poison[BANKS];
+  // Write pushed lines, read taken or oldest lines
+  assign write_enable      = push_accept;
+  assign write_index       = index_of(allocate_entry);
+  assign write_word.poison = push_selected_poison;
+  assign write_word.data   = push_selected_data;
+  assign read_enable       = take_read || send_read;
+  assign read_index        = take_read ? index_of(taken_entries) : index_of(oldest_entry);
 
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      take_selected_data[b]   = '0;
-      take_selected_poison[b] = '0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (take_match[b][e]) begin
-          take_selected_data[b]   = entry_data[e];
-          take_selected_poison[b] = entry_poison[e];
-        end
-      end
-    end
-  end
+  sp_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(line_word_t))
+  ) u_lines (
+      .clk     (clk),
+      .ren     (read_enable),
+      .raddr   (read_index),
+      .rdata   (read_word),
+      .wen     (write_enable),
+      .waddr   (write_index),
+      .wdata   (write_word),
+      .sleep   (1'b0),
+      .shutdown(ram_shutdown)
+  );
 
   // Bank ports
   for (genvar b = 0; b < BANKS; b++) begin : gen_bank
-    assign push_valid[b]          = bank_wb[b].push_valid;
-    assign push_addr[b]           = bank_wb[b].push_addr;
-    assign push_data[b]           = bank_wb[b].push_data;
-    assign push_poison[b]         = bank_wb[b].push_poison;
-    assign take_valid[b]          = bank_wb[b].take_valid;
-    assign take_addr[b]           = bank_wb[b].take_addr;
-    assign reserve_valid[b]       = bank_wb[b].reserve_valid;
-    assign release_valid[b]       = bank_wb[b].release_valid;
+    assign push_valid[b]            = bank_wb[b].push_valid;
+    assign push_addr[b]             = bank_wb[b].push_addr;
+    assign push_data[b]             = bank_wb[b].push_data;
+    assign push_poison[b]           = bank_wb[b].push_poison;
+    assign take_valid[b]            = bank_wb[b].take_valid;
+    assign take_addr[b]             = bank_wb[b].take_addr;
+    assign take_request[b]          = bank_wb[b].take_request && !rst;
+    assign reserve_valid[b]         = bank_wb[b].reserve_valid;
+    assign release_valid[b]         = bank_wb[b].release_valid;
 
-    assign bank_wb[b].push_ready  = push_grant[b];
+    assign bank_wb[b].push_ready    = push_grant[b];
     assign bank_wb[b].reserve_allow = reserve_allow[b];
-    assign bank_wb[b].done_valid  = done_valid[b];
-    assign bank_wb[b].done_addr   = done_addr[b];
-    assign bank_wb[b].take_hit    = take_hit[b];
-    assign bank_wb[b].take_data   = take_selected_data[b];
-    assign bank_wb[b].take_poison = take_selected_poison[b];
+    assign bank_wb[b].done_valid    = done_valid[b];
+    assign bank_wb[b].done_addr     = done_addr[b];
+    assign bank_wb[b].take_hit      = take_hit[b];
+    assign bank_wb[b].take_allow    = take_allow[b] && !rst;
+    assign bank_wb[b].take_data     = read_word.data;
+    assign bank_wb[b].take_poison   = read_word.poison;
 
     for (genvar e = 0; e < PORT_ENTRIES; e++) begin : gen_entry
       if (e < ENTRIES) begin : gen_used

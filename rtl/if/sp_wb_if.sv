@@ -25,6 +25,10 @@ interface sp_wb_if;
   logic       done_valid;
   line_addr_t done_addr;
 
+  // One bank a cycle may take, chosen a cycle ahead from the snoops in compare
+  logic       take_request;
+  logic       take_allow;
+
   // Snoop hit on an unsent entry takes the data and cancels the WB
   logic       take_valid;
   line_addr_t take_addr;
@@ -45,6 +49,8 @@ interface sp_wb_if;
       input entry_addr,
       input done_valid,
       input done_addr,
+      output take_request,
+      input take_allow,
       output take_valid,
       output take_addr,
       input take_hit,
@@ -65,6 +71,8 @@ interface sp_wb_if;
       output entry_addr,
       output done_valid,
       output done_addr,
+      input take_request,
+      output take_allow,
       input take_valid,
       input take_addr,
       output take_hit,

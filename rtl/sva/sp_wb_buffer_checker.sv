@@ -21,6 +21,10 @@ module sp_wb_buffer_checker
     input logic       [  ENTRIES-1:0] send_entry,
     input logic       [  ENTRIES-1:0] taken_entries,
     input logic                       send_hold,
+    input logic                       loaded,
+    input logic                       take_read,
+    input logic       [    BANKS-1:0] take_request,
+    input logic       [    BANKS-1:0] take_allow,
     input logic       [    BANKS-1:0] take_valid,
     input logic       [    BANKS-1:0] take_hit,
     input logic       [    BANKS-1:0] done_valid,
@@ -37,7 +41,6 @@ module sp_wb_buffer_checker
 
   logic push_duplicate;
   logic entry_duplicate;
-  logic oldest_taken;
   int   freed_per_bank  [BANKS];
 
   always_comb begin
@@ -62,8 +65,6 @@ module sp_wb_buffer_checker
       end
     end
   end
-
-  assign oldest_taken = |(taken_entries & oldest_entry);
 
   // Pushes
   one_push :
@@ -101,6 +102,20 @@ module sp_wb_buffer_checker
       int'(held_count) + int'(reserved_count) <= ENTRIES)
   else $error("writeback buffer reserved more entries than are free");
 
+  // Take port
+  one_allow :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(take_allow))
+  else $error("writeback buffer allowed two banks to take in one cycle");
+
+  allow_requested :
+  assert property (@(posedge clk) disable iff (rst)
+      (take_allow & ~$past(take_request)) == '0)
+  else $error("writeback buffer allowed a take that no bank asked for");
+
+  take_allowed :
+  assert property (@(posedge clk) disable iff (rst) (take_valid & ~$past(take_allow)) == '0)
+  else $error("bank took from the writeback buffer without being allowed");
+
   // Frees
   hit_with_take :
   assert property (@(posedge clk) disable iff (rst) (take_hit & ~take_valid) == '0)
@@ -126,18 +141,28 @@ module sp_wb_buffer_checker
   else $error("writeback buffer sent with no entry");
 
   send_unless_empty :
-  assert property (@(posedge clk) disable iff (rst) entry_valid != '0 && !send_hold |-> wb_valid)
+  assert property (@(posedge clk) disable iff (rst) loaded && !send_hold |-> wb_valid)
   else $error("writeback buffer held back a WB without a reason");
+
+  load_when_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      entry_valid != '0 && !loaded && !take_read |=> loaded)
+  else $error("writeback buffer did not read its oldest line");
+
+  loaded_is_oldest :
+  assert property (@(posedge clk) disable iff (rst)
+      loaded |-> oldest_entry == $past(oldest_entry))
+  else $error("writeback buffer offered a line that is not the oldest");
 
   wb_header :
   assert property (@(posedge clk) disable iff (rst)
       wb_valid |-> wb_hdr.msg_type == MSG_WB && wb_hdr.has_data && wb_hdr.wb_count == '0)
   else $error("writeback buffer WB header malformed");
 
-  // A waiting WB changes only when a snoop takes it
+  // A waiting WB changes only when a snoop takes a line
   wb_stable :
   assert property (@(posedge clk) disable iff (rst)
-      wb_valid && !wb_ready && !oldest_taken |=> (wb_valid || send_hold) && $stable(
+      wb_valid && !wb_ready && !take_read |=> (wb_valid || send_hold) && $stable(
       wb_hdr
   ) && $stable(
       wb_data
@@ -173,6 +198,10 @@ bind sp_wb_buffer sp_wb_buffer_checker #(
     .send_entry        (send_entry),
     .taken_entries     (taken_entries),
     .send_hold         (send_hold),
+    .loaded            (loaded),
+    .take_read         (take_read),
+    .take_request      (take_request),
+    .take_allow        (take_allow),
     .take_valid        (take_valid),
     .take_hit          (take_hit),
     .done_valid        (done_valid),
