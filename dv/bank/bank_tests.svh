@@ -199,6 +199,10 @@ task automatic reset_bank_with_request(line_addr_t line);
   wb_done  = '0;
   @(posedge clk);
 
+  // Shut the RAMs down while the inputs are quiet, as the power manager does at cache off
+  ram_shutdown = 1'b1;
+  repeat (4) @(posedge clk);
+
   // The request is on the channel in the first cycle after reset
   out_valid[0][0]   = 1'b1;
   out_op[0][0]      = CORE_RD_SHARED;
@@ -213,6 +217,7 @@ task automatic reset_bank_with_request(line_addr_t line);
   req.txn[0]   <= '0;
   req.addr[0]  <= line;
   rst <= 1'b0;
+  ram_shutdown <= 1'b0;
   released = cycle;
   while (!init_done) begin
     @(posedge clk);

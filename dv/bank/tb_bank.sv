@@ -23,6 +23,7 @@ module tb_bank;
   err_report_t err;
   logic        gate_enable;
   logic        init_done;
+  logic        ram_shutdown = 1'b0;
 
   sp_bank_req_if req ();
   sp_bank_rsp_if rsp ();
@@ -67,6 +68,7 @@ module tb_bank;
       .flush_groups      (flush_groups),
       .flush_busy        (flush_busy),
       .group_sleep       (group_sleep),
+      .ram_shutdown      (ram_shutdown),
       .idle              (idle)
   );
 
@@ -885,6 +887,7 @@ module tb_bank;
     wb.push_ready <= chance(wb_ready_pct) && ($countones(wb_valid) < wb_capacity);
     room = wb_capacity - $countones(wb_valid) - wb_reserved;
     wb.reserve_allow <= (room > 0) && chance(wb_ready_pct);
+    wb.take_allow    <= wb.take_request && chance(75);
     for (int e = 0; e < WB_ENTRIES; e++) begin
       wb.entry_valid[e] <= wb_valid[e];
       wb.entry_addr[e]  <= wb_addr[e];
@@ -1093,6 +1096,7 @@ module tb_bank;
     wb.entry_addr        = '0;
     wb.done_valid        = 1'b0;
     wb.done_addr         = '0;
+    wb.take_allow        = 1'b0;
     wb.take_hit          = 1'b0;
     wb.take_data         = '0;
     wb.take_poison       = '0;

@@ -12,8 +12,12 @@ BANK_TB_DEPENDS := rtl/lib.f rtl/lint_waivers.vlt dv/bank/bank.f \
 BANK_CONFIGS := full layout
 bank_full_FLAGS :=
 bank_layout_FLAGS := +define+BANK_LAYOUT
-bank_full_FLAGS += $(UNIT_OPT)
-bank_layout_FLAGS += $(UNIT_OPT)
+# The test program becomes one coroutine of about 85,000 lines, which gcc takes many minutes to
+# compile at -O1 and about one at -O0, so this testbench compiles at -O0 throughout. Its files are
+# compiled one by one, so a mutant copy finds every file it leaves alone in the compiler cache.
+BANK_OPT := --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+bank_full_FLAGS += $(BANK_OPT)
+bank_layout_FLAGS += $(BANK_OPT)
 
 # Each test is a configuration and its plusargs
 bank_hits_RUN := full +TEST=bank_hits +SEED=1

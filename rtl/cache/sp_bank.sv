@@ -34,6 +34,7 @@ module sp_bank
     input  logic [WAY_GROUPS-1:0] flush_groups,
     output logic                  flush_busy,
     input  logic [WAY_GROUPS-1:0] group_sleep,
+    input  logic                  ram_shutdown,
     output logic                  idle
 );
 
@@ -361,6 +362,7 @@ module sp_bank
 
   logic             victim_free;
   logic             victim_reserve;
+  logic             take_request;
   logic             take_valid;
   line_addr_t       take_addr;
   logic             pipe_victim_valid;
@@ -424,6 +426,7 @@ module sp_bank
       .wb_allow         (wb_allow),
       .wb_reserve       (engine_wb_reserve || tracker_wb_reserve),
       .wb_release       (tracker_wb_release),
+      .take_request     (take_request),
       .take_valid       (take_valid),
       .take_addr        (take_addr),
       .wb               (wb),
@@ -545,6 +548,7 @@ module sp_bank
       .rst                   (rst),
       .cfg                   (cfg),
       .sleep                 (sleep),
+      .ram_shutdown          (ram_shutdown),
       .walk_valid            (walk_valid),
       .walk_set              (walk_set),
       .head_valid            (head_valid),
@@ -590,6 +594,8 @@ module sp_bank
       .snoop_push_hdr        (snoop_push_hdr),
       .snoop_push_data       (snoop_push_data),
       .snoop_rsp_count       (snoop_rsp_count),
+      .take_request          (take_request),
+      .take_allow            (wb.take_allow),
       .take_valid            (take_valid),
       .take_addr             (take_addr),
       .take_hit              (wb.take_hit),

@@ -337,4 +337,31 @@ package sp_bank_pkg;
     return index;
   endfunction
 
+  function automatic way_t lowest_way(way_mask_t mask);
+    way_t way;
+    way = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (mask[w]) begin
+        way = way_t'(w);
+      end
+    end
+    return way;
+  endfunction
+
+  // Line address of a tag word read from one set of one bank. The tag is every
+  // bit above the set and bank bits, so the valid and check bits shift out.
+  function automatic line_addr_t line_of(size_e size, int bank, tag_word_t word, set_t set);
+    int         bank_bits;
+    int         set_bits;
+    line_addr_t ones;
+    line_addr_t bank_field;
+    line_addr_t set_field;
+    bank_bits  = cfg_bank_bits(size);
+    set_bits   = cfg_set_bits(size);
+    ones       = '1;
+    bank_field = line_addr_t'(bank) & ~(ones << bank_bits);
+    set_field  = line_addr_t'(set) & ~(ones << set_bits);
+    return (line_addr_t'(word) << (bank_bits + set_bits)) | (set_field << bank_bits) | bank_field;
+  endfunction
+
 endpackage

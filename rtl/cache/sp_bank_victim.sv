@@ -27,6 +27,7 @@ module sp_bank_victim
     input  logic wb_release,
 
     // Snoop take of an unsent writeback, passed to the buffer
+    input logic       take_request,
     input logic       take_valid,
     input line_addr_t take_addr,
 
@@ -96,6 +97,7 @@ module sp_bank_victim
   assign wb.reserve_valid = wb_reserve;
   assign wb.release_valid = wb_release;
 
+  assign wb.take_request = take_request;
   assign wb.take_valid = take_valid;
   assign wb.take_addr = take_addr;
 

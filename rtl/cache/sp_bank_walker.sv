@@ -15,9 +15,11 @@ module sp_bank_walker
 
   localparam set_t LAST_SET = set_t'(cfg_sets(SIZE) - 1);
 
+  // The walk starts in the first cycle after reset, so the RAMs can stay shut down while the
+  // cache domain is held in reset
   always_ff @(posedge clk) begin
     if (rst) begin
-      walk_valid <= 1'b1;
+      walk_valid <= 1'b0;
       walk_set   <= '0;
       init_done  <= 1'b0;
     end else if (walk_valid) begin
@@ -26,6 +28,8 @@ module sp_bank_walker
         walk_valid <= 1'b0;
         init_done  <= 1'b1;
       end
+    end else if (!init_done) begin
+      walk_valid <= 1'b1;
     end
   end
 

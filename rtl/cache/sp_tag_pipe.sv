@@ -17,6 +17,7 @@ module sp_tag_pipe
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic sleep,
+    input logic ram_shutdown,
 
     // Reset walker
     input logic walk_valid,
@@ -68,6 +69,8 @@ module sp_tag_pipe
     output msg_hdr_t                         snoop_push_hdr,
     output line_data_t                       snoop_push_data,
     input  logic [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count,
+    output logic                             take_request,
+    input  logic                             take_allow,
     output logic                             take_valid,
     output line_addr_t                       take_addr,
     input  logic                             take_hit,
@@ -355,6 +358,7 @@ module sp_tag_pipe
   ) u_array (
       .clk             (clk),
       .sleep           (sleep),
+      .shutdown        (ram_shutdown),
       .group_sleep     (group_sleep),
       .read_valid      (op_r.valid && ((op_r.kind == PASS_LOOKUP) || (op_r.kind == PASS_INSTALL) ||
                                        (op_r.kind == PASS_SNOOP) || (op_r.kind == PASS_FINISH) ||
@@ -613,6 +617,7 @@ module sp_tag_pipe
       .trackers          (trackers),
       .victim_held       (victim_held),
       .wb_held           (wb_held),
+      .take_allow        (take_allow),
       .rsp_room          (snoop_room),
       .worker_free       (worker_free),
       .tracker_free      (tracker_free),
@@ -827,7 +832,7 @@ module sp_tag_pipe
     data.request_data   = '0;
     data.request_poison = '0;
     data.group_sleep    = {WAY_GROUPS{sleep}} | group_sleep;
-    data.shutdown       = 1'b0;
+    data.shutdown       = ram_shutdown;
 
     stage_d             = '0;
     stage_d.addr        = op_d.addr;
@@ -916,11 +921,14 @@ module sp_tag_pipe
     end
   end
 
+  // Ask for the writeback buffer's read port while a snoop is in compare. Only the bank
+  // allowed in decide may take, because the buffer reads one taken line a cycle.
+  assign take_request = op_c.valid && (op_c.kind == PASS_SNOOP);
+
   // A snoop takes its line from the writeback buffer one cycle after the
-  // decision, so a WB sent meanwhile is already ahead of the answer
-  logic       take_hit_e2;
-  line_data_t take_data_e2;
-  poison_t    take_poison_e2;
+  // decision, so a WB sent meanwhile is already ahead of the answer. The line
+  // arrives from the buffer's RAM in the cycle after the hit.
+  logic take_hit_e2;
 
   assign take_valid = stage_e1.valid && stage_e1.to_snoop && stage_e1.snoop.take;
   assign take_addr  = stage_e1.addr;
@@ -930,13 +938,6 @@ module sp_tag_pipe
       take_hit_e2 <= 1'b0;
     end else begin
       take_hit_e2 <= take_valid && take_hit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_valid && take_hit) begin
-      take_data_e2   <= take_data;
-      take_poison_e2 <= take_poison;
     end
   end
 
@@ -954,8 +955,8 @@ module sp_tag_pipe
     if (stage_e2.snoop.take) begin
       snoop_push_hdr.has_data = take_hit_e2;
       if (take_hit_e2) begin
-        snoop_push_hdr.poison = take_poison_e2;
-        snoop_push_data       = take_data_e2;
+        snoop_push_hdr.poison = take_poison;
+        snoop_push_data       = take_data;
       end
     end else if (stage_e2.from_engine) begin
       snoop_push_data = done_data;

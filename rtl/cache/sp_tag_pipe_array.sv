@@ -11,6 +11,7 @@ module sp_tag_pipe_array
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic sleep,
+    input logic shutdown,
     input logic [WAY_GROUPS-1:0] group_sleep,
 
     // Read of one set, tag and directory together
@@ -68,7 +69,7 @@ module sp_tag_pipe_array
         .wdata   (tag_write_word[TAG_WORD_BITS-1:0]),
         .rdata   (rdata),
         .sleep   (sleep || group_sleep[w/WAY_GROUP_WAYS]),
-        .shutdown(1'b0)
+        .shutdown(shutdown)
     );
 
     sp_secded_dec #(
@@ -133,7 +134,7 @@ module sp_tag_pipe_array
         .waddr   (dir_write_set[SET_BITS-1:0]),
         .wdata   (wdata),
         .sleep   (sleep || group_sleep[g]),
-        .shutdown(1'b0)
+        .shutdown(shutdown)
     );
   end
 
@@ -152,7 +153,7 @@ module sp_tag_pipe_array
       .waddr   (plru_write_set[SET_BITS-1:0]),
       .wdata   (plru_write_bits),
       .sleep   (sleep),
-      .shutdown(1'b0)
+      .shutdown(shutdown)
   );
 
 endmodule

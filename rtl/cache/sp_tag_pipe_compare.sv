@@ -62,27 +62,7 @@ module sp_tag_pipe_compare
   function automatic tag_t tag_of(line_addr_t addr);
     return addr[LINE_ADDR_BITS-1-:TAG_BITS];
   endfunction
-
-  function automatic line_addr_t line_of(tag_t tag, set_t set);
-    line_addr_t addr;
-    addr                             = '0;
-    addr[LINE_ADDR_BITS-1-:TAG_BITS] = tag;
-    addr[BANK_BITS+:SET_BITS]        = set[SET_BITS-1:0];
-    addr[BANK_BITS-1:0]              = BANK_BITS'(BANK);
-    return addr;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic way_t lowest_way(way_mask_t mask);
-    way_t way;
-    way = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (mask[w]) begin
-        way = way_t'(w);
-      end
-    end
-    return way;
-  endfunction
 
   way_mask_t enabled_ways;
   way_mask_t match_ways;
@@ -148,26 +128,26 @@ module sp_tag_pipe_compare
 
       look_c.tag_ue = tag_double & ~disabled_ways & ~failed_ways;
       look_c.tag_ue_addr =
-          line_of(tag_raw[lowest_way(look_c.tag_ue)][TAG_BITS-1:0], set_index(op_c.addr));
+          line_of(SIZE, BANK, tag_raw[lowest_way(look_c.tag_ue)], set_index(op_c.addr));
       look_c.tag_ce = |tag_ce_ways;
       look_c.tag_ce_way = lowest_way(tag_ce_ways);
       look_c.tag_ce_word = tag_corrected[look_c.tag_ce_way];
       look_c.tag_ce_addr =
-          line_of(tag_corrected[look_c.tag_ce_way][TAG_BITS-1:0], set_index(op_c.addr));
+          line_of(SIZE, BANK, tag_corrected[look_c.tag_ce_way], set_index(op_c.addr));
 
       look_c.dir_ce = dir_ce_ways;
       look_c.dir_ce_addr =
-          line_of(tag_raw[lowest_way(dir_ce_ways)][TAG_BITS-1:0], set_index(op_c.addr));
+          line_of(SIZE, BANK, tag_raw[lowest_way(dir_ce_ways)], set_index(op_c.addr));
       look_c.dir_ue = |dir_ue_ways;
       look_c.dir_ue_way = lowest_way(dir_ue_ways);
-      look_c.dir_ue_addr = line_of(tag_raw[look_c.dir_ue_way][TAG_BITS-1:0], set_index(op_c.addr));
+      look_c.dir_ue_addr = line_of(SIZE, BANK, tag_raw[look_c.dir_ue_way], set_index(op_c.addr));
 
       // Victim: a free way first, then the pseudo-LRU choice
       look_c.victim_found = |eligible_ways;
       look_c.victim_way = (|free_ways) ? lowest_way(free_ways) :
           plru_victim(plru_bits, eligible_ways);
       look_c.victim_valid = valid_ways[look_c.victim_way];
-      look_c.victim_addr = line_of(tag_raw[look_c.victim_way][TAG_BITS-1:0], set_index(op_c.addr));
+      look_c.victim_addr = line_of(SIZE, BANK, tag_raw[look_c.victim_way], set_index(op_c.addr));
 
       for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
         look_c.tracker_line[t] = tracker_busy[t] && (tracker_addr[t] == op_c.addr);

@@ -56,37 +56,14 @@ module sp_tag_pipe_flush
 
   localparam int SET_BITS = cfg_set_bits(SIZE);
   localparam int BANK_BITS = cfg_bank_bits(SIZE);
-  localparam int TAG_BITS = cfg_tag_bits(SIZE);
   localparam int FREE_BITS = $clog2(TRACKERS_PER_BANK + 1);
-
-  typedef logic [TAG_BITS-1:0] tag_t;
 
   // Field helpers take a whole line address and read only their own bits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t set_index(line_addr_t addr);
     return set_t'(addr[BANK_BITS+:SET_BITS]);
   endfunction
-
-  function automatic line_addr_t line_of(tag_word_t word, set_t set);
-    line_addr_t addr;
-    addr                             = '0;
-    addr[LINE_ADDR_BITS-1-:TAG_BITS] = word[TAG_BITS-1:0];
-    addr[BANK_BITS+:SET_BITS]        = set[SET_BITS-1:0];
-    addr[BANK_BITS-1:0]              = BANK_BITS'(BANK);
-    return addr;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic way_t lowest_way(way_mask_t mask);
-    way_t way;
-    way = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (mask[w]) begin
-        way = way_t'(w);
-      end
-    end
-    return way;
-  endfunction
 
   typedef struct packed {
     logic       done;
@@ -125,7 +102,7 @@ module sp_tag_pipe_flush
     visit_c = '0;
     visit_c.target_valid = |live;
     visit_c.target_way = lowest_way(live);
-    visit_c.target_addr = line_of(tag_corrected[visit_c.target_way], set);
+    visit_c.target_addr = line_of(SIZE, BANK, tag_corrected[visit_c.target_way], set);
     visit_c.target_dir = dir_corrected[visit_c.target_way];
     visit_c.target_dir_ue = dir_double[visit_c.target_way];
     visit_c.target_clean = !visit_c.target_dir_ue && (visit_c.target_dir.state != STATE_M) &&
@@ -133,7 +110,7 @@ module sp_tag_pipe_flush
 
     visit_c.ue_valid = |unreported;
     visit_c.ue_way = lowest_way(unreported);
-    visit_c.ue_addr = line_of(tag_raw[visit_c.ue_way], set);
+    visit_c.ue_addr = line_of(SIZE, BANK, tag_raw[visit_c.ue_way], set);
 
     // A clean line is dropped in this pass, anything else needs another visit
     target_mask = way_mask_t'(1) << visit_c.target_way;
