@@ -25,7 +25,8 @@ module power_env
 
     input logic cache_off,
     input logic cache_isolate,
-    input logic rst_cache
+    input logic rst_cache,
+    input logic ram_shutdown
 );
 
   // Knobs the tests set
@@ -144,8 +145,12 @@ module power_env
             env_error($sformatf("group %0d asleep and open for allocation", g));
         end
         if (flush_req && (flush_busy != '0)) env_error("flush_req during flush_busy");
-        if (rst_cache && group_sleep != '0)
+        if (!rst_cache && !(&init_done) && group_sleep != '0)
           env_error("RAMs asleep while the reset walker writes them");
+        if (ram_shutdown !== (rst_cache && !rst))
+          env_error($sformatf("ram_shutdown %b with the cache domain %s", ram_shutdown,
+                              rst_cache ? (rst ? "in node reset" : "held in reset") :
+                                          "out of reset"));
         if (flush_req && ((flush_groups & allocate_groups) != '0))
           env_error("flush of a group still open for allocation");
         if (rst_cache && !prev_rst_cache && !prev_rst) begin
@@ -210,17 +215,18 @@ module power_env
         next_holds    = '0;
         if (!prev_rst_cache) resets++;
       end else begin
-        // Work keeps arriving, from the cores and from remote snoops
+        // Work keeps arriving from remote snoops until the responder takes them over
         for (int b = 0; b < BANKS; b++) begin
           if (next_work[b] != 0) next_work[b]--;
-          else if ($urandom_range(999) < activity_rate) next_work[b] = 1 + pick(6);
+          else if (!cache_off && $urandom_range(999) < activity_rate)
+            next_work[b] = 1 + pick(6);
         end
         if (next_engine != 0) next_engine--;
-        else if ($urandom_range(999) < activity_rate) next_engine = 1 + pick(4);
+        else if (!cache_off && $urandom_range(999) < activity_rate) next_engine = 1 + pick(4);
         if (next_agent != 0) next_agent--;
-        else if ($urandom_range(999) < activity_rate) next_agent = 1 + pick(4);
+        else if (!cache_off && $urandom_range(999) < activity_rate) next_agent = 1 + pick(4);
         if (next_handler != 0) next_handler--;
-        else if ($urandom_range(999) < activity_rate) next_handler = 1 + pick(4);
+        else if (!cache_off && $urandom_range(999) < activity_rate) next_handler = 1 + pick(4);
 
         // Core ports drain after quiesce
         if (!quiesce) begin

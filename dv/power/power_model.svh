@@ -22,6 +22,8 @@ bit                       m_enable;
 bit                       m_handover;
 bit                       m_isolate;
 bit                       m_reset_hold;
+bit                       m_stopped;
+logic    [    BANKS-1:0] m_drained;
 bit                       m_event;
 bit                       m_accept;
 bit                       m_deny;
@@ -60,6 +62,8 @@ function automatic void model_reset();
   m_handover        = 0;
   m_isolate         = 0;
   m_reset_hold      = 0;
+  m_stopped         = 0;
+  m_drained         = '0;
   m_event           = 0;
   m_accept          = 0;
   m_deny            = 0;
@@ -135,6 +139,7 @@ always @(posedge clk) begin
     model_compare("cache_off", 32'(cache_off), 32'(m_handover));
     model_compare("cache_isolate", 32'(cache_isolate), 32'(m_isolate));
     model_compare("rst_cache", 32'(rst_cache), 32'(m_reset_hold));
+    model_compare("ram_shutdown", 32'(ram_shutdown), 32'(m_reset_hold));
     model_compare("irq", 32'(irq), 32'(m_irq_power && m_irq_enable[SP_NODE_IRQ_POWER]));
   end
 
@@ -150,6 +155,8 @@ always @(posedge clk) begin
     bit deny;
     bit flush_now;
     bit drained;
+    bit stopped_before;
+    logic [BANKS-1:0] banks_done;
     bit first_before;
     bit arm_before;
     int unsigned offset;
@@ -170,7 +177,9 @@ always @(posedge clk) begin
     soc_grant = soc_request && !grant;
     deny = busy || (!power_req_on && m_hold);
     flush_now = m_arm && (flush_busy == '0);
-    drained = (&bank_idle) && engine_idle && agent_idle && handler_idle && quiesced;
+    stopped_before = m_stopped;
+    banks_done = m_drained | bank_idle;
+    drained = (&banks_done) && engine_idle && agent_idle && handler_idle && quiesced;
 
     if (power_write && busy) seen_grants_waited++;
     if (soc_request && grant) seen_same_cycle++;
@@ -243,13 +252,18 @@ always @(posedge clk) begin
     // The running sequence, as it stood before this edge
     if (busy) begin
       case (m_step)
-        SP_NODE_STEP_QUIESCE:
-        if (quiesced && (&bank_idle)) begin
-          m_alloc  = '0;
-          m_arm    = 1;
-          m_groups = ~m_sleep;
-          m_wake   = '0;
-          m_step   = SP_NODE_STEP_FLUSH;
+        SP_NODE_STEP_QUIESCE: begin
+          if (quiesced) m_stopped = 1;
+          if (stopped_before) m_drained = banks_done;
+          if (quiesced && stopped_before && (&banks_done)) begin
+            m_alloc   = '0;
+            m_arm     = 1;
+            m_groups  = ~m_sleep;
+            m_wake    = '0;
+            m_stopped = 0;
+            m_drained = '0;
+            m_step    = SP_NODE_STEP_FLUSH;
+          end
         end
         SP_NODE_STEP_FLUSH:
         if (!arm_before && flush_busy == '0) begin
@@ -272,17 +286,19 @@ always @(posedge clk) begin
           m_wake  = '0;
           end_sequence();
         end
-        SP_NODE_STEP_DRAIN:
-        if (drained) begin
-          m_enable = 0;
-          m_step   = SP_NODE_STEP_STOP;
-          m_first  = 1;
+        SP_NODE_STEP_DRAIN: begin
+          m_drained = banks_done;
+          if (drained) begin
+            m_enable  = 0;
+            m_drained = '0;
+            m_step    = SP_NODE_STEP_STOP;
+            m_first   = 1;
+          end
         end
         SP_NODE_STEP_STOP:
         if (!first_before) begin
           m_isolate    = 1;
           m_reset_hold = 1;
-          m_sleep      = '0;
           m_state      = STATE_OFF;
           end_sequence();
         end

@@ -158,7 +158,7 @@ task automatic test_cache_off_register();
   expect_soc(1'b0, 1'b0, "during cache off");
   wait_idle("cache off");
   expect_reg(SP_NODE_POWER_STATUS_OFFSET, SP_NODE_CACHE_STATE_OFF, "POWER_STATUS when off");
-  if (!rst_cache || core_enable || !cache_off || !cache_isolate || group_sleep != '0)
+  if (!rst_cache || !ram_shutdown || core_enable || !cache_off || !cache_isolate)
     tb_error("cache domain not held off");
   if (env.resets == 0) tb_error("the cache domain was never reset");
 
@@ -180,6 +180,23 @@ task automatic test_cache_off_register();
   write_reg(SP_NODE_POWER_CTRL_OFFSET, 0);
   write_reg(SP_NODE_WAY_ENABLE_OFFSET, 32'hF);
   wait_idle("wake of 1 and 3");
+  clear_event();
+endtask
+
+// Every bank takes new work in the cycle after it reads idle, as under steady remote snoops
+task automatic test_cache_off_busy();
+  longint unsigned start;
+  $display("[%0d] cache off and on with every bank busy between single idle cycles", cycle);
+  env.activity_rate = 1000;
+  start = cycle;
+  write_reg(SP_NODE_POWER_CTRL_OFFSET, 32'h1);
+  wait_idle("cache off with busy banks");
+  expect_reg(SP_NODE_POWER_STATUS_OFFSET, SP_NODE_CACHE_STATE_OFF, "POWER_STATUS when off");
+  $display("[%0d] cache off took %0d cycles", cycle, cycle - start);
+  write_reg(SP_NODE_POWER_CTRL_OFFSET, 32'h0);
+  wait_idle("cache on with busy banks");
+  env.activity_rate = 10;
+  expect_reg(SP_NODE_POWER_STATUS_OFFSET, 32'hF0, "POWER_STATUS after cache on");
   clear_event();
 endtask
 
@@ -341,6 +358,7 @@ initial begin
       test_write_waits();
       test_hold();
       test_cache_off_register();
+      test_cache_off_busy();
       test_soc_cycle();
       test_same_cycle();
       test_request_after_reset();

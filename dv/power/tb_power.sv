@@ -51,6 +51,7 @@ module tb_power
   logic                                cache_off;
   logic                                cache_isolate;
   logic                                rst_cache;
+  logic                                ram_shutdown;
 
   longint unsigned                     cycle;
   int                                  errors;
@@ -122,7 +123,8 @@ module tb_power
       .core_enable     (core_enable),
       .cache_off       (cache_off),
       .cache_isolate   (cache_isolate),
-      .rst_cache       (rst_cache)
+      .rst_cache       (rst_cache),
+      .ram_shutdown    (ram_shutdown)
   );
 
   power_env #(
@@ -145,7 +147,8 @@ module tb_power
       .core_enable    (core_enable),
       .cache_off      (cache_off),
       .cache_isolate  (cache_isolate),
-      .rst_cache      (rst_cache)
+      .rst_cache      (rst_cache),
+      .ram_shutdown   (ram_shutdown)
   );
 
   regs_apb_master #(

@@ -48,7 +48,8 @@ module sp_power
     // Cache domain
     output logic cache_off,
     output logic cache_isolate,
-    output logic rst_cache
+    output logic rst_cache,
+    output logic ram_shutdown
 );
 
   // Registers
@@ -69,6 +70,11 @@ module sp_power
   logic                          flush_done;
   logic                          drained;
 
+  // Quiesce and drain state
+  logic                          ports_stopped;
+  logic         [     BANKS-1:0] banks_drained;
+  logic         [     BANKS-1:0] banks_done;
+
   assign busy = (step != STEP_IDLE);
 
   // A tag error can start a walk at any time, so the pulse waits for every walk to end
@@ -77,7 +83,8 @@ module sp_power
   // The banks raise flush_busy the cycle after a flush_req or a wake, so the
   // first cycle of a wake never reads it
   assign flush_done = !flush_arm && !step_first && (flush_busy == '0);
-  assign drained = (&bank_idle) && engine_idle && agent_idle && handler_idle && quiesced;
+  assign banks_done = banks_drained | bank_idle;
+  assign drained = (&banks_done) && engine_idle && agent_idle && handler_idle && quiesced;
 
   // Arbitrate, a register write going ahead of a SoC request in the same cycle
   logic write_pending;
@@ -138,6 +145,8 @@ module sp_power
       cache_isolate   <= 1'b0;
       reset_hold      <= 1'b0;
       power_event     <= 1'b0;
+      ports_stopped   <= 1'b0;
+      banks_drained   <= '0;
     end else begin
       step_first  <= 1'b0;
       power_event <= 1'b0;
@@ -189,12 +198,19 @@ module sp_power
 
       // Advance the running sequence
       case (step)
+        // Remote snoops keep banks busy at random, so each bank is marked drained in the
+        // first cycle it reads idle once the ports have stopped passing requests on. A bank
+        // gets no core request after that, so its mark stays true.
         STEP_QUIESCE: begin
-          if (quiesced && (&bank_idle)) begin
+          if (quiesced) ports_stopped <= 1'b1;
+          if (ports_stopped) banks_drained <= banks_done;
+          if (quiesced && ports_stopped && (&banks_done)) begin
             allocate_groups <= '0;
             flush_arm       <= 1'b1;
             flush_groups    <= ~group_sleep;
             wake_groups     <= '0;
+            ports_stopped   <= 1'b0;
+            banks_drained   <= '0;
             step            <= STEP_FLUSH;
           end
         end
@@ -226,22 +242,23 @@ module sp_power
           end
         end
 
+        // The responder takes every new snoop from the first drain cycle, so a bank that reads
+        // idle in this step stays idle
         STEP_DRAIN: begin
+          banks_drained <= banks_done;
           if (drained) begin
-            core_enable <= 1'b0;
-            step        <= STEP_STOP;
-            step_first  <= 1'b1;
+            core_enable   <= 1'b0;
+            banks_drained <= '0;
+            step          <= STEP_STOP;
+            step_first    <= 1'b1;
           end
         end
 
         // Two cycles, so core_active is low for one cycle before the reset
         STEP_STOP: begin
           if (!step_first) begin
-            // Every bank's reset walker writes its tags in each cycle of reset, so the RAMs
-            // stay awake while the cache is off
             cache_isolate <= 1'b1;
             reset_hold    <= 1'b1;
-            group_sleep   <= '0;
             cache_state   <= CACHE_OFF;
             step          <= STEP_IDLE;
             power_event   <= 1'b1;
@@ -275,7 +292,10 @@ module sp_power
     end
   end
 
+  // The RAMs are shut down exactly while the cache domain is held in reset, because the bank
+  // walkers start in the first cycle after it
   assign rst_cache = rst || reset_hold;
+  assign ram_shutdown = reset_hold;
 
   // SoC answer in the cycle after the grant
   always_ff @(posedge clk) begin

@@ -27,7 +27,8 @@ module sp_power_checker
     input logic core_enable,
     input logic cache_off,
     input logic cache_isolate,
-    input logic rst_cache
+    input logic rst_cache,
+    input logic ram_shutdown
 );
 
   // Nothing answers in reset
@@ -82,6 +83,12 @@ module sp_power_checker
   assert property (@(posedge clk) disable iff (rst) $rose(rst_cache) |-> $past(!core_enable))
   else $error("core ports still enabled in the cycle before the cache domain reset");
 
+
+  // The RAMs are shut down exactly while the cache domain is held off
+  shutdown_while_held :
+  assert property (@(posedge clk) disable iff (rst) ram_shutdown == rst_cache)
+  else $error("RAM shutdown differs from the held cache domain reset");
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -105,6 +112,7 @@ bind sp_power sp_power_checker #(
     .core_enable    (core_enable),
     .cache_off      (cache_off),
     .cache_isolate  (cache_isolate),
-    .rst_cache      (rst_cache)
+    .rst_cache      (rst_cache),
+    .ram_shutdown   (ram_shutdown)
 );
 `endif

@@ -200,6 +200,7 @@ module sp_node
   logic rst_cache;
   logic cache_off;
   logic cache_isolate;
+  logic ram_shutdown;
   logic quiesce;
   logic quiesced;
   logic core_enable;
@@ -319,6 +320,7 @@ module sp_node
         .flush_groups      (bank_flush_groups[bank]),
         .flush_busy        (bank_flush_busy[bank]),
         .group_sleep       (bank_group_sleep[bank]),
+        .ram_shutdown      (ram_shutdown),
         .idle              (bank_idle[bank])
     );
 
@@ -359,12 +361,13 @@ module sp_node
   sp_wb_buffer #(
       .SIZE(SIZE)
   ) u_wb_buffer (
-      .clk        (clk),
-      .rst        (rst_cache),
-      .node_id    (node_id),
-      .ring_enable(RING_EN),
-      .bank_wb    (bank_wb),
-      .wb_out     (wb_msg)
+      .clk         (clk),
+      .rst         (rst_cache),
+      .node_id     (node_id),
+      .ring_enable (RING_EN),
+      .ram_shutdown(ram_shutdown),
+      .bank_wb     (bank_wb),
+      .wb_out      (wb_msg)
   );
 
   // Every bank sees the writeback buffer's entries
@@ -740,7 +743,8 @@ module sp_node
       .core_enable     (core_enable),
       .cache_off       (cache_off),
       .cache_isolate   (cache_isolate),
-      .rst_cache       (rst_cache)
+      .rst_cache       (rst_cache),
+      .ram_shutdown    (ram_shutdown)
   );
 
   // Every bank holds every way group
