@@ -4,6 +4,10 @@ SP_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SP_SIZE ?= full
 SP_BUILD ?= ring
 
+# Top module, sp_node unless one unit is synthesized alone
+SP_TOP ?= sp_node
+SP_TOP_PARAMS ?=
+
 ifeq ($(SP_SIZE),full)
   sp_size_param = sp_pkg::SIZE_FULL
 else ifeq ($(SP_SIZE),layout)
@@ -21,17 +25,28 @@ else
 endif
 
 export PLATFORM = asap7
-export DESIGN_NAME = sp_node
-export DESIGN_NICKNAME = sp_node_$(SP_BUILD)_$(SP_SIZE)
+export DESIGN_NAME = $(SP_TOP)
+export DESIGN_NICKNAME = $(SP_TOP)_$(SP_BUILD)_$(SP_SIZE)
 
 # Sources and parameters
 export VERILOG_FILES = $(shell cd $(SP_ROOT) && scripts/flist.sh rtl/sp_node_$(SP_BUILD).f)
 export VERILOG_DEFINES = -D SP_ASAP7_MACROS -D SP_ASAP7_CELLS
-export VERILOG_TOP_PARAMS = RING_EN $(sp_ring_en) SIZE $(sp_size_param)
-export SDC_FILE = $(SP_ROOT)/syn/constraint.sdc
+ifeq ($(SP_TOP),sp_node)
+  export VERILOG_TOP_PARAMS = RING_EN $(sp_ring_en) SIZE $(sp_size_param)
+  export SDC_FILE = $(SP_ROOT)/syn/constraint.sdc
+else
+  export VERILOG_TOP_PARAMS = SIZE $(sp_size_param) $(SP_TOP_PARAMS)
+  export SDC_FILE = $(SP_ROOT)/syn/unit.sdc
+  export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+endif
 export PRE_CTS_TCL = $(SP_ROOT)/syn/time_reset.tcl
 
 export SYNTH_HDL_FRONTEND = slang
+
+# Map each distinct unit once, as a block of its own. Flattened, the full size grew Yosys past
+# 23 GB in technology mapping. The flow's own hierarchical mode is not used because its first
+# pass runs resource sharing, which is skipped below.
+export SYNTH_CANONICALIZE_TCL = $(SP_ROOT)/syn/hierarchy.tcl
 # Yosys's SAT-based resource sharing ran past 15 minutes and 5.9 GB on the full size without
 # finishing, so it is skipped
 export SYNTH_ARGS = -noabc -noshare

@@ -1,0 +1,25 @@
+# Timing constraints of one unit synthesized alone
+
+# Same clock as the node
+set clk_period 2222
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2 [all_outputs]
+
+# Unit ports
+# Neighbouring units launch and capture these from flops, so the outside takes a quarter of the
+# period for the flop and the route, as at the core ports. Paths that the unit does not register
+# at its edge are therefore timed against three quarters of the period here, which is optimistic
+# for a path that crosses two units.
+set unit_inputs [all_inputs -no_clocks]
+set unit_outputs [all_outputs]
+set_input_delay -clock clk -max 550 $unit_inputs
+set_input_delay -clock clk -min 40 $unit_inputs
+set_output_delay -clock clk -max 550 $unit_outputs
+set_output_delay -clock clk -min 40 $unit_outputs
+
+# Reset paths before placement
+# The reset net is not buffered until placement, so only data pins are timed here.
+set_false_path -from [get_ports rst]
