@@ -16,6 +16,12 @@ home_ring_FLAGS += $(UNIT_OPT)
 home_full_FLAGS += $(UNIT_OPT)
 home_standalone_FLAGS += $(UNIT_OPT)
 
+# Compile the generated files one by one, so a mutant copy finds every file it leaves alone in
+# the compiler cache
+home_ring_FLAGS += --output-groups 0
+home_full_FLAGS += --output-groups 0
+home_standalone_FLAGS += --output-groups 0
+
 # Each test is a configuration and its plusargs
 home_table_RUN := ring +test=home_table +seed=1
 home_counterexamples_RUN := ring +test=home_counterexamples +seed=1

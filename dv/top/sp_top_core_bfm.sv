@@ -208,6 +208,28 @@ module sp_top_core_bfm
     snoop_credits_owed = 0;
   endfunction
 
+  // The cache-off flush took every line, so a queued command that needs a line the core no longer
+  // holds, with no read of that line queued ahead of it, is dropped and counted as skipped
+  function automatic void drop_flushed_commands();
+    bit fetched[line_addr_t];
+    cmd_t kept[$];
+    foreach (cmd_q[SLOT][i]) begin
+      cmd_t command = cmd_q[SLOT][i];
+      bit needs_line = command.kind inside {CMD_STORE, CMD_LOAD, CMD_UPGRADE, CMD_WB_DIRTY,
+                                            CMD_EVICT_CLEAN};
+      if (command.kind inside {CMD_RD_SHARED, CMD_RD_UNIQUE, CMD_READ, CMD_RAW})
+        fetched[command.addr] = 1;
+      if (needs_line && !fetched.exists(command.addr) && state_of(command.addr) == STATE_I) begin
+        commands_skipped[SLOT]++;
+        $display("[%0d] %s: directed command %0d for line %h dropped, the cache-off flush took the line",
+                 cycle, slot_name(SLOT), command.kind, command.addr);
+        continue;
+      end
+      kept.push_back(command);
+    end
+    cmd_q[SLOT] = kept;
+  endfunction
+
   // Cache off ends every request still kept at the port, and the cores must hold nothing by then
   function automatic void drop_open_requests();
     for (int t = 0; t < TXNS; t++) begin
@@ -239,6 +261,7 @@ module sp_top_core_bfm
         $display("[%0d] %s request txn %0d for line %h dropped", cycle, slot_name(SLOT), t, addr);
       retire(t);
     end
+    drop_flushed_commands();
     if (snoops_open[SLOT] != 0)
       bfm_error($sformatf("%0d snoops still open when core_active fell", snoops_open[SLOT]));
     foreach (line_state[addr]) begin

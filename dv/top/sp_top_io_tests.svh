@@ -680,3 +680,131 @@ task automatic test_io_bandwidth();
   $display("FIGURE %s_write %0.1f bytes/cycle", test_name, write_rate);
   $display("FIGURE %s_read %0.1f bytes/cycle", test_name, read_rate);
 endtask
+
+localparam int RACE_ROUNDS = 6;
+localparam int RACE_BURSTS = 20;
+localparam int RACE_IDS = 6;
+
+// Burst of a random shape on a line and its two neighbours, all in one 4 KiB page
+function automatic io_burst_t race_burst(io_kind_e kind, int id, line_addr_t centre);
+  logic [PA_BITS-1:0] base = byte_addr(centre);
+  logic [PA_BITS-1:0] spot = base + PA_BITS'($urandom_range(63, 0));
+  int shape = $urandom_range(9, 0);
+  io_burst_t burst;
+  case (shape)
+    0, 1, 2: burst = io_burst(kind, id, base, 2, 5, AXI_INCR);
+    3: burst = io_burst(kind, id, base - 64, 2, 5, AXI_INCR);
+    4: burst = io_burst(kind, id, base + 64, 2, 5, AXI_INCR);
+    5: burst = io_burst(kind, id, base - 24, 4, 5, AXI_INCR);
+    6: burst = io_burst(kind, id, spot, $urandom_range(8, 1), 2, AXI_INCR);
+    7: burst = io_burst(kind, id, base + PA_BITS'(16 * $urandom_range(3, 0)), 4, 4, AXI_WRAP);
+    8: burst = io_burst(kind, id, base + 32, 2, 5, AXI_WRAP);
+    default: burst = io_burst(kind, id, spot, 5, 0, AXI_INCR);
+  endcase
+  if (kind == IO_WRITE && $urandom_range(2, 0) == 0) begin
+    foreach (burst.strb[n]) burst.strb[n] = io_strb_t'({$urandom(), $urandom()});
+  end
+  return burst;
+endfunction
+
+// Writes and reads of several AXI IDs from each port on one line and its neighbours, whole and
+// partial. A port sends the operations of one line in the order it opened them, so the final
+// contents are the port's writes applied in issue order, whatever their IDs.
+task automatic test_io_id_race();
+  int racing_lines = 0;
+  int lines_checked = 0;
+  int writes_merged = 0;
+  start_complex();
+  for (int round = 0; round < RACE_ROUNDS; round++) begin
+    line_addr_t centres[MAX_NODES];
+    line_addr_t lines[$];
+    line_data_t expected[line_addr_t];
+    bit [15:0] writers[line_addr_t];
+    int racing_now = 0;
+    lines.delete();
+    expected.delete();
+    writers.delete();
+
+    // One line group per port, held by cores of other nodes, one of them dirty
+    for (int p = 0; p < NODES; p++) begin
+      int home = (p + 1 + round) % NODES;
+      centres[p] = make_line(home, 1 % banks, 8 * p + round, 16000 + round);
+      for (int k = -1; k <= 1; k++) lines.push_back(centres[p] + line_addr_t'(k));
+      issue((p + 2) % NODES, 2, CMD_RD_SHARED, centres[p]);
+      issue((p + 3) % NODES, 4, CMD_RD_UNIQUE, centres[p] + 1);
+      issue((p + 3) % NODES, 4, CMD_STORE, centres[p] + 1);
+    end
+    wait_idle();
+    foreach (lines[k]) begin
+      expected[lines[k]] = ref_model.value(lines[k]);
+      writers[lines[k]]  = '0;
+    end
+
+    // Queue every port's bursts at once, with the expected contents in issue order
+    bp_phase = (round % 2 == 1) ? PHASE_RANDOM : PHASE_FULL_RATE;
+    for (int p = 0; p < NODES; p++) begin
+      for (int k = 0; k < RACE_BURSTS; k++) begin
+        io_kind_e  kind = $urandom_range(99, 0) < 65 ? IO_WRITE : IO_READ;
+        io_burst_t burst = race_burst(kind, $urandom_range(RACE_IDS - 1, 0), centres[p]);
+        if (kind == IO_WRITE) begin
+          io_line_op_t ops[$];
+          io_split(burst, burst.data, burst.strb, ops);
+          foreach (ops[i]) begin
+            if (ops[i].mask == '0) continue;
+            expected[ops[i].addr] =
+                ref_model.merge_into(expected[ops[i].addr], ops[i].data, ops[i].mask);
+            writers[ops[i].addr][burst.id] = 1'b1;
+            writes_merged++;
+          end
+        end
+        io_send(p, burst);
+      end
+
+      // Reads of the group from another port and from a core while the writes go on
+      if (NODES > 1) io_read_line((p + 1) % NODES, 8 + p, centres[p]);
+      issue((p + 2) % NODES, 6, CMD_READ, centres[p]);
+    end
+    $display("[%0d] round %0d: %0d bursts queued on each of %0d ports, %s", cycle, round,
+             RACE_BURSTS, NODES, pick(bp_phase == PHASE_RANDOM, "random stalls", "full rate"));
+    wait_idle();
+    bp_phase = PHASE_FULL_RATE;
+
+    // Check that every write is ordered and every line holds its port's writes in issue order
+    foreach (lines[k]) begin
+      line_addr_t line = lines[k];
+      if ($countones(writers[line]) > 1) racing_now++;
+      if (ref_model.io_pending_for(line) != 0) begin
+        tb_error($sformatf(
+                 "line %h: %0d I/O writes never ordered", line, ref_model.io_pending_for(line)));
+      end else if (ref_model.value(line) != expected[line]) begin
+        tb_error($sformatf(
+                 "line %h: the reference model ordered the writes of IDs %h away from issue order",
+                 line,
+                 writers[line]
+                 ));
+        ref_model.dump(line);
+      end else begin
+        lines_checked++;
+      end
+    end
+    racing_lines += racing_now;
+
+    // Read every line back from its port, another port and a core
+    for (int p = 0; p < NODES; p++) begin
+      for (int k = -1; k <= 1; k++) begin
+        line_addr_t line = centres[p] + line_addr_t'(k);
+        io_read_line(p, 12 + k, line);
+        if (NODES > 1) io_read_line((p + 2) % NODES, 3, line);
+        issue((p + 1) % NODES, 7, CMD_READ, line);
+      end
+    end
+    wait_idle();
+    $display("[%0d] round %0d: %0d of %0d lines written by two or more IDs", cycle, round,
+             racing_now, lines.size());
+  end
+  $display(
+      "[%0d] %0d line writes merged, %0d lines written by several IDs, %0d lines in port order",
+      cycle, writes_merged, racing_lines, lines_checked);
+  if (racing_lines == 0) tb_error("no line was written by two IDs in one round");
+  report_io_random();
+endtask

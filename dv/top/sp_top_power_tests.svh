@@ -244,26 +244,9 @@ endfunction
 // One APB transfer that may wait for a power sequence, returning its wait states
 task automatic apb_long_transfer(int node, bit is_write, int unsigned offset, logic [31:0] wdata,
                                  output logic [31:0] rdata, output int wait_states);
-  wait_states = 0;
-  @(negedge clk);
-  node_apb_psel[node] = 1'b1;
-  node_apb_penable[node] = 1'b0;
-  node_apb_pwrite[node] = is_write;
-  node_apb_paddr[node] = APB_ADDR_BITS'(offset);
-  node_apb_pwdata[node] = wdata;
-  @(negedge clk);
-  node_apb_penable[node] = 1'b1;
-  while (node_apb_pready[node] !== 1'b1) begin
-    if (wait_states == POWER_WAIT_LIMIT)
-      fatal($sformatf("node %0d: no PREADY for offset %h in %0d cycles", node, offset, wait_states));
-    wait_states++;
-    @(negedge clk);
-  end
-  rdata = node_apb_prdata[node];
-  if (node_apb_pslverr[node]) tb_error($sformatf("node %0d: PSLVERR at offset %h", node, offset));
-  @(negedge clk);
-  node_apb_psel[node] = 1'b0;
-  node_apb_penable[node] = 1'b0;
+  bit error;
+  apb_timed_transfer(node, is_write, offset, wdata, rdata, error, wait_states);
+  if (error) tb_error($sformatf("node %0d: PSLVERR at offset %h", node, offset));
 endtask
 
 task automatic power_write(int node, int unsigned offset, logic [31:0] data, output int waited);

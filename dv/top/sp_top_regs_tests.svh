@@ -10,10 +10,30 @@ initial begin
   end
 end
 
-// One APB transfer on one node, driven on falling edges
-task automatic apb_transfer(int node, bit is_write, int unsigned offset, logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
-  int wait_states = 0;
+// Power sequence running, as POWER_STATUS.BUSY reads in each cycle
+logic [NODES-1:0] power_busy;
+
+for (genvar n = 0; n < NODES; n++) begin : power_probe
+  assign power_busy[n] = nodes[n].dut.u_power.registers.status.busy;
+end
+
+// A transfer that has waited this long for a power sequence gives up
+localparam int POWER_SEQUENCE_LIMIT = 40000;
+
+// Cycle in which the last transfer of each node saw PREADY
+longint unsigned apb_ready_cycle[NODES];
+
+// One APB transfer on one node, driven on falling edges. Every transfer has one wait state,
+// except a write to WAY_ENABLE or POWER_CTRL, which is granted in the first access cycle with
+// BUSY low and completes in the cycle after its grant.
+task automatic apb_timed_transfer(int node, bit is_write, int unsigned offset, logic [31:0] wdata,
+                                  output logic [31:0] rdata, output bit error,
+                                  output int wait_states);
+  import sp_node_regs_pkg::*;
+  bit may_wait = is_write && (offset == SP_NODE_WAY_ENABLE_OFFSET ||
+                              offset == SP_NODE_POWER_CTRL_OFFSET);
+  int grant = -1;
+  int access = 0;
   @(negedge clk);
   node_apb_psel[node] = 1'b1;
   node_apb_penable[node] = 1'b0;
@@ -22,16 +42,39 @@ task automatic apb_transfer(int node, bit is_write, int unsigned offset, logic [
   node_apb_pwdata[node] = wdata;
   @(negedge clk);
   node_apb_penable[node] = 1'b1;
-  while (node_apb_pready[node] !== 1'b1) begin
-    if (wait_states == 16) fatal($sformatf("node %0d: no PREADY for offset %h", node, offset));
-    wait_states++;
+
+  // Follow the access cycles until PREADY
+  forever begin
+    if (node_apb_pready[node] === 1'b1) begin
+      if (grant < 0 || access != grant + 1)
+        tb_error($sformatf("node %0d: PREADY for offset %h in access cycle %0d, expected %s", node,
+                           offset, access, grant < 0 ? "a later cycle" : $sformatf(
+                           "cycle %0d", grant + 1)));
+      break;
+    end
+    if (grant >= 0 && access > grant)
+      fatal($sformatf("node %0d: no PREADY for offset %h in the cycle after its grant", node,
+                      offset));
+    if (grant < 0 && (!may_wait || power_busy[node] !== 1'b1)) grant = access;
+    if (access == POWER_SEQUENCE_LIMIT)
+      fatal($sformatf("node %0d: write of offset %h still waiting for a power sequence after %0d cycles",
+                      node, offset, access));
+    access++;
     @(negedge clk);
   end
+  wait_states = access;
+  apb_ready_cycle[node] = cycle;
   rdata = node_apb_prdata[node];
   error = node_apb_pslverr[node];
   @(negedge clk);
   node_apb_psel[node] = 1'b0;
   node_apb_penable[node] = 1'b0;
+endtask
+
+task automatic apb_transfer(int node, bit is_write, int unsigned offset, logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+  int wait_states;
+  apb_timed_transfer(node, is_write, offset, wdata, rdata, error, wait_states);
 endtask
 
 task automatic apb_expect(int node, int unsigned offset, logic [31:0] expected, string what);

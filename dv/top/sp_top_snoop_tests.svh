@@ -869,10 +869,42 @@ task automatic test_snoop_backoff();
   require_rows('{row});
 endtask
 
-// A snoop overtakes its requester's Data, which waits on the ring behind answers that the middle
-// node cannot take while one of its cores holds back a snoop answer
+// Responses held in each node's input buffers, counted on the links as messages that arrived
+// less the slots returned for them. Node n has its west input at 2 * n and its east at 2 * n + 1.
+int rsp_held[2*MAX_NODES];
+longint unsigned rsp_freed_cycle[2*MAX_NODES];
+
+function automatic void count_held(int buffer, link_bundle_t arriving, link_bundle_t returning,
+                                   bit in_reset);
+  if (in_reset) return;
+  if (arriving.valid === 1'b1 && arriving.last === 1'b1 && arriving.flit_class == CLASS_RSP)
+    rsp_held[buffer]++;
+  if (returning.credit[CLASS_RSP] === 1'b1) begin
+    rsp_held[buffer]--;
+    rsp_freed_cycle[buffer] = cycle;
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (RING_EN && NODES == MAX_NODES) begin
+    for (int n = 0; n < NODES; n++) begin
+      count_held(2 * n, west_in[n], west_out[n], node_rst[n]);
+      count_held(2 * n + 1, east_in[n], east_out[n], node_rst[n]);
+    end
+  end
+end
+
+// Input buffer of a node that takes the messages of one neighbour
+function automatic int input_buffer(int node, int from);
+  return 2 * node + ((from + 1) % MAX_NODES == node ? 0 : 1);
+endfunction
+
+// A snoop overtakes its requester's Data. The home's neighbour on the way to the requester has its
+// memory writes held, so a WB from the home stops at the head of that neighbour's response input
+// and the Data waits behind it, while the snoop passes in its own class.
 task automatic test_snoop_before_fill();
   string row = "snoop reached requester before its fill";
+  int blocked_trials = 0;
   start_complex();
   snoop_setup();
   for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
@@ -881,54 +913,67 @@ task automatic test_snoop_before_fill();
     int node = trio_node[trio];
     int middle = middle_node(home);
     int writer = 6 - home - node - middle;
-    int hold_slot = slot_of(middle, 6);
-    line_addr_t upgraded = fresh_line(home);
+    int buffer = input_buffer(middle, home);
+    int used = WAYS;
     line_addr_t line = fresh_line(home);
-    line_addr_t loads[$];
+    line_addr_t lines[$];
     longint unsigned start;
+    bit blocked = 0;
     bit seen;
 
-    // Share a line between two cores of the middle node and the writer's node
-    issue(writer, 0, CMD_RD_SHARED, upgraded);
-    wait_idle();
-    issue(middle, 5, CMD_RD_SHARED, upgraded);
-    wait_idle();
-    issue(middle, 6, CMD_RD_SHARED, upgraded);
-    wait_idle();
-
-    // Hold the middle node's Upgrade answer on a core snoop, which stops the answers behind it
-    snoop_hold[hold_slot] = 1;
-    start = cycle;
-    issue(middle, 5, CMD_UPGRADE, upgraded);
-    issue(middle, 5, CMD_STORE, upgraded);
-    for (int i = 0; i < HOLD_WAIT && first_answer_at(upgraded, middle, start) < 0; i++) tick();
-    for (int core = 0; core < 4; core++) begin
-      line_addr_t load = fresh_line(home);
-      loads.push_back(load);
-      issue(middle, core, CMD_RD_SHARED, load);
+    // Fill one set at the home with dirty lines of the middle node's memory
+    set_lines(middle, 40 + trial, 6 * WAYS, 14000 + 200 * trial, lines);
+    for (int k = 0; k < WAYS; k++) begin
+      issue(home, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+      issue(home, k % NUM_CORES, CMD_STORE, lines[k]);
     end
-    foreach (loads[k]) wait_event(loads[k], MSG_DATA, middle, 1, start, HOLD_WAIT, seen);
-
-    // Read at the node, then write from the fourth node once the read is on the ring
-    start = cycle;
-    issue(node, 0, CMD_RD_SHARED, line);
-    wait_event(line, MSG_RD_SHARED, node, 0, start, HOLD_WAIT, seen);
-    tick(trial % 4);
-    issue(writer, 3, CMD_RD_UNIQUE, line);
-    issue(writer, 3, CMD_STORE, line);
-    wait_event(line, MSG_SNP_INV, node, 1, start, 4 * HOLD_WAIT, seen);
-    $display("[%0d] node %0d: SnpInv for line %h %s, Data %s", cycle, node, line, pick(
-             seen, "arrived", "did not arrive"), pick(find_event(line, MSG_DATA, node, 1, start
-                                                      ) >= 0, "arrived", "still on the ring"));
-    tick(20);
-    snoop_hold[hold_slot] = 0;
     wait_idle();
-    classify(line, node);
-    issue(node, 0, CMD_READ, line);
-    issue(middle, 5, CMD_READ, upgraded);
-    foreach (loads[k]) issue(middle, k, CMD_DROP, loads[k]);
+    tick(20);
+    rsp_held[buffer] = 0;
+    rsp_freed_cycle[buffer] = cycle;
+    mem_write_hold[middle] = 1;
+
+    // Evict one dirty line at a time until a response stays in the middle node's input
+    while (used < lines.size() && !blocked) begin
+      issue(home, used % NUM_CORES, CMD_RD_UNIQUE, lines[used]);
+      issue(home, used % NUM_CORES, CMD_STORE, lines[used]);
+      used++;
+      for (int i = 0; i < BACKUP_QUIET && !blocked; i++) begin
+        tick();
+        blocked = rsp_held[buffer] > 0 && cycle - rsp_freed_cycle[buffer] > 100;
+      end
+    end
+    $display("[%0d] home %0d: %0d lines used, %0d responses held at node %0d, %s", cycle, home,
+             used, rsp_held[buffer], middle, pick(blocked, "its response input is stopped",
+                                                  "its response input never stopped"));
+    if (blocked) blocked_trials++;
+
+    // Read at the node, then write from the fourth node once the home has the read
+    start = cycle;
+    if (blocked) begin
+      issue(node, 0, CMD_RD_SHARED, line);
+      wait_event(line, MSG_RD_SHARED, home, 1, start, HOLD_WAIT, seen);
+      issue(writer, 3, CMD_RD_UNIQUE, line);
+      issue(writer, 3, CMD_STORE, line);
+      wait_event(line, MSG_SNP_INV, node, 1, start, 4 * HOLD_WAIT, seen);
+      $display("[%0d] node %0d: SnpInv for line %h %s, Data %s", cycle, node, line, pick(
+               seen, "arrived", "did not arrive"), pick(find_event(line, MSG_DATA, node, 1, start
+                                                        ) >= 0, "arrived", "still on the ring"));
+      tick(20);
+    end
+    mem_write_hold[middle] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+    if (blocked) begin
+      classify(line, node);
+      issue(node, 0, CMD_READ, line);
+    end
+    for (int k = 0; k < used; k++) issue(home, k % NUM_CORES, CMD_READ, lines[k]);
     wait_idle();
   end
+  $display(
+      "[%0d] %0d trials stopped the middle node's response input, %0d snoops arrived before the fill",
+      cycle, blocked_trials, hits_of(row));
   report_rows();
   require_rows('{row});
 endtask
@@ -1435,6 +1480,104 @@ task automatic test_snoop_init();
   end
   report_rows();
   require_rows('{"snoop answered by the responder during the tag walk"});
+endtask
+
+// Answers of one node's snoop handler for a line after a cycle, sorted into rows. A SnpShared
+// answered S with no data and no core snoop, at a node whose last answer for the line was S,
+// found the node in S with no owner core (S4).
+function automatic void classify_shared_reads(line_addr_t addr, longint unsigned since,
+                                              ref int answers);
+  longint unsigned snoop_cycle = 0;
+  msg_type_e snoop_kind = MSG_SNP_SHARED;
+  bit node_shared = 0;
+  bit snoop_open = 0;
+  foreach (responder_log[i]) begin
+    responder_event_t event_now = responder_log[i];
+    msg_hdr_t header = event_now.header;
+    if (header.addr != addr) continue;
+    if (!event_now.answer) begin
+      snoop_cycle = event_now.cycle;
+      snoop_kind  = header.msg_type;
+      snoop_open  = 1;
+      continue;
+    end
+    if (!snoop_open) begin
+      tb_error($sformatf("line %h: answer at cycle %0d with no snoop", addr, event_now.cycle));
+      continue;
+    end
+    snoop_open = 0;
+    if (event_now.cycle >= since && snoop_kind == MSG_SNP_SHARED && node_shared) begin
+      int core_snoops = 0;
+      foreach (core_snoop_log[k]) begin
+        if (core_snoop_log[k].addr == addr && core_snoop_log[k].slot < NUM_CORES &&
+            core_snoop_log[k].cycle >= snoop_cycle && core_snoop_log[k].cycle <= event_now.cycle)
+          core_snoops++;
+      end
+      answers++;
+      if (header.state != STATE_S || header.has_data)
+        tb_error($sformatf(
+                 "line %h: node in S answered SnpShared with %s%s, expected SnpRsp S and no data",
+                 addr,
+                 state_name(
+                     header.state
+                 ),
+                 pick(
+                     header.has_data, " and data", ""
+                 )
+                 ));
+      else if (core_snoops != 0)
+        tb_error($sformatf("line %h: node in S snooped %0d cores for a SnpShared", addr, core_snoops
+                 ));
+      else hit("S4 node S");
+    end
+    node_shared = header.state == STATE_S;
+  end
+endfunction
+
+// Row S4 in the standalone build, where every RdOnce snoops the cache with SnpShared. The first
+// I/O read of a line that the node owns leaves it in S, and the reads after it find S.
+task automatic test_snoop_shared_reads();
+  int answers = 0;
+  int reads = 0;
+  if (RING_EN) fatal("needs the standalone build");
+  start_complex();
+  snoop_setup();
+  responder_log.delete();
+  responder_log_on = 1;
+  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+    setup_e setup = setup_e'(trial % 4);
+    int core = 3 + trial % 3;
+    line_addr_t line = make_line(0, trial % banks, 20 + trial, 15000 + trial);
+    longint unsigned since;
+    int reads_before = io_reads_done[0];
+
+    // The owning core keeps S or drops the line when the first read snoops it
+    snoop_keeps_shared[slot_of(0, 1)] = trial % 2 == 1;
+    snoop_keeps_shared[slot_of(0, 2)] = trial % 2 == 1;
+    setup_line(setup, 0, 0, line);
+    io_read_line(0, trial % 16, line);
+    wait_idle();
+
+    // Two reads with different IDs, so one can find the line busy, then a third alone
+    since = cycle;
+    io_read_line(0, (trial + 1) % 16, line);
+    io_read_line(0, (trial + 2) % 16, line);
+    wait_idle();
+    io_read_line(0, (trial + 3) % 16, line);
+    wait_idle();
+    reads += io_reads_done[0] - reads_before;
+    classify_shared_reads(line, since, answers);
+
+    // Cores read it, one of them for the first time
+    issue(0, core, CMD_READ, line);
+    issue(0, 6, CMD_READ, line);
+    wait_idle();
+  end
+  responder_log_on = 0;
+  $display("[%0d] %0d I/O reads checked by the reference model, %0d SnpShared answered from S",
+           cycle, reads, answers);
+  report_rows();
+  require_rows('{"S4 node S"});
 endtask
 
 task automatic run_snoop_test(string name);

@@ -599,5 +599,8 @@ module sp_top_tb
   `include "sp_top_io_tests.svh"
   `include "sp_top_snoop_tests.svh"
   `include "sp_top_power_tests.svh"
+  `include "sp_top_power_ram_tests.svh"
+  `include "sp_top_gate_tests.svh"
+  `include "sp_top_power_write_tests.svh"
 
 endmodule

@@ -284,6 +284,16 @@ package sp_top_tb_pkg;
   core_snoop_t core_snoop_log[$];
   bit core_snoop_log_on;
 
+  // Snoops taken and answered at each node's snoop responder, logged by a bound probe
+  typedef struct {
+    longint unsigned cycle;
+    bit              answer;
+    msg_hdr_t        header;
+  } responder_event_t;
+
+  responder_event_t responder_log[$];
+  bit responder_log_on;
+
   // Report a check that failed
   function automatic void tb_error(string message);
     errors++;
@@ -614,12 +624,18 @@ package sp_top_tb_pkg;
            "I/O write ordered (%s), version %0d", why, versions[write.addr].size() - 1));
     endfunction
 
-    // Order a pending I/O write, and before it every older write with the same port and ID
+    // Order a pending I/O write, and before it every older write of the same port with the same
+    // ID or to the same line, because a port sends the operations of one line in opening order
     function void io_write_commit(int index, string why);
       io_write_t write = io_pending[index];
       for (int i = 0; i < index; i++) begin
-        if (io_pending[i].node == write.node && io_pending[i].id == write.id) begin
-          apply_io_write(io_pending[i], "ahead of a younger write with its ID");
+        if (io_pending[i].node == write.node &&
+            (io_pending[i].id == write.id || io_pending[i].addr == write.addr)) begin
+          apply_io_write(io_pending[i], pick(
+                         io_pending[i].id == write.id,
+                         "ahead of a younger write with its ID",
+                         "ahead of a younger write of its port to the line"
+                         ));
           io_pending.delete(i);
           index--;
           i--;
@@ -641,7 +657,7 @@ package sp_top_tb_pkg;
       return mask;
     endfunction
 
-    // Find the shortest run of pending writes to a line, each after the older writes of its ID,
+    // Find the shortest run of pending writes to a line, each after the older writes of its port,
     // that turns the line into what the reader saw
     function bit io_search(line_data_t line, line_data_t data, byte_mask_t mask, int candidates[$],
                            int depth, ref int chosen[$]);
@@ -656,9 +672,7 @@ package sp_top_tb_pkg;
         for (int j = 0; j < k; j++) begin
           int older = candidates[j];
           bit taken = 0;
-          if (io_pending[older].node != io_pending[index].node ||
-              io_pending[older].id != io_pending[index].id)
-            continue;
+          if (io_pending[older].node != io_pending[index].node) continue;
           foreach (chosen[c]) if (chosen[c] == older) taken = 1;
           if (!taken) ready = 0;
         end
@@ -672,7 +686,7 @@ package sp_top_tb_pkg;
       return 0;
     endfunction
 
-    // A reader that sees pending I/O writes orders them, oldest of each ID first
+    // A reader that sees pending I/O writes orders them, oldest of each port first
     function bit io_write_seen_masked(line_addr_t addr, line_data_t data, byte_mask_t mask);
       int candidates[$];
       int chosen[$];

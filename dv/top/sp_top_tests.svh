@@ -1255,6 +1255,10 @@ initial begin
     test_matched = 1'b1;
     test_gate_idle();
   end
+  if (test_name == "top_cache_off_rams" || test_name == "top_sa_cache_off_rams") begin
+    test_matched = 1'b1;
+    test_cache_off_rams();
+  end
   if (test_name == "top_err_poison" || test_name == "top_sa_err_poison") begin
     test_matched = 1'b1;
     test_error_poison();
@@ -1294,6 +1298,22 @@ initial begin
   if (test_name == "top_sa_snp_init") begin
     test_matched = 1'b1;
     test_snoop_init();
+  end
+  if (test_name == "top_sa_snp_shared_reads") begin
+    test_matched = 1'b1;
+    test_snoop_shared_reads();
+  end
+  if (test_name == "top_io_id_race" || test_name == "top_sa_io_id_race") begin
+    test_matched = 1'b1;
+    test_io_id_race();
+  end
+  if (test_name == "top_entry_gate_idle" || test_name == "top_sa_entry_gate_idle") begin
+    test_matched = 1'b1;
+    test_entry_gate_idle();
+  end
+  if (test_name == "top_power_write_sequence" || test_name == "top_sa_power_write_sequence") begin
+    test_matched = 1'b1;
+    test_power_write_sequence();
   end
   if (!test_matched) begin
     tb_error($sformatf("unknown test %s", test_name));

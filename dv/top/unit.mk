@@ -6,8 +6,16 @@ TOP_TB_FILES := dv/top/sp_top_tb.vlt dv/top/sp_top_tb_pkg.sv dv/top/sp_top_core_
 # RAM probes and link faults of the error tests
 TOP_TB_FILES := dv/top/sp_top_fault_pkg.sv dv/top/sp_top_ram_probe.sv $(TOP_TB_FILES)
 
+# RAM watchers of the power tests
+TOP_TB_FILES := dv/top/sp_top_ram_watch_pkg.sv dv/top/sp_top_ram_watch.sv $(TOP_TB_FILES)
+# Probes on the entry and ring stop gate wrappers
+TOP_TB_FILES += dv/top/sp_top_gate_probe.sv
+
 # The register tests read the offsets from the C header
 TOP_TB_FILES := dv/regs/regs_tb.vlt $(BUILD_DIR)/gen/sp_node_regs_pkg.sv $(TOP_TB_FILES)
+
+# Probe bound into the snoop responder
+TOP_TB_FILES := $(TOP_TB_FILES) dv/top/sp_top_snoop_probe.sv
 
 TOP_BUILDS := top_ring top_sa perf_ring perf_sa
 
@@ -66,6 +74,10 @@ TOP_RING_TESTS += top_io_read_rows top_io_write_rows top_io_owned_partial top_io
 TOP_SA_TESTS += top_sa_io_read_rows top_sa_io_write_rows top_sa_io_bursts top_sa_io_axi_special \
 	top_sa_io_poison top_sa_io_random top_sa_io_reset
 TOP_SA_TESTS += top_sa_snp_init
+TOP_SA_TESTS += top_sa_snp_shared_reads
+
+# Writes of several AXI IDs racing on one line and its neighbours
+TOP_SA_TESTS += top_sa_io_id_race
 
 # Power manager, way shutdown and clock gate tests
 TOP_POWER_TESTS := power_regs power_handshake power_arbiter way_shutdown way_shutdown_victim \
@@ -75,11 +87,23 @@ TOP_POWER_SA_TESTS := $(addprefix top_sa_,$(TOP_POWER_TESTS))
 TOP_RING_TESTS += $(TOP_POWER_RING_TESTS)
 TOP_SA_TESTS += $(TOP_POWER_SA_TESTS)
 $(foreach t,$(TOP_POWER_RING_TESTS),$(eval $(t)_TIMEOUT := 2400))
+# Entry and ring stop gate idle counts, and power register writes during sequences. The ring stop
+# gate probe is compiled only where the file list has the ring stop.
+top_ring_FLAGS += +define+SP_TOP_RING_BUILD
+perf_ring_FLAGS += +define+SP_TOP_RING_BUILD
+TOP_RING_TESTS += top_entry_gate_idle top_power_write_sequence
+TOP_SA_TESTS += top_sa_entry_gate_idle top_sa_power_write_sequence
+top_entry_gate_idle_TIMEOUT := 2400
+top_power_write_sequence_TIMEOUT := 2400
 # Error tests
 TOP_RING_TESTS += top_err_poison top_err_data_ue top_err_dir_ue top_err_filter_ue top_err_tag_ue \
 	top_err_corrected top_err_mem_write top_err_same_cycle top_err_protocol
 TOP_SA_TESTS += top_sa_err_poison top_sa_err_data_ue top_sa_err_dir_ue top_sa_err_tag_ue \
 	top_sa_err_corrected top_sa_err_mem_write top_sa_err_same_cycle top_sa_err_protocol
+# RAM shutdown while the cache is off
+TOP_RING_TESTS += top_cache_off_rams
+TOP_SA_TESTS += top_sa_cache_off_rams
+top_cache_off_rams_TIMEOUT := 2400
 
 $(foreach t,$(TOP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(TOP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
@@ -110,10 +134,19 @@ perf_complex_TOP := sp_top_tb
 perf_complex_FILES := -f rtl/sp_node_ring.f $(TOP_TB_FILES)
 perf_complex_FLAGS := -Idv/top -GNODES=4 -GRING_EN=1 -GLAYOUT=0 $(TOP_OPT)
 TOP_BUILDS += perf_complex
+perf_complex_FLAGS += +define+SP_TOP_RING_BUILD
 PERF_COMPLEX_TESTS := perf_ring_messages perf_miss_bandwidth perf_miss_bandwidth_dirty
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_BUILD := perf_complex))
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_TIMEOUT := 7200))
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+# The same workloads on the four-node build of the tests, at layout size (two banks of 256 KiB
+# and 16 miss trackers a node), which builds here where perf_complex does not
+PERF_LAYOUT_TESTS := perf_ring_messages_layout perf_miss_bandwidth_layout \
+	perf_miss_bandwidth_dirty_layout
+$(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_BUILD := top_ring))
+$(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_TIMEOUT := 7200))
+$(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_ARGS := +test=$(t:_layout=) +seed=1 +verilator+seed+1))
+TOP_PERF_TESTS += $(PERF_LAYOUT_TESTS)
 perf_gating_BUILD := perf_ring
 perf_gating_ARGS := +test=perf_gating +seed=1 +verilator+seed+1
 TOP_PERF_TESTS += $(PERF_COMPLEX_TESTS) perf_gating
@@ -130,7 +163,7 @@ define top_build
 $(1)_build:
 	@mkdir -p $(BUILD_DIR)/test/$(1)
 	@echo "build $(1)"
-	@$(VERILATOR) $(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
+	@$(VERILATOR) $$(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/test/$(1)/obj -o sim $$($(1)_FILES) \
 		> $(BUILD_DIR)/test/$(1)/build.log 2>&1 || { \
 		grep -E "^%Error" $(BUILD_DIR)/test/$(1)/build.log | head -n 20; \
@@ -150,6 +183,12 @@ $(1): $$($(1)_BUILD)_build
 endef
 
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_build,$(b))))
+
+# Verilator jobs of each top-level build. A compiler process of these builds takes 2 to 3.5 GB,
+# so two jobs let the four-node and standalone builds compile side by side in 24 GB. A machine
+# with more memory can raise it, because these builds are the longest chain of make test.
+TOP_JOBS ?= 2
+$(addsuffix _build,$(TOP_BUILDS)): VERILATOR_JOBS = $(TOP_JOBS)
 $(addsuffix _build,$(TOP_BUILDS)): $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 $(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS) $(TOP_PERF_TESTS),$(eval $(call top_test,$(t))))
 
