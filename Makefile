@@ -22,8 +22,9 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
-VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -x-initial unique -x-assign unique \
-	-j 2 rtl/lint_waivers.vlt
+VERILATOR_JOBS ?= 2
+VERILATOR_FLAGS = --binary --timing --assert -Wall -Wno-fatal -x-initial unique -x-assign unique \
+	-j $(VERILATOR_JOBS) rtl/lint_waivers.vlt
 SIM_FLAGS := +verilator+rand+reset+2
 
 # Unit testbenches simulate for seconds, so they compile the evaluation code at -O1 and the
@@ -137,15 +138,18 @@ VERILATOR_OWNERS := $(foreach t,$(VERILATOR_TESTS),$(call verilator_owner,$(t)))
 $(foreach t,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(t),$(call verilator_owner,$(t)))))
 $(foreach b,$(sort $(VERILATOR_OWNERS)),$(eval $(call verilator_build,$(b))))
 
-# Every test runs, and the summary decides. The top-level and home tests are started first
-# because their builds and runs are the longest.
-LONG_TESTS = $(TOP_RING_TESTS) $(TOP_SA_TESTS) $(HOME_TESTS)
+# Every test runs, and the summary decides. The top-level, bank and home tests are started first
+# because their builds are the longest and most of the mutants wait for the bank and home builds.
+LONG_TESTS = $(TOP_RING_TESTS) $(TOP_SA_TESTS) $(BANK_TESTS) $(HOME_TESTS)
 TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TEST_TARGETS))) $(filter-out $(LONG_TESTS),$(TEST_TARGETS))
 
 # The four-node tests run in a make of their own with a job per core, because their one build
 # is the longest and the simulations behind it are single-threaded. The slowest start first.
-SLOW_RING_TESTS := top_io_bursts top_io_random top_io_random_seed2 top_hot_lines top_snp_random \
-	top_snp_random_seed2 top_snp_set_evict top_random top_random_seed2 top_snp_wb_credits
+SLOW_RING_TESTS := top_io_bursts top_gate_idle top_cache_off_traffic top_way_shutdown \
+	top_snp_upgrade_cross top_way_shutdown_victim top_power_handshake top_io_random_seed2 \
+	top_io_random top_snp_reset top_power_reset top_io_write_rows top_snp_random_seed2 \
+	top_snp_random top_io_reset top_random_seed2 top_snp_set_evict top_hot_lines top_random \
+	top_snp_wb_credits
 RING_TEST_ORDER = $(foreach t,$(SLOW_RING_TESTS),$(filter $(t),$(TOP_RING_TESTS))) \
 	$(filter-out $(SLOW_RING_TESTS),$(TOP_RING_TESTS))
 OTHER_TEST_ORDER = $(filter-out $(TOP_RING_TESTS),$(TEST_ORDER))
@@ -190,6 +194,8 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/syn/full
 	cd $(BUILD_DIR)/syn/full && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full synth-report
+	cd $(BUILD_DIR)/syn/full && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full run \
+		RUN_SCRIPT=$(CURDIR)/syn/report_units.tcl RUN_LOG_NAME_STEM=1_3_units
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }

@@ -106,7 +106,9 @@ core of every node. It checks:
 
 An I/O write becomes part of a line's order when a reader first sees its data
 or when its write response arrives, whichever comes first, and every older
-write of the same port and AXI ID is ordered ahead of it. An I/O read must
+write of the same port and AXI ID is ordered ahead of it. So is every older
+write of the same port to the same line, whatever its ID, because a port
+sends the operations of one line in the order it opened them. An I/O read must
 return the value the line had when the read was issued or a later one.
 
 I/O model
@@ -140,12 +142,12 @@ operation is checked on every byte of the halves it touched.
 
 When a reader sees data that no single pending write explains, the reference
 model looks for the shortest run of pending writes to that line, each after
-the older writes of its ID, that gives the data, and orders that run. Two
-pending writes of different IDs to one line can be ordered either way, and a
+the older writes of its port, that gives the data, and orders that run. Two
+pending writes of different ports to one line can be ordered either way, and a
 reader that sees only the younger cannot tell which way they went, so the
 random generator never starts a write burst on a line that already has a
 pending or queued write. Directed tests that put several writes on one line
-use one ID.
+use one port.
 
 A failure prints the line's recent history. After a reset of the complex the
 model restarts from the memory contents.
@@ -546,12 +548,15 @@ so a test can tell which line a miss evicted.
        sharer's Upgrade snoops it while it backs off.
      - T10 (with S5), T9
    * - ``top_snp_before_fill``
-     - The home is two hops from the node. The node between them holds back
-       one Upgrade answer (a core does not answer its snoop) and has four
-       more answers from the home behind it, so its ring buffer holds the
-       Data that passes it. The node's read is then taken by the fourth node,
-       whose SnpInv passes on the snoop class and must be held until the Data
-       and the fill acknowledgment.
+     - The home is two hops from the node. The node between them has its
+       memory writes held, and the home evicts dirty lines of that node's
+       memory until the testbench sees a response stay in that node's input
+       buffer from the home for 100 cycles (arrivals on the link less the
+       slots returned). The node's read then reaches the home, its Data
+       waits in that buffer behind the WB, and the fourth node's RdUnique
+       sends a SnpInv that passes on the snoop class. The snoop must be held
+       until the Data and the fill acknowledgment. The test prints how many
+       trials stopped the buffer and how many snoops arrived first.
      - snoop before the requester's fill, S1 in Sent
    * - ``top_snp_backinv_upgrade``
      - The four oldest ways of a full set, shared with another node, are
@@ -602,7 +607,17 @@ A home sends SnpShared only to an owner, and a node in S is never the owner,
 except in a filter set marked unknown after a filter double-bit error, which
 no port can inject. In the standalone build every RdOnce sends SnpShared to
 the cache, so a second I/O read of a line that the first left in S reaches
-S4. No test checks that yet.
+S4. ``top_sa_snp_shared_reads`` checks it.
+
+``top_sa_snp_shared_reads`` runs on the ``top_sa`` build. Over 16 lines, a
+core brings each line into the node in E (clean or dirty) or M (in the
+array or in a core), and an I/O read leaves it in S, with the snooped core
+keeping S in half of the lines. Two I/O reads with different IDs, then a
+third, follow. A probe bound to the snoop responder logs every snoop and
+answer, and a SnpShared that finds the node in S must be answered SnpRsp S
+with no data and no core snoop. The test prints the count of such answers
+and fails if there is none. Every I/O read is checked by the reference
+model, and cores read each line at the end.
 
 ``top_sa_snp_init`` runs on the ``top_sa`` build. In three rounds it offers
 four I/O reads and four I/O writes to the port as the reset ends, so their
@@ -723,6 +738,23 @@ even in the standalone build.
        remote snoop handler.
      - reset rules of the I/O port and the requirements
 
+``top_io_id_race`` and ``top_sa_io_id_race`` give each I/O port a line and
+its two neighbours in one page, held by cores of other nodes (one line
+dirty in a core). In each of six rounds every port queues 20 bursts of six
+AXI IDs, two thirds of them writes: whole lines, lines partly strobed,
+three-line INCR with an unaligned start, narrow INCR and WRAP within the
+line. Another port and a core read the group while the writes go on, and
+odd rounds stall the AXI channels at random. The test applies each port's
+writes to the line in issue order, which is the order in which the port
+opens them, and at the end of each round the reference model must hold
+exactly that value for every line, with no write left unordered. Every line
+is then read by its port, another port and a core. The test prints how many
+lines two or more IDs wrote in one round and fails if there is none. Writes
+of different ports to one line are not raced, because their order is free.
+The four-node form has not been run yet, so only ``top_sa_io_id_race`` is in
+``make test``, and ``top_io_id_race`` runs on the ``top_ring`` binary with
+``+test=top_io_id_race``.
+
 The agent row I5 (an answer that the I/O agent does not expect) cannot be
 produced from the ports of a correct complex and is left to the I/O port's
 unit testbench.
@@ -736,7 +768,11 @@ build. The testbench plays the SoC power controller. It raises
 ``power_req_valid``, lowers it in the cycle after the answer and checks that
 every request gets exactly one answer, two cycles after it was raised, or
 three when it met a register write. It reads ``POWER_STATUS`` until ``BUSY``
-falls to follow a sequence. A core model whose ``core_active`` falls outside
+falls to follow a sequence. Every APB transfer of the top-level tests must
+have exactly one wait state, except a write to ``WAY_ENABLE`` or
+``POWER_CTRL``, which must complete in the cycle after the first access cycle
+in which ``BUSY`` is low, as read at the ``registers`` output of
+``sp_power``. A core model whose ``core_active`` falls outside
 a reset drops the requests that its port kept, fails if it still holds a
 line, an open snoop or an unacknowledged fill, and sends its queued
 commands once ``core_active`` rises again. The bank clock gate enables are
@@ -814,6 +850,42 @@ read at the ``gate_enable`` output of each bank.
        at most two cycles more than on an open one. Prints the share of
        closed bank gates and the wake cost as figures.
      - clock gating target, at bank level
+   * - ``top_cache_off_rams``
+     - Node 0 has dirty lines while every core and I/O port runs random
+       traffic, and its cache is turned off through ``POWER_CTRL``. A
+       watcher bound into every RAM model (``sp_top_ram_watch``) shows every
+       RAM of node 0 outside the home agent in shutdown and not accessed in
+       any of the 3,000 cycles that follow, while the other nodes and the
+       I/O ports use its memory. After cache on, every row of every tag,
+       directory and replacement RAM must be written before any of them is
+       read and before ``core_active`` rises, and the read queued at each
+       port must leave with the first request credit.
+     - architecture Power section, cache off
+   * - ``top_entry_gate_idle``
+     - ``ENTRY_IDLE`` and ``RING_IDLE`` left at reset and then written to
+       1 and 2, 3 and 15, 15 and 1, 6 and 9, and 0 and 0 on every node,
+       with ``GATE_IDLE`` at 40 so that the bank clock outlives every entry
+       count. Misses, core snoops, remote reads and writebacks run on every
+       bank with idle gaps. A probe on the ports of every miss tracker, home
+       tracker, engine entry and ring stop ``sp_idle_gate`` checks in every
+       cycle of the gate's own clock that ``gate_enable`` is high exactly
+       when ``active`` is high or fewer idle cycles than the written count
+       have passed, from the cycle in which the write's ``apb_pready``
+       rises. Every kind of gate must close at every count and stay open
+       through the count before each close.
+     - ``GATE`` fields, entry and ring stop gates
+   * - ``top_power_write_sequence``
+     - ``WAY_ENABLE``, ``POWER_CTRL`` and ``POWER_STATUS`` written while a
+       way shutdown, a cache off and a cache on run, the sequences started
+       by ``WAY_ENABLE`` or by the SoC handshake. A write to
+       ``POWER_STATUS`` keeps its single wait state and changes nothing. A
+       write to ``WAY_ENABLE`` or ``POWER_CTRL`` must complete in the cycle
+       in which ``irq`` rises for ``IRQ_STATUS.POWER``, and then act as if
+       it had just arrived: a second shutdown, a group wake after cache on,
+       a cache off after a shutdown or cache on, a cache on after cache off,
+       a value stored with the cache off, or ``HOLD_ON`` stored with no
+       sequence.
+     - register writes that meet a sequence
 
 Error tests
 -----------

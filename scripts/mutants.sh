@@ -5,7 +5,8 @@
 #        mutants.sh run [unit]
 #        mutants.sh apply [unit], then mutants.sh report [unit] once make test has run
 # TEST=<name> on a draw fills the catching-test column of the new rows.
-# MUTANT_JOBS (default 2) and MUTANT_TIMEOUT (seconds, default 1800) control a run.
+# MUTANT_JOBS (default 2) and MUTANT_TIMEOUT (seconds, default 1800) control a run. MUTANT_WAIT
+# (seconds, default 0) is how long a row waits for its test's result on the unchanged tree.
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -245,10 +246,41 @@ draw() {
   fi
 }
 
+# Wait until the unchanged tree has a result for the test, so the shared compiler cache holds
+# every generated file that the fault leaves alone. A test that never reports is built cold.
+wait_for_baseline() {
+  local id=$1 test_name=$2 waited=0
+  while [ ! -f "build/test/$test_name/result" ] && [ "$waited" -lt "${MUTANT_WAIT:-0}" ]; do
+    sleep 5
+    waited=$((waited + 5))
+  done
+  if [ -f "build/test/$test_name/result" ]; then
+    echo "ready $id after $waited s, $test_name has its result on the unchanged tree"
+  else
+    echo "ready $id after $waited s, $test_name has no result on the unchanged tree yet"
+  fi
+}
+
+# Run one row in the first free slot of MUTANT_JOBS
+run_in_slot() {
+  local slot status
+  while :; do
+    for slot in $(seq "${MUTANT_JOBS:-2}"); do
+      status=0
+      flock -n -E 200 "$work/slot$slot" bash -c 'run_one "$@"' _ "$@" || status=$?
+      [ "$status" -ne 200 ] && return "$status"
+    done
+    sleep 2
+  done
+}
+
 # Apply one row to a fresh copy of the tree and run its test there
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test_name=$6
   local dir=$work/$id tree=$work/$id/tree
+  local started
+  started=$(date +%s)
+  echo "start $id $file:$line against $test_name"
   rm -rf "$dir"
   mkdir -p "$tree"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$tree"
@@ -277,6 +309,7 @@ run_one() {
     FAIL*) echo killed ;;
     *) if [ "$status" -eq 124 ]; then echo timeout; else echo "no result"; fi ;;
   esac > "$dir/status"
+  echo "$(($(date +%s) - started))" > "$dir/time"
   rm -rf "$tree"
 }
 
@@ -306,15 +339,17 @@ apply() {
   # Every copy shares one compiler cache, so only the mutated module is compiled again
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 
+  # Every row waits for its test on the unchanged tree, and then for one of the run slots
   echo "running $rows mutants, ${MUTANT_JOBS:-2} at a time"
-  export -f run_one
-  export work MUTANT_TIMEOUT
+  rm -f "$work"/slot*
+  export -f run_one wait_for_baseline run_in_slot
+  export work MUTANT_TIMEOUT MUTANT_WAIT MUTANT_JOBS
   tr '\t' '\037' < "$work/rows.tsv" |
-    xargs -d '\n' -P "${MUTANT_JOBS:-2}" -I {} bash -c '
+    xargs -d '\n' -P "$rows" -I {} bash -c '
       IFS=$'"'"'\037'"'"' read -r id unit file line old new test_name waiver <<< "$1"
-      echo "start $id $file:$line against $test_name"
-      run_one "$id" "$file" "$line" "$old" "$new" "$test_name"
-      echo "$id $(cat "$work/$id/status")"' _ {}
+      wait_for_baseline "$id" "$test_name"
+      run_in_slot "$id" "$file" "$line" "$old" "$new" "$test_name"
+      echo "$id $(cat "$work/$id/status") after $(cat "$work/$id/time" 2> /dev/null || echo "?") s"' _ {}
 }
 
 # Report every row from the statuses that apply left and the baseline results in build/test

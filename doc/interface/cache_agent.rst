@@ -172,8 +172,13 @@ Writeback buffer
 ----------------
 
 The buffer has ``cfg_wb_entries(SIZE)`` entries (16 at full size, 4 at layout
-size) shared by every bank. Each entry holds a line address, its data, its
-poison bits and the bank that pushed it.
+size) shared by every bank. The valid bits, line addresses and pushing banks
+are kept in flops, because every bank searches them. The lines and their
+poison bits are kept in an ``sp_ram_1r1w`` of one 514-bit word per entry. At
+full size its 8,224 bits are above the flow's limit for an array in flops, so
+the wrapper tiles it onto twelve ``fakeregfile_32x46`` macros. At layout size
+the 2,056 bits stay in flops. The RAM has one read port, which serves the
+snoop takes first and the WB offer otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -204,12 +209,24 @@ poison bits and the bank that pushed it.
    * - ``done_valid``, ``done_addr``
      - out
      - An entry pushed by this bank is freed this cycle
+   * - ``take_request``
+     - in
+     - A snoop of this bank is in its compare stage and may take in the next
+       cycle
+   * - ``take_allow``
+     - out
+     - The snoop in this bank's decide stage may take. High for at most one
+       bank a cycle
    * - ``take_valid``, ``take_addr``
      - in
-     - A snoop asks for a line of this bank
-   * - ``take_hit``, ``take_data``, ``take_poison``
+     - A snoop asks for a line of this bank, only in the cycle after
+       ``take_allow`` was high
+   * - ``take_hit``
      - out
-     - In the same cycle, the line was held and unsent, with its data
+     - In the same cycle, the line was held and unsent
+   * - ``take_data``, ``take_poison``
+     - out
+     - In the cycle after ``take_hit``, the taken line and its poison bits
 
 A bank reserves an entry before it pushes a line, and every push uses one of
 its reservations. Let ``room`` be the free entries less the reservations
@@ -231,20 +248,40 @@ the line as data and every other field zero. The entry is freed when
 ``wb_out`` transfers, and the bank that pushed it sees ``done_valid`` with the
 address in that cycle.
 
-A take from bank ``b`` matches only entries that bank ``b`` pushed. A take that
-matches an entry answers ``take_hit`` with the entry's data and poison in the
-same cycle, cancels its WB and frees the entry, with ``done_valid`` on bank
-``b``. If the matched entry is the one transferring on ``wb_out`` in that
-cycle, the send wins. The take misses, and the snoop response that follows
-enters the response stream after the WB.
+The offer is made from the RAM output. In a cycle in which the buffer holds
+a line, makes no take read and has no line loaded, it reads the oldest entry,
+and that entry is offered from the next cycle. A loaded entry stays loaded
+until it transfers or a take reads the RAM. A pushed line can therefore be
+offered two cycles after its push at the earliest, and one WB leaves at most
+every other cycle.
 
-Two rules make ``wb_out`` differ from a plain source:
+Takes are granted a cycle ahead, because the RAM reads one line a cycle. A
+bank raises ``take_request`` for every snoop lookup in its compare stage.
+Each cycle the buffer picks one requesting bank, round-robin, and raises its
+``take_allow`` in the next cycle, when that snoop is in the decide stage. A
+snoop that finds an unsent entry of its line while its bank is not allowed is
+looked up again. The round-robin order lets a bank that was refused win
+within ``banks - 1`` refusals.
+
+A take from bank ``b`` matches only entries that bank ``b`` pushed. A take that
+matches an entry answers ``take_hit`` in the same cycle, cancels its WB, frees
+the entry with ``done_valid`` on bank ``b``, and reads the line, which appears
+on ``take_data`` and ``take_poison`` in the next cycle. If the matched entry is
+the one transferring on ``wb_out`` in that cycle, the send wins. The take
+misses, and the snoop response that follows enters the response stream after
+the WB.
+
+Three rules make ``wb_out`` differ from a plain source:
 
 - If a take hits the entry that ``wb_out`` is offering and the transfer does
-  not happen in that cycle, the offer is withdrawn and the next oldest entry
-  is offered from the next cycle.
+  not happen in that cycle, the offer is withdrawn. The next oldest entry is
+  read in the next cycle and offered in the cycle after.
 - If the bank of the offered entry takes another of its entries, ``valid`` is
   low for that cycle, so a bank never sees two entries freed in one cycle.
+- If any take hits, ``valid`` is low in the next cycle, because the take read
+  replaced the offered line at the RAM output. The same entry is read again
+  in the first later cycle without a take read and offered from the cycle
+  after that.
 
 Resets
 ------
@@ -255,7 +292,8 @@ Resets
    * - Reset
      - Effect
    * - ``rst`` (cache domain)
-     - Clears the writeback buffer and its reservations, the select
+     - Clears the writeback buffer, its reservations and its take
+       allowance, the select
        register and output queue of the requests, the victim queues and
        staging, the answer register and the record of unanswered requests.
        Held WBs and queued addresses are lost. The ports of these parts take
@@ -276,9 +314,11 @@ models in their testbenches, with random stalls, a phase with the outputs
 stopped until every buffer is full, and a phase draining at full rate.
 
 - ``wb_buffer_basic`` checks the entries every bank sees, oldest-first sending
-  and the WB header, the number of banks allowed to reserve in every cycle,
-  reservations given back, push arbitration, takes from every bank including takes
-  of the entry being sent in the same cycle and takes that hold the WB back,
+  and the WB header, the cycles in which a WB is offered, the number of banks
+  allowed to reserve in every cycle, reservations given back, push
+  arbitration, one take allowance a cycle among the requesting banks, takes
+  from every bank including takes of the entry being sent in the same cycle
+  and takes that hold the WB back, the taken line one cycle after the hit,
   ``done`` pulses, a reset in mid-traffic with a push in the first cycle after
   it, and the standalone ``dst_node``.
 - ``cache_agent_basic`` checks every request header against a model of the

@@ -74,6 +74,10 @@ Parameters and ports
    * - ``group_sleep``
      - in
      - Per way group, the group's tag, directory and data RAMs sleep
+   * - ``ram_shutdown``
+     - in
+     - Every tag, directory, replacement and data RAM of the bank is shut
+       down and loses its contents
    * - ``idle``
      - out
      - Nothing is in progress in the bank and no walk is running
@@ -434,8 +438,19 @@ count as flops), are split over the gates as follows:
    * - Free-running clock (gate control)
      - 12
 
-After reset the walker writes every tag and directory word invalid, one set
-per cycle (512 cycles at full size), then sets ``init_done``.
+The reset walker makes no access while ``rst`` is high. It writes set 0 in
+the second cycle with ``rst`` low and then one set per cycle, every tag,
+directory and replacement word invalid, so ``init_done`` is first high in the
+514th cycle with ``rst`` low at full size (258th at layout size).
+
+``ram_shutdown`` may be high only while ``rst`` is high and no transfer is
+offered to the bank. It may rise in the first cycle of a reset only if the
+bank is idle, because the pipeline keeps its operations until the end of that
+cycle. The power manager raises it together with ``rst`` after the drain step
+of cache off has left every bank idle, and lowers it in the cycle in which
+``rst`` falls, so the walker's first write comes one cycle after the RAMs
+leave shutdown. Under these rules the bank makes no RAM access while
+``ram_shutdown`` is high, and the RAM bound checkers assert it.
 
 Way shutdown
 ------------

@@ -410,10 +410,17 @@ Cache off takes three steps, in this order:
    step 1 are dropped. The core sends the ones it still wants again after
    ``core_active`` rises.
 
+A core gets no new request credit from step 1 on, so a request that it has
+not sent by then waits until ``core_active`` rises again. By that time the
+flush has taken every line that the core held, so a WbDirty, store or
+Upgrade that it planned for such a line must start again from I.
+
 The power manager drives the ``quiesce`` input of ``sp_core_ports`` to start
 step 1 and reads ``quiesced``, which is high while quiesce holds, no request
-is offered to a bank, every return buffer is empty and no snoop sent to a
-core waits for its answer or data. ``sp_node`` ANDs the power manager's ``core_enable`` into the ports'
+is offered to a bank, every return buffer is empty and no illegal opcode
+report is pending. It does not wait for snoops, so remote snoop traffic
+cannot hold it low. Snoops still open at the cores are covered by the
+coherence engine's idle output in the drain step. ``sp_node`` ANDs the power manager's ``core_enable`` into the ports'
 ``init_done`` input. The power manager drops ``core_enable`` to end step 3,
 so ``core_active`` falls at the end of that cycle and is low for one cycle
 before the cache domain enters reset. ``core_active`` rises again only when

@@ -34,9 +34,9 @@ A reset of the node resets both domains. The power manager leaves it with the
 cache on and no sequence running, and the banks write every tag invalid
 before ``core_active`` rises, as after every reset of the cache domain.
 Outside a node reset, the cache domain is reset only in the cache-off state.
-While it is held in reset, the always-on domain keeps serving this die's
-memory to the other dies and to I/O, and the snoop responder answers every
-snoop for this node with SnpRsp I.
+While it is held in reset, its RAMs are shut down, the always-on domain keeps
+serving this die's memory to the other dies and to I/O, and the snoop
+responder answers every snoop for this node with SnpRsp I.
 
 While the cache domain is held in reset its outputs are isolated (clamped
 low): ``core_active`` and every valid and credit output of the core ports,
@@ -66,7 +66,7 @@ which step it is in.
      - A cache-off sequence is running
    * - 2
      - Off
-     - The cache domain is held in reset. Its RAMs stay awake (see Cache off)
+     - The cache domain is held in reset and its RAMs are shut down
    * - 3
      - Waking
      - A cache-on sequence is running
@@ -82,14 +82,15 @@ which step it is in.
      - Nothing, no sequence is running (``BUSY`` = 0)
    * - 1
      - Quiesce
-     - The core ports to report ``quiesced`` and every bank to be idle
+     - The core ports to report ``quiesced`` and every bank to be drained of
+       core requests
    * - 2
      - Flush
      - Every bank's ``flush_busy`` to be low
    * - 3
      - Drain
-     - The banks, coherence engine, writeback buffer, cache agent, snoop
-       handler and core ports to be idle
+     - Every bank to have read idle, and the coherence engine, writeback
+       buffer, cache agent, snoop handler and core ports to be idle
    * - 4
      - Stop
      - One cycle, in which the core ports drop ``core_active``
@@ -149,31 +150,45 @@ accepted SoC request to turn the cache off, starts the cache-off sequence.
 1. Quiesce (``STEP`` 1). ``quiesce`` rises at the core ports. They stop
    returning request credits and stop passing requests on to the banks.
    Requests already passed on complete, and the cores keep receiving and
-   answering snoops. The step ends when the core ports report ``quiesced``
-   and every bank is idle, so no miss tracker is busy.
+   answering snoops. The manager marks a bank drained in the first cycle in
+   which it reads ``bank_idle``, counting only cycles after the first cycle
+   in which the ports report ``quiesced``. The step ends in the first of
+   those later cycles in which every bank is marked drained or reads idle and
+   the ports report ``quiesced``. No miss tracker is then busy.
 2. Flush (``STEP`` 2). Every group closes for allocation, and ``flush_req``
    is pulsed with ``flush_groups`` set to every awake group. The step ends
    when no bank shows ``flush_busy``. The cache and the cores now hold no
    line.
 3. Drain (``STEP`` 3). ``cache_off`` rises at the snoop responder, which from
-   this cycle answers every new snoop with SnpRsp I. Snoops that the snoop
-   handler took earlier are answered by the handler. The step ends when every
-   bank is idle, the coherence engine, the writeback buffer, the cache agent's
-   request side and the snoop handler are idle, and the core ports report
-   ``quiesced``.
+   this cycle answers every new snoop with SnpRsp I. Snoops that the banks took
+   earlier are answered through the snoop handler. A bank is marked drained in
+   the first cycle of this step in which it reads idle. The step ends in the
+   first cycle in which every bank is marked drained or reads idle, the
+   coherence engine, the writeback buffer, the cache agent's request side and
+   the snoop handler are idle, and the core ports report ``quiesced``.
 4. Stop (``STEP`` 4). The core ports drop ``core_active`` at the end of this
    cycle. Requests that a core sent with its remaining credits and that the
    port kept are dropped, and the core sends them again after
    ``core_active`` rises.
-5. Off. In the next cycle the cache domain's outputs are isolated and
-   ``rst_cache`` rises, and ``CACHE_STATE`` reads 2, ``BUSY`` 0 and
-   ``GROUP_ACTIVE`` 0. ``IRQ_STATUS.POWER`` is set. ``cache_off`` stays high
-   while the cache is off.
+5. Off. In the next cycle the cache domain's outputs are isolated,
+   ``rst_cache`` and ``ram_shutdown`` rise, and ``CACHE_STATE`` reads 2,
+   ``BUSY`` 0 and ``GROUP_ACTIVE`` 0. ``IRQ_STATUS.POWER`` is set.
+   ``cache_off`` stays high while the cache is off.
 
-The RAMs are not put to sleep while the cache is off. Every bank's reset
-walker writes its tags in each cycle of reset, so ``group_sleep`` falls for
-every group when the cache domain enters reset, including groups shut down
-earlier.
+``ram_shutdown`` puts every tag, directory, replacement and data RAM of every
+bank in shutdown, and no RAM of the cache domain is accessed until the cache
+is turned on. ``group_sleep`` keeps its value while the cache is off.
+
+The drained marks keep both waits free of remote snoop traffic, which can
+keep some bank busy in every cycle. A bank that reads idle once the ports
+have stopped passing requests on holds no core request and no busy miss
+tracker, and it gets neither afterwards, because a snoop never allocates a
+miss tracker. The quiesce step therefore ends once the requests passed on
+before the ports stopped have completed and their fills have left the ports.
+In the drain step no bank takes a new snoop, so it ends once the banks have
+answered the snoops they took earlier and the writebacks of the flush have
+been sent. A bank that is still answering snoops when the quiesce step ends
+goes on doing so beside its flush walker.
 
 Cache on
 --------
@@ -182,10 +197,11 @@ A write that clears ``POWER_CTRL.CACHE_OFF`` while the cache is off, or an
 accepted SoC request to turn the cache on, starts the cache-on sequence.
 ``CACHE_STATE`` reads 3 until the cache is on.
 
-1. Initialize (``STEP`` 5). ``rst_cache`` falls and the isolation is
-   released. The banks' reset walker
-   writes every tag and directory word invalid and sets ``init_done``. The
-   snoop responder keeps answering until then.
+1. Initialize (``STEP`` 5). ``rst_cache`` and ``ram_shutdown`` fall,
+   ``group_sleep`` falls for every group and the isolation is released. From
+   the next cycle the banks' reset walkers write every tag, directory and
+   replacement word invalid, and then each bank sets ``init_done``. The snoop
+   responder keeps answering until then.
 2. On. In the cycle after every bank shows ``init_done``, ``cache_off``
    falls, ``quiesce`` falls and the core ports are enabled, so
    ``core_active`` rises at the end of that cycle and the request, write data
@@ -406,8 +422,8 @@ Ports
    * - ``quiesced``
      - in
      - 1
-     - The core ports pass nothing on, hold nothing for the banks, and have
-       no fill or snoop in flight
+     - The core ports pass nothing on, offer nothing to the banks, and have
+       no fill in flight. Snoops at the cores do not count
    * - ``core_enable``
      - out
      - 1
@@ -417,10 +433,15 @@ Ports
      - out
      - 1
      - Snoop responder handover, output isolation and the cache domain reset
+   * - ``ram_shutdown``
+     - out
+     - 1
+     - Shutdown of every RAM of the banks, high exactly while the manager
+       holds the cache domain in reset
 
 ``flush_groups``, ``group_sleep``, ``quiesce``, ``core_enable``,
-``cache_off``, ``cache_isolate`` and the hold part of ``rst_cache`` are
-registers. ``rst_cache`` is ``rst`` OR the held reset. ``flush_req`` is a
+``cache_off``, ``cache_isolate``, ``ram_shutdown`` and the hold part of
+``rst_cache`` are registers. ``rst_cache`` is ``rst`` OR the held reset. ``flush_req`` is a
 register ANDed with no bank showing ``flush_busy``, because a tag error can
 start a walk at any time, so a flush waits for such a walk to end and is
 pulsed in the first cycle with no ``flush_busy``.
@@ -432,8 +453,10 @@ Verification
 run the power manager with the register block against a model of the banks,
 core ports and cache units. A reference model written from this section
 checks the APB answers, the SoC answers, ``irq`` and every output of the
-power manager in every cycle, and the cache model checks that no group
-sleeps and no reset comes before its flush. The tests cover every sequence,
-each deny case, a register write waiting for a sequence, a SoC request and a
-register write in the same cycle, and a SoC request in the first cycle after
-reset.
+power manager in every cycle. The cache model checks that no group sleeps
+and no reset comes before its flush, and that ``ram_shutdown`` is high
+exactly while the cache domain is held in reset. The tests cover every
+sequence, each deny case, a register write waiting for a sequence, a SoC
+request and a register write in the same cycle, a SoC request in the first
+cycle after reset, and a cache off while every bank takes new work in the
+cycle after it reads idle.

@@ -152,9 +152,14 @@ the writeback buffer in that cycle and takes the first row that applies.
      - Recovery tracker allocated as for a request, sleep
    * - Answer queue full
      - Looked up again
+   * - Writeback buffer entry of this line, and the bank's ``take_allow``
+       low
+     - Looked up again
    * - Writeback buffer entry of this line
-     - SnpRsp I. The entry's data is taken one cycle later. If the WB was
-       sent in between, the answer has no data and follows the WB
+     - SnpRsp I. The entry is taken one cycle later, and its data arrives
+       from the buffer's RAM one cycle after that, in time for the answer.
+       If the WB was sent in between, the answer has no data and follows the
+       WB
    * - Miss, or a tracker in Backoff on a line that is not in the array
      - SnpRsp I (S2, T10)
    * - Hit, SnpShared, no owner core
@@ -300,7 +305,9 @@ Verification
      - A reset of the complex in mid-traffic with snoops in flight
 
 The bank testbench has no writeback buffer take, so a snoop that takes an
-unsent WB is exercised only by the top-level tests. The standalone test
+unsent WB is exercised only by the top-level tests. The testbench does refuse
+a quarter of the take requests, so snoops that are looked up again for want of
+an allowance run in every bank test. The standalone test
 ``top_sa_snp_init`` reaches the responder during the tag walk through I/O
 reads, which snoop the cache in that build. In the ring build no sequence of
 port events sends a snoop to a node while its tags are initialized, because

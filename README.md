@@ -68,18 +68,25 @@ make lint elab test
 | `make equiv` | The eqy proofs that the two waived mutants are equivalent |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, outside CI |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
-| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7: synthesis and timing at full size, place and route at two banks of 256 KiB from the same config (`syn/config.mk`), outside CI |
+| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7: synthesis and timing at full size, place and route at two banks of 256 KiB from the same config (`syn/config.mk`), outside CI. `make synth SP_TOP=<unit> SP_TOP_PARAMS="..."` synthesizes one unit alone against `syn/unit.sdc` |
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
 still runs and is reported, but it does not fail `make test`. CI
-(`.ci/run`) runs `make lint elab test` with the mutant table and `make equiv`
-beside it at a lower priority, prints the time of each step, build and test,
-and closes with one `N passed, N failed` line for the tests and mutants
-together. `make test` starts the four-node build first and runs its tests in
-a make of their own with one job per core, slowest first. Unit testbenches
-compile at `-O1` for the evaluation code and `-O0` for the rest, and the
-top-level testbenches at `-O0` with their functions split, because their test
-program is large.
+(`.ci/run`) runs `make test`, with `make lint elab` beside it at a lower
+priority and the mutant table and `make equiv` at the lowest. It prints the
+time of each step, build and test, and closes with one `N passed, N failed`
+line for the tests and mutants together. `make test` starts the four-node
+build first and runs its tests in a make of their own with one job per core,
+slowest first. Each mutant waits until its test has a result on the
+unchanged tree, so the shared compiler cache already holds every file that
+its fault leaves alone, and half as many mutants as cores run at once. Unit
+testbenches compile at `-O1` for the evaluation code and `-O0` for the rest,
+except the bank testbench, whose test program gcc compiles in minutes at
+`-O1` and in about one at `-O0`, so it compiles at `-O0` throughout. The bank
+and home testbenches compile file by file. The top-level testbenches compile
+at `-O0` with their functions split and two Verilator jobs each (`TOP_JOBS`),
+because their test program is large and two of their compiler processes take
+up to 3.5 GB each.
 
 The mutant table holds 33 one-line faults, each a deliberate test bug applied
 to a copy of the tree: the 30 first drawn across the units, less M027, M028
@@ -90,8 +97,8 @@ only when every other row is killed by its test.
 
 ## Results
 
-Figures are in clock cycles from the testbench, at full size. Each was
-measured by the make target named beside it.
+Figures are in clock cycles from the testbench, at full size unless the row
+says otherwise. Each was measured by the make target named beside it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -104,16 +111,26 @@ measured by the make target named beside it.
 | I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read | `make perf_sa_io_bandwidth` |
 | Bank and tracker flops behind a closed gate within 32 idle cycles | at least 90% | 99.8%, with the flop counts of each gate domain from `make gate_flops` | `make perf_gating` |
 | Cycles that waking a closed bank gate adds to the next hit | at most 2 | 0 | `make perf_gating` |
-| Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured, see the known issues | `make perf_ring_messages` |
-| Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured, see the known issues | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
+| Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, see the known issues | `make perf_ring_messages` |
+| The same at layout size, 49% of core accesses stores | at most 2.5 | 2.90 (request 1.00, Data 0.99, writebacks 0.59, snoops 0.12 with 0.12 answers, retries 0.04 with 0.04 resends, grants 0.01), links 39% busy on average and 45% in the busiest direction | `make perf_ring_messages_layout` |
+| Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, see the known issues | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers a node | reported | clean victims 6.0 bytes per cycle at a 148-cycle miss, 15.7 of 16 miss trackers busy, each held 166 cycles; dirty victims 9.0 at a 151-cycle miss, 15.7 busy, held 112 cycles | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
-The measured figures other than the link utilization and the models were
-taken at full size on one node, on a tree that had the remote snoop handler
-but not yet the power manager, the flush walker or the writeback buffer
-reservation. `make perf` has not been run to its end on the tree of this
-release.
+The one-node figures were taken at full size on a tree that had the remote
+snoop handler but not yet the power manager, the flush walker, the writeback
+buffer reservation or the writeback buffer's RAM. The layout-size four-node
+figures were taken on a tree that differs from this release only in a miss
+tracker change that was taken out again (see the known issues). `make perf`
+has not been run to its end on the tree of this release.
+
+The ring-message figure follows the architecture's estimate: an unshared
+miss costs two messages and a dirty victim, whose home is remote three times
+in four, adds its writeback, so at 49% stores the writebacks alone take the
+figure past 2.5. At layout size the miss-bandwidth figure is bounded by its
+16 trackers (16 lines of 64 bytes over a 166-cycle hold is 6.2 bytes per
+cycle), so it does not show whether 64 trackers reach 27 bytes per cycle.
 
 In the read stream the core ports see exactly one RdShared per line, and
 every tag pipeline operation is a lookup, so about 0.43 lookups per line
@@ -122,32 +139,58 @@ bank's response queue full would explain them, but the testbench cannot see
 that. A stored line is two requests (RdUnique and WbDirty) and costs two
 lookups.
 
+### Synthesis
+
+`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` synthesized one
+cache bank of the ring build at full size against `syn/unit.sdc`, with one
+clock at 2222 ps and a 550 ps budget on every input. Timing is before
+placement, with ideal clocks.
+
+| Figure | Measured |
+|---|---|
+| Standard cells | 162,389, of which 16,646 flops |
+| Macros | 112: 60 `fakeram7_2048x39`, 32 `fakeram_256x64`, 20 `fakeregfile_128x64` |
+| Area | 251,910 µm², of which the macros take 231,308 |
+| Arrays over 4,096 bits left in flops | none, the largest is 2,972 bits in the snoop unit |
+| Worst setup slack, slow corner | −1,859.8 ps, total negative slack −198,128 ps |
+| Worst setup slack, fast corner | +254.7 ps |
+| Worst hold slack | +0.8 ps at the slow corner, −31.2 ps at the fast corner |
+
+The worst setup slack of each unit in the bank, in ps: data array −1,859.8,
+error logging −353.7, tag pipeline +268.6, miss trackers +469.5, conflict
+queue +570.8, snoop +667.7, engine port +683.3, victim +744.2, input +806.9,
+flush walker +872.8, response queue +1,312.9.
+
 ## Known issues
 
 Not built or not measured:
-- While the cache is off its RAMs stay awake, because every bank's reset walker writes the tags in each cycle of reset. The architecture's Power section puts them in shutdown. Holding the walker until the cache domain leaves reset would allow it.
-- The `ENTRY_IDLE` and `RING_IDLE` fields of `GATE` are shown reaching the miss tracker, home tracker, engine entry and ring stop gates only by `regs_unit` and `lib_idle_gate`, with no top-level test. Each gated entry has a free-running idle counter of four flops, which the gating figure does not count, and the figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
-- The ring-message and miss-bandwidth workloads are written (`perf_ring_messages`, `perf_miss_bandwidth`, `perf_miss_bandwidth_dirty`, on the four-node full-size build `perf_complex`), but that build has not completed on this machine, so neither figure is measured.
-- `make synth` has not completed, so there is no cell count, area or slack. The writeback buffer keeps its 16 lines (8,192 bits) in flops, and the flow refuses an array over 4,096 bits that does not map to a macro. Moving the lines into `sp_ram_1r1w` adds a cycle to the buffer's send and take paths, so the Writeback buffer section of the specification, the buffer and the snoop handler's take path must change together. Runs of `make synth` with the flow's array limit raised to 8,192 bits, to measure everything else, did not reach timing. Yosys resource sharing ran out of memory at full size and is now skipped, and in the last run Yosys itself grew to 23.4 GB in technology mapping, after 45 minutes, and was killed. The flattened full-size ring build does not fit this 24 GB machine, so synthesis has to run hierarchically or unit by unit.
-- `make elab` counts 288,847 elaborated cells for the ring build at full size, 273,380 for the standalone build at full size, 111,016 for the ring build at layout size and 93,729 for the standalone build at layout size. All are above the roughly 60,000 cells that ASAP7 layout fits in 18 GB, so `make pnr` will have to run unit by unit.
+- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which Verilator flattens into one model. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
+- `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 21 minutes with Yosys at 417 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. Two bank paths fail 2222 ps and are not fixed. The data array's `request_write` is driven by one OR3 into 61 loads without a buffer (−1,859.8 ps), which placement buffering should mostly recover, but placement was not run. In the bank's error logging, 48 cells of logic run from the writeback buffer address compare through the tag pipeline's decide stage (−353.7 ps against the unit's 550 ps input budget). With two attempts at the node spent, the miss is listed here.
+- `make pnr` has to run below bank level. One bank is 162,389 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
+- The one-node figures of the results table were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
+- `make elab` counts 289,183 elaborated cells for the ring build at full size and 111,222 at layout size. The standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
+- Each gated entry has a free-running idle counter of four flops, which the gating figure does not count. The figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
-- `top_snp_random_seed2` passed before the power manager, the flush walker and the writeback buffer reservation were merged and fails since. A miss tracker that holds a SnpInv when its Upgrade is retried sends the Upgrade again while the held snoop is still collecting core answers, so the node answers the snoop after its new request has left, which the snoop rules forbid. The home retries the resend and no data is lost. The tracker's resend should wait for the held snoop's answer.
-- `top_snp_before_fill`: the snoop never overtakes its requester's Data within the test's loop, so the directed test still misses its case. `top_snp_random` reaches it.
-- `top_power_handshake` and `top_sa_power_handshake`: after a cache off, a directed store finds its line invalid in the core model, although the model sends again the request that the port dropped at cache off. Whether the core model or the design is at fault has not been found.
+- `top_snp_before_fill`: the stimulus now stops the middle node's response input with writebacks to its home while that node's memory writes are held. In its eight trials on the four-node build the requester's Data still arrived before the snoop, so the directed case is not reached. `top_snp_random` reaches it.
+- `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
+- `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
 
 Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
-- Row S4 cannot be reached from the ports in the ring build. In the standalone build two I/O reads of one line reach it, and no test does that yet.
+- Row S4 cannot be reached from the ports in the ring build. In the standalone build `top_sa_snp_shared_reads` reaches it 48 times.
 - Each bank handles snoops that must snoop cores one at a time.
+- A miss tracker that holds a SnpInv when its Upgrade is retried can send the Upgrade again while the held snoop is still collecting core answers, so the node answers the snoop after its new request has left, which the snoop rules forbid. The home retries the resend and no data is lost. `top_snp_random_seed2` showed it on an earlier tree and passes on this one because its traffic no longer meets the case. Making every request of a tracker wait until the answer of a snoop bound to it had left the bank was tried and taken out again, because the request can still reach the ring ahead of the answer: the response and request classes are not ordered with each other in the cache agent, router and ring stop, and under that change `top_snp_random` failed on seed 1 in the same way.
+- The writeback buffer sends at most one line every other cycle since its lines moved into a RAM with one read port, and a bank's snoop that meets an unsent writeback while another bank holds the buffer's take slot is looked up again. The round-robin take slot bounds that to seven lookups. The bank testbench exercises the lookup again but never a take hit, which only `top_snp_wb_buffer` covers.
 - The core ports report one illegal opcode a cycle, the always-on responder logs nothing, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The answer queue slot kept for a bank's snoop worker, half of the fix for held Data answers, has no test of its own. `bank_wb_full` covers the writeback buffer reservation. A miss with a dirty victim now sends its request one cycle later.
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
-- Quiesce and drain at cache off wait for every bank to read idle in the same cycle, which relies on gaps in remote snoop traffic, and nothing bounds that wait. Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset.
-- The top-level APB task gives up after 16 wait states, and a power register write during a sequence waits longer, so no top-level test writes a power register while a sequence runs. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
-- Writes of different I/O IDs racing on one line are not covered at the top level, and I/O agent row I5 is reached only in the port's own testbench. Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build, and the cause has not been looked into.
+- Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
+- Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is written but not yet in `make test`, because it has not been run. I/O agent row I5 is reached only in the port's own testbench.
+- Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size, with `perf_sa_io_bandwidth`, the port held its address channel in 60% of cycles with 19.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold. The ring build's breakdown was not measured.
+- The top-level testbench uses a task of the error tests before the snoop tests declare its log, so slang accepts it only with `--allow-use-before-declare`.
 - The protocol model does not finish at four cache nodes with two lines and I/O within five minutes. The runs that are checked, and what each leaves out, are listed in `doc/interface/protocol.rst`.
 - The class-ordering proof is bounded at 38 cycles, pass-through and progress within a bound are not proved, the tracker proof harness sends no snoops, and `make formal` is not part of CI. Its one complete run took 546 s on a loaded machine (see `doc/formal.rst`).
-- CI misses its aim of ten minutes. On a clean clone on 8 cores, with a synthesis run beside it, `.ci/run` took 125 s for lint and 369 s for elab, and 2,302 s for the tests, which started beside them. The four-node build alone took 1,742 s (1,152 s in Verilator, 551 s compiling) and the standalone build 1,005 s. The mutants ran beside the tests at a lower priority and the whole run took 3,336 s. In that run M011 and M012 were stopped by the mutant time limit of 1,800 s while their copies of the bank testbench were still compiling, so CI now gives each mutant 5,400 s, build included. The other 29 rows that are not waived were killed.
-- The top-level testbenches compile at `-O0`, so they simulate slowly, and verilating them takes over ten minutes because the test program is large.
+- CI misses its aim of ten minutes, after two attempts to shorten it. On a clean clone on 8 cores, with a full-size synthesis run and three four-node simulations beside it, `.ci/run` took 2,855 s: 311 s for lint and 846 s for elab, both beside the tests, 2,847 s for the tests, and the mutants, which ran beside them, were all done before the tests ended. The four-node testbench is the longest chain, about 40 minutes of verilation and compile before its first test. Before this release's changes the whole run took 3,528 s. Every mutant that is not waived was killed.
+- The top-level testbenches compile at `-O0`, so they simulate slowly. Verilator inlines every test task into one test-program function and refuses to keep a task separate when it touches module variables, so verilating the four-node testbench is the longest step of CI. Splitting the test program into separate modules or classes would shorten it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
