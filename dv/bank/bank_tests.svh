@@ -194,7 +194,7 @@ task automatic reset_bank_with_request(line_addr_t line);
   end
   home_rsp.valid    <= 1'b0;
   engine.done_valid <= 1'b0;
-  wb.done_valid     <= 1'b0;
+  sent_valid <= 1'b0;
   wb_valid = '0;
   wb_done  = '0;
   @(posedge clk);

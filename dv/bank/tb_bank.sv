@@ -109,6 +109,10 @@ module tb_bank;
   int                         wb_ready_pct;
   int                         wb_hold_min;
   int                         wb_hold_max;
+  int                         take_allow_pct;
+  bit                         wb_takes;
+  bit                         home_from_memory;
+  bit                         hold_core_snoops;
   line_addr_t                 pool             [          $];
   line_addr_t                 core_pool        [  NUM_CORES] [          $];
   bit                         expect_err       [ err_kind_e];
@@ -546,6 +550,7 @@ module tb_bank;
   } snoop_t;
 
   snoop_t snoops[$];
+  bit     engine_snooped[line_addr_t];
 
   task automatic engine_step();
     engine.done_valid <= 1'b0;
@@ -562,6 +567,9 @@ module tb_bank;
       victim      = snoop.tag[ENGINE_VICTIM_BIT];
       engine_requests++;
       last_activity = cycle;
+      if (snoop.tag[ENGINE_SNOOP_BIT]) begin
+        engine_snooped[snoop.addr] = 1'b1;
+      end
 
       if (victim && (snoop.op != CORE_SNP_INV)) begin
         fail("back-invalidation is not SnpInv");
@@ -585,7 +593,8 @@ module tb_bank;
     end
 
     foreach (snoops[i]) begin
-      if (snoops[i].due <= cycle) begin
+      if ((snoops[i].due <= cycle) &&
+          !(hold_core_snoops && snoops[i].tag[ENGINE_SNOOP_BIT])) begin
         snoop_t     snoop;
         core_mask_t shared;
         logic       dirty;
@@ -800,6 +809,9 @@ module tb_bank;
           hdr.state = chance(grant_m_pct) ? STATE_M : STATE_E;
         end
         data = golden_of(answer.addr);
+        if (home_from_memory) begin
+          data = memory[answer.addr];
+        end
       end
       node_state[answer.addr] = hdr.state;
       txn_active.delete(answer.txn);
@@ -817,12 +829,45 @@ module tb_bank;
   logic       [WB_ENTRIES-1:0] wb_valid;
   logic       [WB_ENTRIES-1:0] wb_done;
   line_addr_t                  wb_addr  [WB_ENTRIES];
+  line_data_t                  wb_data  [WB_ENTRIES];
+  poison_t                     wb_poison[WB_ENTRIES];
   longint                      wb_free  [WB_ENTRIES];
 
   // Entries left to this bank, entries held without sending, and reservations
   int                          wb_capacity;
   bit                          wb_stall;
   int                          wb_reserved;
+
+  // WB sent this cycle, registered
+  logic                        sent_valid;
+  line_addr_t                  sent_addr;
+
+  // Snoop takes
+  logic                        take_match;
+  bit                          take_allowed;
+  bit                          took;
+  int                          take_requests;
+  int                          take_hits;
+  int                          take_misses;
+  line_data_t                  taken_data  [line_addr_t];
+  bit                          pushed_lines[line_addr_t];
+  int                          wb_sends    [line_addr_t];
+
+  // Answer a take in its own cycle. The entry being sent this cycle is not
+  // takeable, because the send wins.
+  always_comb begin
+    take_match = 1'b0;
+    for (int e = 0; e < WB_ENTRIES; e++) begin
+      if (wb.entry_valid[e] && (wb.entry_addr[e] == wb.take_addr) &&
+          !(sent_valid && (sent_addr == wb.take_addr))) begin
+        take_match = 1'b1;
+      end
+    end
+  end
+
+  assign wb.take_hit   = wb_takes && wb.take_valid && take_match;
+  assign wb.done_valid = sent_valid || wb.take_hit;
+  assign wb.done_addr  = wb.take_hit ? wb.take_addr : sent_addr;
 
   task automatic wb_step();
     int room;
@@ -840,26 +885,63 @@ module tb_bank;
         fail($sformatf("writeback of %h carries stale data", line));
       end
       check_eviction(line, "writeback");
-      memory[line] = wb.push_data;
+      if (!wb_takes) begin
+        memory[line] = wb.push_data;
+      end
+      pushed_lines[line] = 1'b1;
       writebacks++;
       for (int e = 0; e < WB_ENTRIES; e++) begin
         if (!wb_valid[e]) begin
-          wb_valid[e] = 1'b1;
-          wb_addr[e]  = line;
-          wb_free[e]  = cycle + longint'(between(wb_hold_min, wb_hold_max));
+          wb_valid[e]  = 1'b1;
+          wb_addr[e]   = line;
+          wb_data[e]   = wb.push_data;
+          wb_poison[e] = wb.push_poison;
+          wb_free[e]   = cycle + longint'(between(wb_hold_min, wb_hold_max));
           break;
         end
       end
     end
 
-    // An entry stays visible in the cycle of its done, as in the buffer
-    wb.done_valid <= 1'b0;
+    // An entry stays visible in the cycle of its done, as in the buffer.
+    // With takes on, memory sees a WB only when it is sent.
+    sent_valid <= 1'b0;
     for (int e = 0; e < WB_ENTRIES; e++) begin
       if (wb_done[e]) begin
         wb_done[e]  = 1'b0;
         wb_valid[e] = 1'b0;
+        if (wb_takes) begin
+          memory[wb_addr[e]] = wb_data[e];
+        end
+        wb_sends[wb_addr[e]] = wb_sends.exists(wb_addr[e]) ? wb_sends[wb_addr[e]] + 1 : 1;
       end
     end
+
+    // Take a line for a snoop, one cycle after the allowance
+    if (wb.take_valid && !take_allowed) begin
+      fail($sformatf("take of %h without an allowance in the cycle before", wb.take_addr));
+    end
+    took = 1'b0;
+    if (wb.take_hit) begin
+      for (int e = 0; e < WB_ENTRIES; e++) begin
+        if (wb_valid[e] && (wb_addr[e] == wb.take_addr)) begin
+          wb_valid[e] = 1'b0;
+          wb.take_data   <= wb_data[e];
+          wb.take_poison <= wb_poison[e];
+          taken_data[wb_addr[e]] = wb_data[e];
+          take_hits++;
+          took = 1'b1;
+          last_activity = cycle;
+          $display("[%0d] snoop takes the unsent writeback of %h", cycle, wb_addr[e]);
+        end
+      end
+      if (!took) begin
+        fail($sformatf("take hit on %h with no entry in the model", wb.take_addr));
+      end
+    end else if (wb.take_valid) begin
+      take_misses++;
+    end
+    take_requests += wb.take_request ? 1 : 0;
+
     if (wb.release_valid) begin
       if (wb_reserved == 0) begin
         fail("writeback reservation released but none held");
@@ -874,20 +956,23 @@ module tb_bank;
       wb_reserved++;
     end
 
+    // Send no WB in a cycle that may carry a take, nor right after a take
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      if (wb_valid[e] && !wb_done[e] && !wb_stall && (wb_free[e] <= cycle)) begin
+      if (wb_valid[e] && !wb_done[e] && !wb_stall && (wb_free[e] <= cycle) &&
+          !(wb_takes && (wb.take_allow || took))) begin
         wb_done[e] = 1'b1;
-        wb.done_valid <= 1'b1;
-        wb.done_addr  <= wb_addr[e];
+        sent_valid <= 1'b1;
+        sent_addr  <= wb_addr[e];
         last_activity = cycle;
         break;
       end
     end
 
+    take_allowed = wb.take_allow;
     wb.push_ready <= chance(wb_ready_pct) && ($countones(wb_valid) < wb_capacity);
     room = wb_capacity - $countones(wb_valid) - wb_reserved;
     wb.reserve_allow <= (room > 0) && chance(wb_ready_pct);
-    wb.take_allow    <= wb.take_request && chance(75);
+    wb.take_allow    <= wb.take_request && chance(take_allow_pct);
     for (int e = 0; e < WB_ENTRIES; e++) begin
       wb.entry_valid[e] <= wb_valid[e];
       wb.entry_addr[e]  <= wb_addr[e];
@@ -906,6 +991,8 @@ module tb_bank;
   msg_hdr_t      snoop_queue  [$];
   snoop_answer_t snoop_answers[$];
   int            snoops_out;
+  int            snoop_answers_taken;
+  int            snoop_answer_order[line_addr_t];
   bit            snoop_line_out[line_addr_t];
 
   // Offer queued snoops one at a time, and apply every answer to the models
@@ -949,6 +1036,8 @@ module tb_bank;
         node_state[line] = STATE_S;
       end
       snoop_answers.push_back('{hdr: hdr, data: snoop_rsp.data, when: cycle});
+      snoop_answer_order[line] = snoop_answers_taken;
+      snoop_answers_taken++;
     end
   endtask
 
@@ -1068,7 +1157,12 @@ module tb_bank;
     snoop_queue.delete();
     snoop_answers.delete();
     snoop_line_out.delete();
+    snoop_answer_order.delete();
     snoops_out = 0;
+    engine_snooped.delete();
+    taken_data.delete();
+    pushed_lines.delete();
+    wb_sends.delete();
     txn_active.delete();
     txn_retries.delete();
     txn_reserved.delete();
@@ -1094,10 +1188,10 @@ module tb_bank;
     wb_reserved          = 0;
     wb.entry_valid       = '0;
     wb.entry_addr        = '0;
-    wb.done_valid        = 1'b0;
-    wb.done_addr         = '0;
+    sent_valid           = 1'b0;
+    sent_addr            = '0;
+    take_allowed         = 1'b0;
     wb.take_allow        = 1'b0;
-    wb.take_hit          = 1'b0;
     wb.take_data         = '0;
     wb.take_poison       = '0;
     engine.request_ready = 1'b0;
@@ -1219,6 +1313,10 @@ module tb_bank;
     wb_hold_min      = 2;
     wb_hold_max      = 20;
     wb_capacity      = WB_ENTRIES;
+    take_allow_pct   = 75;
+    wb_takes         = 1'b0;
+    home_from_memory = 1'b0;
+    hold_core_snoops = 1'b0;
     home_wait        = 0;
     home_wait_max    = 0;
     home_hold_limit  = 0;
@@ -1284,6 +1382,7 @@ module tb_bank;
 
   `include "bank_tests.svh"
   `include "bank_flush_tests.svh"
+  `include "bank_snoop_path_tests.svh"
 
   // ---------------------------------------------------------------------
   // Test selection
@@ -1318,6 +1417,8 @@ module tb_bank;
       "bank_snoops":    test_snoops();
       "bank_wb_full":   test_wb_full();
       "bank_flush":     test_flush();
+      "bank_wb_take":   test_wb_take();
+      "bank_worker_slot": test_worker_slot();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
 

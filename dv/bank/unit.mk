@@ -30,11 +30,14 @@ bank_snoops_RUN := full +TEST=bank_snoops +SEED=1
 bank_wb_full_RUN := full +TEST=bank_wb_full +SEED=1
 bank_misses_layout_RUN := layout +TEST=bank_misses +SEED=2
 bank_flush_RUN := full +TEST=bank_flush +SEED=1
+bank_wb_take_RUN := full +TEST=bank_wb_take +SEED=1
+bank_worker_slot_RUN := full +TEST=bank_worker_slot +SEED=1
 
 BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout \
 	bank_snoops
 BANK_TESTS += bank_wb_full
 BANK_TESTS += bank_flush
+BANK_TESTS += bank_wb_take bank_worker_slot
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build
