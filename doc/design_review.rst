@@ -244,5 +244,6 @@ known issues.
        before its request leaves, and every line in the victim register holds
        a reservation. While a bank's worker is active, one answer queue slot is
        kept for its finish pass.
-     - ``bank_wb_full`` (every home answer taken within 200 cycles while no WB
+     - ``bank_worker_slot`` (the worker's answer enters a held answer queue),
+       ``bank_wb_full`` (every home answer taken within 200 cycles while no WB
        leaves), ``wb_buffer_basic`` (reservations)

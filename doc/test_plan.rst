@@ -629,6 +629,52 @@ reach a node while its tags are initialized: the filters are cleared by the
 same reset, a node enters a filter only through its own cache requests, which
 wait for ``core_active``, and the cache-off sequence is not built.
 
+Bank tests of two snoop paths
+-----------------------------
+
+Two snoop paths of a bank are hard to reach from the node's ports, so they
+also run in the bank testbench (``dv/bank``), one full-size bank with models
+of its neighbours. Its writeback buffer model answers takes as the writeback
+interface specifies: ``take_hit`` and ``done_valid`` in the cycle of
+``take_valid``, the line on ``take_data`` one cycle later, and no WB offered
+in a cycle that may carry a take or in the cycle after one. With takes on,
+the model's memory takes a WB's data only when the WB leaves, and the home
+model answers reads from that memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Rows and cases
+   * - ``bank_wb_take``
+     - A core stores to a line and writes it back into the array, and misses
+       in its set evict it into the writeback buffer, where its WB is held.
+       SnpShared or SnpInv of the line must take the entry one cycle after
+       an allowance and answer SnpRsp I with the taken line. A read of the
+       line sent before the snoop must wait for the entry, and a read sent
+       before or after must return the data that the snoop carried. Once the
+       buffer is released, the taken WB must never be sent. Eight trials
+       cover both snoop types with the read before and after, and all eight
+       must take. 300 snoops then run among random traffic on 48 lines with
+       WBs held 40 to 200 cycles, and more takes must occur.
+     - S3
+   * - ``bank_worker_slot``
+     - A core holds a line dirty and the array alone holds six other lines
+       dirty. With ``snoop_rsp.ready`` low and the engine's answer held, a
+       snoop of the core's line starts the worker, and SnpInv of the six
+       lines follows. When the engine's done arrives, the answer queue must
+       hold exactly three other answers, and the worker's answer must enter
+       the kept slot before the output is released. It must leave among the
+       first four answers after the release, with the core's dirty line.
+       Four trials alternate SnpInv and SnpShared.
+     - worker answer slot, design review R21
+
+Each test was also run on a copy of the RTL with its feature removed. A copy
+whose bank never raises ``take_valid`` fails ``bank_wb_take``, and a copy
+whose snoop lookups keep no slot for the worker fails ``bank_worker_slot``.
+
 Tests that need the I/O port
 ----------------------------
 

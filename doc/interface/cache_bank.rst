@@ -360,7 +360,9 @@ The bank test ``bank_wb_full`` warms two sets with dirty lines, then leaves
 the bank two writeback buffer entries and lets no WB leave for 6,000 cycles
 of traffic while every queue of the bank fills. It checks that the bank takes
 every home answer within 200 cycles, and that every request completes with the
-right data once the WBs drain.
+right data once the WBs drain. The bank test ``bank_worker_slot`` holds the
+snoop answer output and checks that the worker's answer still enters the
+answer queue when other answers have filled every slot but the kept one.
 
 Errors
 ------

@@ -289,6 +289,13 @@ Verification
        Retry before the resend, a second snoop of a held line and a message
        that is not a snoop (two protocol errors, both snoops answered after
        the fill), and 200 snoops among random core traffic on 40 lines
+   * - ``bank_wb_take``
+     - SnpShared and SnpInv that take an unsent WB (S3), with a read of the
+       line waiting for the entry, then snoops among random traffic with WBs
+       held in the buffer
+   * - ``bank_worker_slot``
+     - The worker's answer enters the slot kept for it while other answers
+       fill a held answer queue
    * - ``top_remote_dirty_read``
      - SnpShared and SnpInv of an owner whose core holds the line dirty
    * - ``top_upgrade_cross``
@@ -304,10 +311,10 @@ Verification
    * - ``top_reset``
      - A reset of the complex in mid-traffic with snoops in flight
 
-The bank testbench has no writeback buffer take, so a snoop that takes an
-unsent WB is exercised only by the top-level tests. The testbench does refuse
-a quarter of the take requests, so snoops that are looked up again for want of
-an allowance run in every bank test. The standalone test
+The bank testbench refuses a quarter of the take requests, so snoops that are
+looked up again for want of an allowance run in every bank test. Its model of
+the writeback buffer grants takes only in ``bank_wb_take``, so the other bank
+tests never see a take hit. The standalone test
 ``top_sa_snp_init`` reaches the responder during the tag walk through I/O
 reads, which snoop the cache in that build. In the ring build no sequence of
 port events sends a snoop to a node while its tags are initialized, because
