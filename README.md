@@ -183,7 +183,7 @@ Weaknesses found and not yet fixed:
 - A miss tracker that holds a SnpInv when its Upgrade is retried can send the Upgrade again while the held snoop is still collecting core answers, so the node answers the snoop after its new request has left, which the snoop rules forbid. The home retries the resend and no data is lost. `top_snp_random_seed2` showed it on an earlier tree and passes on this one because its traffic no longer meets the case. Making every request of a tracker wait until the answer of a snoop bound to it had left the bank was tried and taken out again, because the request can still reach the ring ahead of the answer: the response and request classes are not ordered with each other in the cache agent, router and ring stop, and under that change `top_snp_random` failed on seed 1 in the same way.
 - The writeback buffer sends at most one line every other cycle since its lines moved into a RAM with one read port, and a bank's snoop that meets an unsent writeback while another bank holds the buffer's take slot is looked up again. The round-robin take slot bounds that to seven lookups. A take hit is covered by `bank_wb_take` against the bank testbench's model of the buffer, and by `top_snp_wb_buffer` with the buffer itself.
 - The core ports report one illegal opcode a cycle, the always-on responder logs nothing, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
-- The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Its two halves are tested in the bank testbench only: `bank_wb_full` covers the writeback buffer reservation and `bank_worker_slot` the answer queue slot kept for the snoop worker.
+- The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench and none at the top level: `bank_wb_full` covers the writeback buffer reservation and `bank_worker_slot` the answer queue slot kept for the snoop worker.
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is written but not yet in `make test`, because it has not been run. I/O agent row I5 is reached only in the port's own testbench.
