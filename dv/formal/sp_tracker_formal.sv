@@ -342,6 +342,7 @@ module sp_tracker_formal
       .snoop_push_valid      (),
       .snoop_push_hdr        (),
       .snoop_push_data       (),
+      .snoop_push_index      (),
       .snoop_rsp_count       ('0),
       .take_request          (),
       .take_allow            (1'b0),

@@ -460,6 +460,7 @@ module sp_bank
   logic                                           snoop_push_valid;
   msg_hdr_t                                       snoop_push_hdr;
   line_data_t                                     snoop_push_data;
+  snoop_index_t                                   snoop_push_index;
   logic           [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count;
   logic                                           snoop_wake;
   logic                                           snoop_busy;
@@ -519,6 +520,7 @@ module sp_bank
       .push_valid     (snoop_push_valid),
       .push_hdr       (snoop_push_hdr),
       .push_data      (snoop_push_data),
+      .push_index     (snoop_push_index),
       .rsp_count      (snoop_rsp_count),
       .block          (snoop_block),
       .err            (snoop_err),
@@ -593,6 +595,7 @@ module sp_bank
       .snoop_push_valid      (snoop_push_valid),
       .snoop_push_hdr        (snoop_push_hdr),
       .snoop_push_data       (snoop_push_data),
+      .snoop_push_index      (snoop_push_index),
       .snoop_rsp_count       (snoop_rsp_count),
       .take_request          (take_request),
       .take_allow            (wb.take_allow),

@@ -104,11 +104,12 @@ package sp_bank_pkg;
 
   // Snoop response carried through the data stages
   typedef struct packed {
-    node_id_t home;
-    txn_t     home_txn;
-    state_e   state;
-    logic     has_data;
-    logic     take;
+    snoop_index_t index;
+    node_id_t     home;
+    txn_t         home_txn;
+    state_e       state;
+    logic         has_data;
+    logic         take;
   } snoop_rsp_t;
 
   // Data array read and response stages

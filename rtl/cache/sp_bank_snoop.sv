@@ -67,6 +67,7 @@ module sp_bank_snoop
     input  logic                                    push_valid,
     input  msg_hdr_t                                push_hdr,
     input  line_data_t                              push_data,
+    input  snoop_index_t                            push_index,
     output logic       [$clog2(SNOOP_RSP_DEPTH+1)-1:0] rsp_count,
 
     output tracker_mask_t block,
@@ -80,7 +81,8 @@ module sp_bank_snoop
     ENTRY_PIPE  = 3'd2,
     ENTRY_HELD  = 3'd3,
     ENTRY_SLEEP = 3'd4,
-    ENTRY_WORK  = 3'd5
+    ENTRY_WORK  = 3'd5,
+    ENTRY_SENT  = 3'd6
   } entry_state_e;
 
   typedef enum logic [2:0] {
@@ -92,8 +94,10 @@ module sp_bank_snoop
   } worker_state_e;
 
   typedef struct packed {
-    msg_hdr_t   hdr;
-    line_data_t data;
+    logic         bound;
+    snoop_index_t entry;
+    msg_hdr_t     hdr;
+    line_data_t   data;
   } message_t;
 
   entry_state_e   [SNOOP_ENTRIES-1:0] entry_state;
@@ -141,6 +145,14 @@ module sp_bank_snoop
     end
   end
 
+  // An answer of a snoop bound to a tracker keeps its entry until it leaves,
+  // so the tracker's resend never overtakes it
+  logic     rsp_pop;
+  message_t head;
+  logic     head_valid;
+
+  assign rsp_pop = head_valid && snoop_rsp.ready && !rst;
+
   // Entry states
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -155,23 +167,22 @@ module sp_bank_snoop
         end else if (issue_valid && (issue_index == snoop_index_t'(e))) begin
           entry_state[e] <= ENTRY_PIPE;
         end else if (decide_valid && (decide_index == snoop_index_t'(e))) begin
+          // Bind the snoop to a tracker that backs off
+          entry_bound[e]   <= decide_bound;
+          entry_tracker[e] <= decide_tracker;
           case (decide_outcome)
             SNOOP_ANSWER: begin
-              entry_state[e] <= ENTRY_FREE;
-              entry_bound[e] <= 1'b0;
+              entry_state[e] <= decide_bound ? ENTRY_SENT : ENTRY_FREE;
             end
             SNOOP_HOLD: begin
-              entry_state[e]   <= release_tracker[decide_tracker] ? ENTRY_READY : ENTRY_HELD;
-              entry_bound[e]   <= 1'b1;
-              entry_tracker[e] <= decide_tracker;
+              entry_state[e] <= release_tracker[decide_tracker] ? ENTRY_READY : ENTRY_HELD;
+              entry_bound[e] <= 1'b1;
             end
             SNOOP_SLEEP: begin
               entry_state[e] <= wake ? ENTRY_READY : ENTRY_SLEEP;
             end
             SNOOP_WORK: begin
-              entry_state[e]   <= ENTRY_WORK;
-              entry_bound[e]   <= decide_bound;
-              entry_tracker[e] <= decide_tracker;
+              entry_state[e] <= ENTRY_WORK;
             end
             default: begin
               entry_state[e] <= ENTRY_READY;
@@ -179,6 +190,8 @@ module sp_bank_snoop
           endcase
         end else if (decide_finish && (worker_entry == snoop_index_t'(e)) &&
                      (decide_outcome == SNOOP_ANSWER)) begin
+          entry_state[e] <= entry_bound[e] ? ENTRY_SENT : ENTRY_FREE;
+        end else if (rsp_pop && head.bound && (head.entry == snoop_index_t'(e))) begin
           entry_state[e] <= ENTRY_FREE;
           entry_bound[e] <= 1'b0;
         end else if ((entry_state[e] == ENTRY_HELD) && release_tracker[entry_tracker[e]]) begin
@@ -208,6 +221,12 @@ module sp_bank_snoop
       if (entry_bound[e]) begin
         block[entry_tracker[e]] = 1'b1;
       end
+    end
+
+    // A tracker whose backoff ends in the cycle that binds a snoop to it must
+    // stay, so the binding is seen before it is registered
+    if (decide_valid && decide_bound) begin
+      block[decide_tracker] = 1'b1;
     end
   end
 
@@ -289,14 +308,14 @@ module sp_bank_snoop
 
   // Answers wait here for the cache agent
   message_t push_message;
-  message_t head;
-  logic     head_valid;
 
   always_comb begin
-    push_message          = '0;
-    push_message.hdr      = push_hdr;
+    push_message              = '0;
+    push_message.bound        = entry_state[push_index] == ENTRY_SENT;
+    push_message.entry        = push_index;
+    push_message.hdr          = push_hdr;
     push_message.hdr.src_node = node_id;
-    push_message.data     = push_data;
+    push_message.data         = push_data;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */

@@ -254,12 +254,13 @@ module sp_miss_tracker_entry
         next.retry_count = (&tracker.retry_count) ? tracker.retry_count :
             tracker.retry_count + 1'b1;
       end else if (tracker.home == HOME_BACKOFF) begin
-        // A snoop answered from the backoff state must leave first, or the
-        // resend would hold it again
-        if ((tracker.backoff == '0) && !snoop_block) begin
-          next.home = HOME_SEND;
-        end else begin
+        // Resend only after the answer of every snoop bound to this tracker
+        // has left the bank, so the resend is typed from the state that the
+        // snoop left behind
+        if (tracker.backoff != '0) begin
           next.backoff = tracker.backoff - 1'b1;
+        end else if (!snoop_block) begin
+          next.home = HOME_SEND;
         end
       end
       if (home_grant) begin

@@ -68,6 +68,7 @@ module sp_tag_pipe
     output logic                             snoop_push_valid,
     output msg_hdr_t                         snoop_push_hdr,
     output line_data_t                       snoop_push_data,
+    output snoop_index_t                     snoop_push_index,
     input  logic [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count,
     output logic                             take_request,
     input  logic                             take_allow,
@@ -895,6 +896,7 @@ module sp_tag_pipe
       stage_d.to_snoop               = 1'b1;
       stage_d.read                   = snoop_read;
       stage_d.from_engine            = snoop_from_engine;
+      stage_d.snoop.index            = op_d.snoop_index;
       stage_d.snoop.home             = op_d.snoop_home;
       stage_d.snoop.home_txn         = op_d.snoop_home_txn;
       stage_d.snoop.state            = snoop_state;
@@ -952,6 +954,7 @@ module sp_tag_pipe
     snoop_push_hdr.state         = stage_e2.snoop.state;
     snoop_push_hdr.has_data      = stage_e2.snoop.has_data;
     snoop_push_data              = '0;
+    snoop_push_index             = stage_e2.snoop.index;
     if (stage_e2.snoop.take) begin
       snoop_push_hdr.has_data = take_hit_e2;
       if (take_hit_e2) begin
