@@ -55,10 +55,25 @@ module sp_bank_checker
     input line_addr_t     [                  1:0]      victim_hold_addr,
     input logic                                        wb_done_valid,
     input line_addr_t                                  wb_done_addr,
-    input logic                                        snoop_worker_active
+    input logic                                        snoop_worker_active,
+
+    // Snoops bound to trackers and their answers
+    input logic                                        snoop_rsp_valid,
+    input logic                                        snoop_rsp_ready,
+    input line_addr_t                                  snoop_rsp_addr,
+    input tracker_t       [TRACKERS_PER_BANK-1:0]      trackers,
+    input logic           [    SNOOP_ENTRIES-1:0][2:0] snoop_state,
+    input logic           [    SNOOP_ENTRIES-1:0]      snoop_bound,
+    input tracker_index_t [    SNOOP_ENTRIES-1:0]      snoop_tracker,
+    input line_addr_t     [    SNOOP_ENTRIES-1:0]      snoop_addr,
+    input logic                                        snoop_lookup,
+    input snoop_outcome_e                              snoop_outcome,
+    input tracker_index_t                              snoop_decide_tracker,
+    input line_addr_t                                  snoop_decide_addr
 );
 
   localparam logic [1:0] ENTRY_WAIT = 2'd0;
+  localparam logic [2:0] SNOOP_FREE = 3'd0;
 
   // Outputs hold until taken
   rsp_stable :
@@ -173,6 +188,57 @@ module sp_bank_checker
       );
   end
 
+  // A tracker owes an answer from the Retry that releases a snoop it holds, or
+  // from a snoop answered while it backs off, until a SnpRsp of its line leaves.
+  // Its resend must not leave the bank meanwhile.
+  for (genvar t = 0; t < TRACKERS_PER_BANK; t++) begin : gen_tracker
+    logic retried;
+    logic held;
+    logic met;
+    logic answered;
+    logic resent;
+    logic owed;
+
+    always_comb begin
+      retried = home_rsp_valid && home_rsp_ready && (home_rsp_hdr.msg_type == MSG_RETRY) &&
+          (tracker_index_t'(home_rsp_hdr.txn) == tracker_index_t'(t)) && trackers[t].busy &&
+          (trackers[t].home == HOME_SENT);
+      held = snoop_lookup && (snoop_outcome == SNOOP_HOLD) &&
+          (snoop_decide_tracker == tracker_index_t'(t)) && (snoop_decide_addr == trackers[t].addr);
+      for (int e = 0; e < SNOOP_ENTRIES; e++) begin
+        if ((snoop_state[e] != SNOOP_FREE) && snoop_bound[e] &&
+            (snoop_tracker[e] == tracker_index_t'(t)) && (snoop_addr[e] == trackers[t].addr)) begin
+          held = 1'b1;
+        end
+      end
+      met = snoop_lookup && ((snoop_outcome == SNOOP_ANSWER) || (snoop_outcome == SNOOP_WORK)) &&
+          trackers[t].busy && (trackers[t].home == HOME_BACKOFF) &&
+          (snoop_decide_addr == trackers[t].addr);
+      answered = snoop_rsp_valid && snoop_rsp_ready && (snoop_rsp_addr == trackers[t].addr);
+      resent = home_req_valid && home_req_ready &&
+          (tracker_index_t'(home_req_hdr.txn) == tracker_index_t'(t));
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        owed <= 1'b0;
+      end else if ((retried && held) || met) begin
+        owed <= 1'b1;
+      end else if (answered) begin
+        owed <= 1'b0;
+      end
+    end
+
+    resend_after_answer :
+    assert property (@(posedge clk) disable iff (rst) resent |-> !owed)
+    else
+      $error(
+          "tracker %0d resent %h before the answer of its snoop left the bank",
+          t,
+          trackers[t].addr
+      );
+  end
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -219,6 +285,18 @@ bind sp_bank sp_bank_checker u_sp_bank_checker (
     .victim_hold_addr  (victim_hold_addr),
     .wb_done_valid     (wb.done_valid),
     .wb_done_addr      (wb.done_addr),
-    .snoop_worker_active(worker_active)
+    .snoop_worker_active(worker_active),
+    .snoop_rsp_valid   (snoop_rsp.valid),
+    .snoop_rsp_ready   (snoop_rsp.ready),
+    .snoop_rsp_addr    (snoop_rsp.hdr.addr),
+    .trackers          (trackers),
+    .snoop_state       (u_snoop.entry_state),
+    .snoop_bound       (u_snoop.entry_bound),
+    .snoop_tracker     (u_snoop.entry_tracker),
+    .snoop_addr        (snoop_addr),
+    .snoop_lookup      (snoop_decide_valid),
+    .snoop_outcome     (snoop_outcome),
+    .snoop_decide_tracker(snoop_tracker),
+    .snoop_decide_addr (snoop_addr[snoop_decide_index])
 );
 `endif
