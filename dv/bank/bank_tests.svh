@@ -910,6 +910,150 @@ task automatic test_snoops();
 endtask
 
 // ---------------------------------------------------------------------
+// Resends after a Retry wait for the answers of snoops taken from the tracker
+
+typedef struct {
+  line_addr_t addr;
+  msg_type_e  msg_type;
+  longint     when;
+} request_seen_t;
+
+request_seen_t requests_seen[$];
+bit            log_requests;
+
+always @(posedge clk) begin
+  if (!rst && log_requests && home_req.valid && home_req.ready) begin
+    requests_seen.push_back('{addr: home_req.hdr.addr, msg_type: home_req.hdr.msg_type, when: cycle});
+  end
+end
+
+// Keep the bank's answer output stopped until the answer for a line has waited there.
+// The held snoops wait 300 cycles, longer than an 8-bit backoff count can delay a resend.
+task automatic hold_snoop_answer(line_addr_t line, int cycles);
+  longint start;
+  start = cycle;
+  while (!(snoop_rsp.valid && (snoop_rsp.hdr.addr == line))) begin
+    if (cycle - start > 2000) begin
+      fail($sformatf("no snoop answer for %h at the bank output", line));
+      break;
+    end
+    @(posedge clk);
+  end
+  repeat (cycles) @(posedge clk);
+  snoop_rsp_hold = 1'b0;
+endtask
+
+// The line's second request is the resend, and it must leave after the snoop answer
+task automatic check_resend(line_addr_t line, longint answer_when, msg_type_e first_type,
+                            msg_type_e resend_type);
+  request_seen_t seen[$];
+  foreach (requests_seen[i]) begin
+    if (requests_seen[i].addr == line) begin
+      seen.push_back(requests_seen[i]);
+    end
+  end
+  if (seen.size() != 2) begin
+    fail($sformatf("%0d requests for %h, expected the request and one resend", seen.size(), line));
+    return;
+  end
+  $display("  %s at %0d, snoop answer at %0d, resend %s at %0d", seen[0].msg_type.name(),
+           seen[0].when, answer_when, seen[1].msg_type.name(), seen[1].when);
+  if (seen[0].msg_type != first_type) begin
+    fail($sformatf("request for %h sent as %s", line, seen[0].msg_type.name()));
+  end
+  if (seen[1].msg_type != resend_type) begin
+    fail($sformatf("resend for %h sent as %s, expected %s", line, seen[1].msg_type.name(),
+                   resend_type.name()));
+  end
+  if (seen[1].when <= answer_when) begin
+    fail($sformatf("resend for %h left at %0d, before the snoop answer at %0d", line, seen[1].when,
+                   answer_when));
+  end
+endtask
+
+task automatic test_snoop_resend();
+  snoop_answer_t answer;
+  int            txn;
+  int            retries_before;
+  line_addr_t    line;
+
+  log_requests   = 1'b1;
+  retry_pct      = 100;
+  max_retries    = 1;
+  home_delay_min = 60;
+  home_delay_max = 60;
+  cfg.retry_backoff = 8'd2;
+
+  // Held snoop answered from the array after the Retry
+  $display("[%0d] held SnpShared answered on a Retry", cycle);
+  line = make_line(380, 'h230);
+  start_request(3, CORE_RD_SHARED, line, 1'b0, txn);
+  repeat (20) @(posedge clk);
+  snoop_rsp_hold = 1'b1;
+  send_snoop(line, 1'b0, 60);
+  hold_snoop_answer(line, 300);
+  wait_snoop_answer(line, 1000, answer);
+  finish_request(3, txn);
+  if (answer.hdr.state != STATE_I) begin
+    fail($sformatf("SnpShared of a line in flight answered %s", answer.hdr.state.name()));
+  end
+  check_resend(line, answer.when, MSG_RD_SHARED, MSG_RD_SHARED);
+  drain(5000);
+
+  // Bring a line into core 2 in S, with no request logged
+  line        = make_line(381, 'h230);
+  retry_pct   = 0;
+  grant_s_pct = 100;
+  single_request(2, CORE_RD_SHARED, line, 1'b0);
+  drain(5000);
+  requests_seen.delete();
+
+  // Held SnpInv that snoops core 2 slowly while its Upgrade backs off
+  $display("[%0d] held SnpInv with a core snoop, Upgrade retried", cycle);
+  retry_pct        = 100;
+  engine_delay_min = 40;
+  engine_delay_max = 40;
+  start_request(2, CORE_UPGRADE, line, 1'b0, txn);
+  repeat (20) @(posedge clk);
+  snoop_rsp_hold = 1'b1;
+  send_snoop(line, 1'b1, 61);
+  hold_snoop_answer(line, 300);
+  wait_snoop_answer(line, 1000, answer);
+  finish_request(2, txn);
+  if (answer.hdr.state != STATE_I) begin
+    fail($sformatf("SnpInv of a line in S answered %s", answer.hdr.state.name()));
+  end
+  check_resend(line, answer.when, MSG_UPGRADE, MSG_RD_UNIQUE);
+  drain(5000);
+
+  // Snoop that arrives while the request backs off
+  $display("[%0d] SnpShared meeting a request in Backoff", cycle);
+  engine_delay_min  = 1;
+  engine_delay_max  = 12;
+  home_delay_min    = 30;
+  home_delay_max    = 30;
+  cfg.retry_backoff = 8'd60;
+  line              = make_line(382, 'h230);
+  retries_before    = retries_sent;
+  start_request(4, CORE_RD_SHARED, line, 1'b0, txn);
+  while (retries_sent == retries_before) begin
+    @(posedge clk);
+  end
+  repeat (4) @(posedge clk);
+  snoop_rsp_hold = 1'b1;
+  send_snoop(line, 1'b0, 62);
+  hold_snoop_answer(line, 100);
+  wait_snoop_answer(line, 1000, answer);
+  finish_request(4, txn);
+  check_resend(line, answer.when, MSG_RD_SHARED, MSG_RD_SHARED);
+  drain(5000);
+
+  log_requests = 1'b0;
+  snoop_answers.delete();
+  report_counts();
+endtask
+
+// ---------------------------------------------------------------------
 // Writeback buffer full: no WB leaves, yet every home answer is taken
 
 task automatic test_wb_full();

@@ -105,6 +105,7 @@ module tb_bank;
   int                         grant_m_pct;
   int                         upgrade_data_pct;
   int                         engine_ready_pct;
+  int                         engine_delay_min;
   int                         engine_delay_max;
   int                         wb_ready_pct;
   int                         wb_hold_min;
@@ -558,7 +559,7 @@ module tb_bank;
       snoop.op    = engine.request_op;
       snoop.addr  = engine.request_addr;
       snoop.cores = engine.request_cores;
-      snoop.due   = cycle + longint'(between(1, engine_delay_max));
+      snoop.due   = cycle + longint'(between(engine_delay_min, engine_delay_max));
       victim      = snoop.tag[ENGINE_VICTIM_BIT];
       engine_requests++;
       last_activity = cycle;
@@ -907,9 +908,11 @@ module tb_bank;
   snoop_answer_t snoop_answers[$];
   int            snoops_out;
   bit            snoop_line_out[line_addr_t];
+  bit            snoop_rsp_hold;
 
   // Offer queued snoops one at a time, and apply every answer to the models
   task automatic snoop_step();
+    snoop_rsp.ready <= !snoop_rsp_hold;
     if (snoop_in.valid && snoop_in.ready) begin
       last_activity = cycle;
     end
@@ -1214,7 +1217,9 @@ module tb_bank;
     grant_m_pct      = 5;
     upgrade_data_pct = 10;
     engine_ready_pct = 80;
+    engine_delay_min = 1;
     engine_delay_max = 12;
+    snoop_rsp_hold   = 1'b0;
     wb_ready_pct     = 80;
     wb_hold_min      = 2;
     wb_hold_max      = 20;
@@ -1316,6 +1321,7 @@ module tb_bank;
       "bank_lru":       test_lru();
       "bank_gate":      test_gate();
       "bank_snoops":    test_snoops();
+      "bank_snoop_resend": test_snoop_resend();
       "bank_wb_full":   test_wb_full();
       "bank_flush":     test_flush();
       default:          fail($sformatf("unknown test %s", test_name));

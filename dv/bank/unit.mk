@@ -27,6 +27,7 @@ bank_ecc_RUN := full +TEST=bank_ecc +SEED=1
 bank_lru_RUN := full +TEST=bank_lru +SEED=1
 bank_gate_RUN := full +TEST=bank_gate +SEED=1
 bank_snoops_RUN := full +TEST=bank_snoops +SEED=1
+bank_snoop_resend_RUN := full +TEST=bank_snoop_resend +SEED=1
 bank_wb_full_RUN := full +TEST=bank_wb_full +SEED=1
 bank_misses_layout_RUN := layout +TEST=bank_misses +SEED=2
 bank_flush_RUN := full +TEST=bank_flush +SEED=1
@@ -35,6 +36,7 @@ BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate b
 	bank_snoops
 BANK_TESTS += bank_wb_full
 BANK_TESTS += bank_flush
+BANK_TESTS += bank_snoop_resend
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build
