@@ -235,9 +235,10 @@ request for a line held by a tracker waits in the conflict queue.
    * - Home request
      - none, send, sent, backoff, data, done
      - ``data`` holds Data at the ``home_rsp`` input until the fill is
-       written. Retry starts ``cfg.retry_backoff`` cycles of backoff, then
-       the request is resent with the count plus one, a reserved resend
-       ahead of the others
+       written. Retry starts ``cfg.retry_backoff`` cycles of backoff. The
+       request is resent with the count plus one, a reserved resend ahead
+       of the others, once the backoff has run out and no snoop is bound to
+       the tracker
    * - Core snoop
      - none, send, wait, done
      - SnpShared to an owner for a read, SnpInv to the other sharers for a
@@ -582,9 +583,11 @@ Snoops from homes
 
 Snoops from homes enter on ``snoop_in`` and are answered on ``snoop_rsp``, as
 the section on the remote snoop handler sets out. A tracker whose request is
-in flight holds a snoop for its line until it completes or is retried, and it
-stays in Backoff until a snoop answered from that state has left. A SnpInv
-that takes the copy of an Upgrade in Backoff turns the resend into RdUnique.
+in flight holds a snoop for its line until it completes or is retried. After
+a Retry the tracker stays in Backoff until the SnpRsp of every snoop bound to
+it has been taken on ``snoop_rsp``, as the remote snoop handler's section
+"Where a snoop meets other work on its line" sets out. A SnpInv that takes
+the copy of an Upgrade in Backoff turns the resend into RdUnique.
 
 Data for a miss whose dirty victim is still held by a core, or for an
 Upgrade whose sharers are still being snooped, stays at the ``home_rsp``

@@ -755,7 +755,7 @@ allocation, in parallel with the victim handling of the miss.
      - none
    * - T9
      - Backoff
-     - backoff expired (reserved first)
+     - backoff expired and no snoop bound to the tracker (reserved first)
      - resend with ``retry_count`` plus one, the current ``wb_count``,
        queued victims and ``reserved``. An Upgrade whose node copy is gone is
        resent as RdUnique

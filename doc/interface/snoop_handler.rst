@@ -110,6 +110,9 @@ message of any other type on ``snoop_in`` is taken without an entry, logged as
    * - work
      - The bank's worker is snooping the cores for it
      - The worker's finish pass answers it
+   * - sent
+     - Answered, and bound to a tracker (see below)
+     - Its SnpRsp is taken on ``snoop_rsp``
 
 Arbitration takes, in this order: the scrub of a corrected tag, tracker passes
 (fills and completions), the worker's finish pass, snoop lookups (round robin
@@ -174,9 +177,7 @@ the writeback buffer in that cycle and takes the first row that applies.
 A tracker in Backoff keeps its node copy, so a snoop for its line is answered
 from the array at once (T10). When a SnpInv takes the copy of an Upgrade in
 Backoff, the tracker is told in the same cycle. It then resends the request as
-RdUnique and fills the way with the data that the home sends. A tracker with a
-snoop bound to it does not leave Backoff until the snoop has been answered, so
-the resend can never hold its own answer.
+RdUnique and fills the way with the data that the home sends.
 
 Worker and finish pass
 ----------------------
@@ -213,7 +214,8 @@ Where a snoop meets other work on its line
      - Outcome
    * - Snoop and this node's request in flight
      - Held until the fill and the core's acknowledgment, then answered from
-       the new state, or answered when a Retry arrives
+       the new state, or answered when a Retry arrives. After a Retry the
+       resend waits for the answer (below)
    * - Snoop and a request backing off
      - Answered at once. The resend waits for the answer and asks for data
        if the copy was taken
@@ -235,6 +237,28 @@ Where a snoop meets other work on its line
    * - Snoop and directory error recovery
      - The snoop sleeps until the line is in the writeback buffer, then takes
        it (S3)
+
+A snoop is bound to the tracker of its line when the tracker holds it, and
+when its lookup finds the tracker in Backoff. A bound snoop is answered like
+any other, whether or not the worker has to snoop cores first, but its entry
+stays in the table until the SnpRsp is taken on ``snoop_rsp``. The tracker
+stays in Backoff, once its backoff count has run out, until that has happened
+for every snoop bound to it. At the bank's outputs this means that a resend
+after a Retry is taken on ``home_req`` in a later cycle than the SnpRsp of
+every snoop that the tracker held when the Retry arrived or that met it in
+Backoff. A first request does not wait, because a snoop that finds its
+tracker with the request still to send, or sent, is held (T7).
+
+The order holds at the bank only. The request class and the response class
+are not ordered with each other between the bank and the ring, so the resend
+can leave the node and reach the home before the SnpRsp. The home then
+retries the resend, because the snooping transaction keeps the line busy
+until the SnpRsp arrives. As seen on the ring, the SnpRsp of a held snoop
+leaves the node after the Data, GrantE, Retry or Comp that answered the
+request in flight when the snoop arrived, and before any Data or GrantE for a
+later resend of the line reaches the node. A resend that follows a SnpInv which
+took the node's copy is a RdUnique, even when the home receives it before the
+SnpRsp.
 
 Reset and cache off
 -------------------
@@ -260,6 +284,9 @@ a snoop.
 Bound checkers
 --------------
 
+``sp_bank_checker`` asserts that a tracker's resend never leaves on
+``home_req`` while a SnpRsp of its line is owed from a snoop that it held at
+the Retry or that met it in Backoff.
 ``sp_bank_snoop_checker`` asserts that a bank takes no snoop before
 ``init_done`` or during reset, takes only SnpShared and SnpInv, holds each
 answer until it is taken, answers only SnpRsp S or I, has at most one snoop
@@ -289,6 +316,13 @@ Verification
        Retry before the resend, a second snoop of a held line and a message
        that is not a snoop (two protocol errors, both snoops answered after
        the fill), and 200 snoops among random core traffic on 40 lines
+   * - ``bank_snoop_resend``
+     - One bank at full size with ``snoop_rsp`` stopped while each answer
+       waits at the output. A held SnpShared of a RdShared miss answered from
+       the array on a Retry, a held SnpInv of an Upgrade whose core snoop
+       takes 40 cycles (the resend must be RdUnique), and a SnpShared that
+       meets a RdShared in Backoff. The resend must be taken on ``home_req``
+       after the SnpRsp is taken on ``snoop_rsp``
    * - ``top_remote_dirty_read``
      - SnpShared and SnpInv of an owner whose core holds the line dirty
    * - ``top_upgrade_cross``

@@ -41,7 +41,7 @@ and the formal proofs are in `doc/formal.rst`.
 | Data array controller | built, unit test, top |
 | Writeback buffer and cache agent | built, unit tests, top |
 | Coherence engine (core snoops, back-invalidation) | built, unit tests, top |
-| Remote snoop handler and always-on snoop responder | built, bank test `bank_snoops`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
+| Remote snoop handler and always-on snoop responder | built, bank tests `bank_snoops` and `bank_snoop_resend`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
 | Home agent, snoop filter and memory port | built, home testbench, memory port tests, top |
 | I/O coherence port | built, unit tests `io_random` and `io_reset`, top-level I/O tests in both builds |
 | Registers (APB, settings, error counters and logs, interrupt) and C header | built, unit tests `regs_unit` and `regs_unit_layout`, top test `top_regs` |
@@ -180,7 +180,7 @@ Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
 - Row S4 cannot be reached from the ports in the ring build. In the standalone build `top_sa_snp_shared_reads` reaches it 48 times.
 - Each bank handles snoops that must snoop cores one at a time.
-- A miss tracker that holds a SnpInv when its Upgrade is retried can send the Upgrade again while the held snoop is still collecting core answers, so the node answers the snoop after its new request has left, which the snoop rules forbid. The home retries the resend and no data is lost. `top_snp_random_seed2` showed it on an earlier tree and passes on this one because its traffic no longer meets the case. Making every request of a tracker wait until the answer of a snoop bound to it had left the bank was tried and taken out again, because the request can still reach the ring ahead of the answer: the response and request classes are not ordered with each other in the cache agent, router and ring stop, and under that change `top_snp_random` failed on seed 1 in the same way.
+- A resend after a Retry leaves the bank only after the SnpRsp of every snoop bound to its tracker, which `bank_snoop_resend` checks at the bank's outputs. The request and response classes are not ordered with each other in the cache agent, router and ring stop, so the home can still receive the resend before the SnpRsp, and it retries the resend because the line is busy. The four-node snoop tests have not yet been run on this change.
 - The writeback buffer sends at most one line every other cycle since its lines moved into a RAM with one read port, and a bank's snoop that meets an unsent writeback while another bank holds the buffer's take slot is looked up again. The round-robin take slot bounds that to seven lookups. The bank testbench exercises the lookup again but never a take hit, which only `top_snp_wb_buffer` covers.
 - The core ports report one illegal opcode a cycle, the always-on responder logs nothing, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The answer queue slot kept for a bank's snoop worker, half of the fix for held Data answers, has no test of its own. `bank_wb_full` covers the writeback buffer reservation. A miss with a dirty victim now sends its request one cycle later.
