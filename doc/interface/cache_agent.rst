@@ -70,9 +70,10 @@ cycle ``t + 1`` and offered on ``req_out`` from cycle ``t + 2``. The select
 register takes a new request in the cycle it is stamped, and stamping waits
 while the output queue is full. Requests and the response stream below are
 not ordered with each other, so a request may leave on ``req_out`` before a
-SnpRsp that a bank sent earlier leaves on ``rsp_out``. The bank fills ``msg_type``, ``txn``,
-``addr``, ``retry_count``, ``reserved`` and the miss's own clean victim, if
-any. The agent fills the rest when it stamps the request:
+SnpRsp that a bank sent earlier leaves on ``rsp_out``. The bank fills
+``msg_type``, ``txn``, ``addr``, ``retry_count``, ``reserved`` and the miss's
+own clean victim, if any. The agent fills the rest when it stamps the
+request:
 
 .. list-table::
    :header-rows: 1

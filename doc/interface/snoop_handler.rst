@@ -249,15 +249,15 @@ every snoop that the tracker held when the Retry arrived or that met it in
 Backoff. A first request does not wait, because a snoop that finds its
 tracker with the request still to send, or sent, is held (T7).
 
-The order holds at the bank only. The request class and the response class
+This order holds at the bank's outputs only. The request class and the response class
 are not ordered with each other between the bank and the ring, so the resend
 can leave the node and reach the home before the SnpRsp. The home then
 retries the resend, because the snooping transaction keeps the line busy
 until the SnpRsp arrives. As seen on the ring, the SnpRsp of a held snoop
 leaves the node after the Data, GrantE, Retry or Comp that answered the
 request in flight when the snoop arrived, and before any Data or GrantE for a
-later resend of the line reaches the node. A resend that follows a SnpInv which
-took the node's copy is a RdUnique, even when the home receives it before the
+later resend of the line reaches the node. An Upgrade whose copy a SnpInv
+took is resent as RdUnique, even when the home receives the resend before the
 SnpRsp.
 
 Reset and cache off
@@ -287,6 +287,7 @@ Bound checkers
 ``sp_bank_checker`` asserts that a tracker's resend never leaves on
 ``home_req`` while a SnpRsp of its line is owed from a snoop that it held at
 the Retry or that met it in Backoff.
+
 ``sp_bank_snoop_checker`` asserts that a bank takes no snoop before
 ``init_done`` or during reset, takes only SnpShared and SnpInv, holds each
 answer until it is taken, answers only SnpRsp S or I, has at most one snoop
