@@ -168,7 +168,7 @@ Not built or not measured:
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 21 minutes with Yosys at 417 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. Two bank paths fail 2222 ps and are not fixed. The data array's `request_write` is driven by one OR3 into 61 loads without a buffer (−1,859.8 ps), which placement buffering should mostly recover, but placement was not run. In the bank's error logging, 48 cells of logic run from the writeback buffer address compare through the tag pipeline's decide stage (−353.7 ps against the unit's 550 ps input budget). With two attempts at the node spent, the miss is listed here.
 - `make pnr` has to run below bank level. One bank is 162,389 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
 - The one-node figures of the results table were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
-- `make elab` counts 289,183 elaborated cells for the ring build at full size and 111,222 at layout size. The standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
+- `make elab` counts 111,602 elaborated cells for the ring build at layout size. The ring build at full size counted 289,183 before snoop answers came to carry their table entry, and the standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
 - Each gated entry has a free-running idle counter of four flops, which the gating figure does not count. The figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
