@@ -41,7 +41,7 @@ and the formal proofs are in `doc/formal.rst`.
 | Data array controller | built, unit test, top |
 | Writeback buffer and cache agent | built, unit tests, top |
 | Coherence engine (core snoops, back-invalidation) | built, unit tests, top |
-| Remote snoop handler and always-on snoop responder | built, bank tests `bank_snoops`, `bank_wb_take` and `bank_worker_slot`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
+| Remote snoop handler and always-on snoop responder | built, bank tests `bank_snoops`, `bank_snoop_resend`, `bank_wb_take` and `bank_worker_slot`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
 | Home agent, snoop filter and memory port | built, home testbench, memory port tests, top |
 | I/O coherence port | built, unit tests `io_random` and `io_reset`, top-level I/O tests in both builds |
 | Registers (APB, settings, error counters and logs, interrupt) and C header | built, unit tests `regs_unit` and `regs_unit_layout`, top test `top_regs` |
@@ -168,7 +168,7 @@ Not built or not measured:
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 21 minutes with Yosys at 417 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. Two bank paths fail 2222 ps and are not fixed. The data array's `request_write` is driven by one OR3 into 61 loads without a buffer (−1,859.8 ps), which placement buffering should mostly recover, but placement was not run. In the bank's error logging, 48 cells of logic run from the writeback buffer address compare through the tag pipeline's decide stage (−353.7 ps against the unit's 550 ps input budget). With two attempts at the node spent, the miss is listed here.
 - `make pnr` has to run below bank level. One bank is 162,389 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
 - The one-node figures of the results table were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
-- `make elab` counts 289,183 elaborated cells for the ring build at full size and 111,222 at layout size. The standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
+- `make elab` counts 111,602 elaborated cells for the ring build at layout size. The ring build at full size counted 289,183 before snoop answers came to carry their table entry, and the standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
 - Each gated entry has a free-running idle counter of four flops, which the gating figure does not count. The figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
@@ -180,7 +180,7 @@ Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
 - Row S4 cannot be reached from the ports in the ring build. In the standalone build `top_sa_snp_shared_reads` reaches it 48 times.
 - Each bank handles snoops that must snoop cores one at a time.
-- A miss tracker that holds a SnpInv when its Upgrade is retried can send the Upgrade again while the held snoop is still collecting core answers, so the node answers the snoop after its new request has left, which the snoop rules forbid. The home retries the resend and no data is lost. `top_snp_random_seed2` showed it on an earlier tree and passes on this one because its traffic no longer meets the case. Making every request of a tracker wait until the answer of a snoop bound to it had left the bank was tried and taken out again, because the request can still reach the ring ahead of the answer: the response and request classes are not ordered with each other in the cache agent, router and ring stop, and under that change `top_snp_random` failed on seed 1 in the same way.
+- A resend after a Retry leaves the bank only after the SnpRsp of every snoop bound to its tracker, which `bank_snoop_resend` checks at the bank's outputs. The request and response classes are not ordered with each other in the cache agent, router and ring stop, so the home can still receive the resend before the SnpRsp, and it retries the resend because the line is busy. The four-node snoop tests have not yet been run on this change.
 - The writeback buffer sends at most one line every other cycle since its lines moved into a RAM with one read port, and a bank's snoop that meets an unsent writeback while another bank holds the buffer's take slot is looked up again. The round-robin take slot bounds that to seven lookups. A take hit is covered by `bank_wb_take` against the bank testbench's model of the buffer, and by `top_snp_wb_buffer` with the buffer itself.
 - The core ports report one illegal opcode a cycle, the always-on responder logs nothing, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench and none at the top level: `bank_wb_full` covers the writeback buffer reservation and `bank_worker_slot` the answer queue slot kept for the snoop worker.
