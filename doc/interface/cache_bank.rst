@@ -405,7 +405,7 @@ Errors
      - ``ERR_CORE_OPCODE``
 
 Tag errors of a lookup are reported at the corrected address, or at the raw
-address of an uncorrectable word. Every error of a cycle is reported one cycle
+address of an uncorrectable word. Every error of a cycle is reported two cycles
 later in one ``err`` report, with one count for each way whose tag or
 directory word failed and one for each class of data error in the line read.
 

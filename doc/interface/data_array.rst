@@ -69,12 +69,19 @@ Ports
 Timing
 ------
 
-A request in cycle ``t`` is taken at the end of that cycle. A read returns
-``read_valid`` with its data and flags in cycle ``t + 2``, from a register, so
-you can use the data directly. The macro is read in cycle ``t + 1`` and the
-SECDED decode follows in the same cycle. A read in the cycle after a write to
-the same row returns the new data. The flags and ``read_poison`` are zero
-whenever ``read_valid`` is low.
+A request in cycle ``t`` is registered at the end of that cycle, in flops of
+the addressed way group, and the group's macros perform it at the end of cycle
+``t + 1``. A read returns ``read_valid`` with its data and flags in cycle
+``t + 2``. ``read_valid`` comes from a register, but the data, the flags and
+``read_poison`` come straight from the macros through the SECDED decode, so
+you must register them before any further logic of length. A read in the
+cycle after a write to the same row returns the new data. ``read_data``, the
+flags and ``read_poison`` are zero whenever ``read_valid`` is low.
+
+Each way group registers its own copy of the enable, write enable and row
+address, so that no request net reaches all of the macros. Note that a bit
+flipped in a RAM model in cycle ``t + 1`` is overwritten by a write requested
+in cycle ``t``.
 
 Errors and poison
 -----------------
@@ -121,14 +128,16 @@ Sleep, shutdown and reset
 -------------------------
 
 ``group_sleep[g]`` blocks every access to way group ``g`` and keeps its
-contents, because the ASAP7 macros have no sleep pins of their own.
+contents, because the ASAP7 macros have no sleep pins of their own. It is
+registered together with the request, so it takes effect one cycle later.
 ``shutdown`` blocks every access and loses the contents, so you must treat
 every line as invalid after it. You must not send a request to a sleeping
 group or while ``shutdown`` is set. The bound checker asserts this, and the
 request is not performed.
 
-While ``rst`` is high every request is ignored, writes included, and a read
-whose data has not been returned by the first reset cycle is dropped. A
+While ``rst`` is high every request is ignored, writes included. A request
+made in the cycle before ``rst`` rises is dropped as well, and a read whose
+data has not been returned by the first reset cycle is dropped. A
 request in the first cycle after ``rst`` falls is served normally. The RAM
 contents survive ``rst`` but are never relied on.
 

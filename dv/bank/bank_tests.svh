@@ -407,9 +407,16 @@ task automatic find_way(line_addr_t line, output int way);
   end
 endtask
 
+// A report leaves the bank two cycles after the error, which can be after the fill that found it
+localparam int REPORT_WAIT_CYCLES = 4;
+
 task automatic expect_report(err_kind_e kind, line_addr_t line, int earlier);
   int seen;
   seen = err_seen.exists(kind) ? err_seen[kind] : 0;
+  for (int c = 0; c < REPORT_WAIT_CYCLES && seen <= earlier; c++) begin
+    @(negedge clk);
+    seen = err_seen.exists(kind) ? err_seen[kind] : 0;
+  end
   if (seen <= earlier) begin
     fail($sformatf("no %s report for %h", kind.name(), line));
   end

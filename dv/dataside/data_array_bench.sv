@@ -187,6 +187,11 @@ module data_array_bench
     repeat (steps) step(1'b0, 1'b0, 0, 0, '0, '0);
   endtask
 
+  // Let the last request reach the macros, which take it on the second edge
+  task automatic settle();
+    idle(2);
+  endtask
+
   task automatic write_line(int set, int way, line_data_t data, poison_t poison = '0);
     step(1'b1, 1'b1, set, way, data, poison);
   endtask
@@ -271,7 +276,7 @@ module data_array_bench
         set = $urandom_range(SETS - 1);
         way = $urandom_range(WAYS - 1);
         write_line(set, way, random_line());
-        idle();
+        settle();
         flip_stored(set, way, beat * BEAT_STORE_BITS + position);
         read_line(set, way, '0, 1'b1, 1'b0);
         forget(set, way);
@@ -291,7 +296,7 @@ module data_array_bench
     poison = '0;
     poison[beat] = 1'b1;
     write_line(set, way, random_line());
-    idle();
+    settle();
     flip_stored(set, way, stored_position(beat, word, first));
     flip_stored(set, way, stored_position(beat, word, second));
     read_line(set, way, poison, 1'b0, syndrome != '1);
@@ -335,7 +340,7 @@ module data_array_bench
       second_word = (first_word + 1 + $urandom_range(2 * WORDS_PER_BEAT - 2)) %
           (2 * WORDS_PER_BEAT);
       write_line(set, way, random_line());
-      idle();
+      settle();
       flip_stored(set, way, first_word * WORD_BITS + $urandom_range(WORD_BITS - 1));
       flip_stored(set, way, second_word * WORD_BITS + $urandom_range(WORD_BITS - 1));
       read_line(set, way, '0, 1'b1, 1'b0);
@@ -356,7 +361,7 @@ module data_array_bench
       read_line(set, way, '0, 1'b0, 1'b0);
       if (n % 2 == 1) begin
         int beat;
-        idle();
+        settle();
         beat = poison[0] ? 0 : 1;
         flip_stored(set, way, stored_position(
                     beat, $urandom_range(WORDS_PER_BEAT - 1), $urandom_range(WORD_BITS - 1)));

@@ -260,7 +260,7 @@ module sp_tracker_formal
   line_addr_t                              clean_report_addr;
   logic                                    rsp_push_valid;
   rsp_item_t                               rsp_push_item;
-  err_report_t                             decide_err;
+  err_report_t     [                  1:0] decide_err;
   err_report_t                             data_err;
   logic                                    pipe_busy;
   core_mask_t                              fills_clear;

@@ -20,6 +20,11 @@ gold-nomatch /u_data_array\.(macro_read_.*|read_row|decoded_.*|word_.*|gen_decod
 [collect *]
 join *
 
+# Keep read_valid in the same partition as the read outputs that it gates, so the proof sees
+# macro_read_valid behind it instead of a free input
+[partition sp_data_array_flat]
+merge /(port\.)?read_(valid|data|poison|corrected|uncorrected)/
+
 # Combinational partitions first, with a short time limit, then PDR for the read path
 [strategy sat]
 use sat

@@ -535,7 +535,7 @@ module sp_bank
   logic        [RSP_COUNT_BITS-1:0] rsp_count;
   logic                             clean_report_valid;
   line_addr_t                       clean_report_addr;
-  err_report_t                      decide_err;
+  err_report_t [               1:0] decide_err;
   err_report_t                      data_err;
   logic                             pipe_busy;
 
@@ -729,7 +729,7 @@ module sp_bank
   logic errors_busy;
 
   sp_bank_errors #(
-      .SOURCES(4)
+      .SOURCES(5)
   ) u_errors (
       .clk   (gated_clk),
       .rst   (rst),

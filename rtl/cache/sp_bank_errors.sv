@@ -13,13 +13,26 @@ module sp_bank_errors
     output logic                      busy
 );
 
-  // Merge every source's report of the cycle into one
+  // Register every source's report
+  // The reports come from the end of long decision paths, so the log is written a cycle later
+  // rather than merging them in the cycle they are raised.
+  err_report_t [SOURCES-1:0] held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held <= '0;
+    end else begin
+      held <= report;
+    end
+  end
+
+  // Merge the held reports of one cycle
   err_report_t merged;
 
   always_comb begin
     merged = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      merged = err_merge(merged, report[s]);
+      merged = err_merge(merged, held[s]);
     end
   end
 
@@ -31,6 +44,12 @@ module sp_bank_errors
     end
   end
 
-  assign busy = err.valid;
+  // Hold the bank clock open while a report is on its way
+  always_comb begin
+    busy = err.valid;
+    for (int s = 0; s < SOURCES; s++) begin
+      busy = busy || held[s].valid;
+    end
+  end
 
 endmodule

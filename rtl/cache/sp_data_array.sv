@@ -32,15 +32,51 @@ module sp_data_array
 
   typedef logic [WORD_CHECK_BITS-1:0] check_t;
 
-  // Request decode
-  logic [   GROUP_BITS-1:0] request_group;
-  logic [ROW_ADDR_BITS-1:0] request_row;
-  logic [     ROW_BITS-1:0] write_row;
-  logic                     read_request;
+  // Register the request per way group
+  // Each group's macros take their controls and address from flops of their own, so no net
+  // reaches every macro. The write lands one cycle later than the request, and the read data
+  // still leaves DATA_READ_LATENCY cycles after it because the decoded row is not registered.
+  logic       [   GROUP_BITS-1:0] request_group;
+  logic       [ROW_ADDR_BITS-1:0] request_row;
+  logic       [   WAY_GROUPS-1:0] group_enable;
+  logic       [   WAY_GROUPS-1:0] group_write;
+  logic       [   WAY_GROUPS-1:0] group_asleep;
+  logic       [ROW_ADDR_BITS-1:0] group_row     [WAY_GROUPS];
+  line_data_t                     write_data;
+  poison_t                        write_poison;
+  logic       [     ROW_BITS-1:0] write_row;
 
   assign request_group = port.request_way[WAY_BITS-1:GROUP_WAY_BITS];
   assign request_row   = {port.request_set[SET_BITS-1:0], port.request_way[GROUP_WAY_BITS-1:0]};
-  assign read_request  = port.request_valid && !port.request_write && !rst;
+
+  for (genvar group = 0; group < WAY_GROUPS; group++) begin : gen_request
+    logic selected;
+
+    assign selected = port.request_valid && (request_group == GROUP_BITS'(group));
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        group_enable[group] <= 1'b0;
+        group_write[group]  <= 1'b0;
+        group_asleep[group] <= 1'b0;
+        group_row[group]    <= '0;
+      end else begin
+        group_enable[group] <= selected;
+        group_write[group]  <= selected && port.request_write;
+        group_asleep[group] <= port.group_sleep[group];
+        if (selected) begin
+          group_row[group] <= request_row;
+        end
+      end
+    end
+  end
+
+  // Load the write data every cycle
+  // An enable here would put one select net on every data flop.
+  always_ff @(posedge clk) begin
+    write_data   <= port.request_data;
+    write_poison <= port.request_poison;
+  end
 
   // Encode the write row
   for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : gen_encode_beat
@@ -53,36 +89,38 @@ module sp_data_array
       sp_secded_enc #(
           .DATA_BITS(WORD_DATA_BITS)
       ) u_enc (
-          .data (port.request_data[DATA_LSB+:WORD_DATA_BITS]),
+          .data (write_data[DATA_LSB+:WORD_DATA_BITS]),
           .check(check)
       );
 
-      assign write_row[STORE_LSB+:WORD_DATA_BITS] = port.request_data[DATA_LSB+:WORD_DATA_BITS];
+      assign write_row[STORE_LSB+:WORD_DATA_BITS] = write_data[DATA_LSB+:WORD_DATA_BITS];
       assign write_row[STORE_LSB+WORD_DATA_BITS+:WORD_CHECK_BITS] =
-          port.request_poison[beat] ? (check ^ POISON_CHECK_FLIP) : check;
+          write_poison[beat] ? (check ^ POISON_CHECK_FLIP) : check;
     end
   end
 
   // Way group macros
-  logic [ROW_BITS-1:0] group_rdata[WAY_GROUPS];
+  logic [  ROW_BITS-1:0] group_rdata[WAY_GROUPS];
+  logic [WAY_GROUPS-1:0] group_read;
 
   for (genvar group = 0; group < WAY_GROUPS; group++) begin : gen_group
     logic enable;
 
-    // Enable only the addressed group
-    assign enable = port.request_valid && !rst && (request_group == GROUP_BITS'(group));
+    // Drop an access that meets a reset
+    assign enable = group_enable[group] && !rst;
+    assign group_read[group] = enable && !group_write[group];
 
     sp_ram_sp #(
         .DEPTH(ROWS),
         .WIDTH(ROW_BITS)
     ) u_ram (
         .clk     (clk),
-        .en      (enable),
-        .we      (port.request_write),
-        .addr    (request_row),
+        .en      (enable && !port.shutdown),
+        .we      (group_write[group]),
+        .addr    (group_row[group]),
         .wdata   (write_row),
         .rdata   (group_rdata[group]),
-        .sleep   (port.group_sleep[group]),
+        .sleep   (group_asleep[group]),
         .shutdown(port.shutdown)
     );
   end
@@ -90,15 +128,25 @@ module sp_data_array
   // Track the read through the macro cycle
   logic                  macro_read_valid;
   logic [GROUP_BITS-1:0] macro_read_group;
+  logic [GROUP_BITS-1:0] read_group;
+
+  always_comb begin
+    read_group = '0;
+    for (int g = 0; g < WAY_GROUPS; g++) begin
+      if (group_read[g]) begin
+        read_group = GROUP_BITS'(g);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       macro_read_valid <= 1'b0;
       macro_read_group <= '0;
     end else begin
-      macro_read_valid <= read_request;
-      if (read_request) begin
-        macro_read_group <= request_group;
+      macro_read_valid <= |group_read;
+      if (|group_read) begin
+        macro_read_group <= read_group;
       end
     end
   end
@@ -141,28 +189,14 @@ module sp_data_array
   end
 
   // Report new errors only, so a stored poison is not counted again
-  assign decoded_corrected   = |word_single;
-  assign decoded_uncorrected = |(word_double & ~word_marked);
+  assign decoded_corrected     = |word_single;
+  assign decoded_uncorrected   = |(word_double & ~word_marked);
 
   // Corrected read data
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      port.read_valid       <= 1'b0;
-      port.read_poison      <= '0;
-      port.read_corrected   <= 1'b0;
-      port.read_uncorrected <= 1'b0;
-    end else begin
-      port.read_valid       <= macro_read_valid;
-      port.read_poison      <= macro_read_valid ? decoded_poison : '0;
-      port.read_corrected   <= macro_read_valid && decoded_corrected;
-      port.read_uncorrected <= macro_read_valid && decoded_uncorrected;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (macro_read_valid) begin
-      port.read_data <= decoded_data;
-    end
-  end
+  assign port.read_valid       = macro_read_valid;
+  assign port.read_data        = macro_read_valid ? decoded_data : '0;
+  assign port.read_poison      = macro_read_valid ? decoded_poison : '0;
+  assign port.read_corrected   = macro_read_valid && decoded_corrected;
+  assign port.read_uncorrected = macro_read_valid && decoded_uncorrected;
 
 endmodule

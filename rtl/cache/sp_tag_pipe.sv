@@ -182,9 +182,9 @@ module sp_tag_pipe
     output way_t                  fail_way,
     output set_t                  fail_set,
 
-    output err_report_t decide_err,
-    output err_report_t data_err,
-    output logic        busy
+    output err_report_t [1:0] decide_err,
+    output err_report_t       data_err,
+    output logic              busy
 );
 
   localparam int SET_BITS = cfg_set_bits(SIZE);
@@ -1031,7 +1031,9 @@ module sp_tag_pipe
       dir_ce_err.more[ERR_DIR_CE] = ERR_MORE_BITS'($countones(look_d.dir_ce) - 1);
     end
 
-    decide_err = err_merge(err_merge(lookup_err, dir_ce_err), flush_err);
+    // Hand the lookup report over unmerged, because it settles late in the decide stage
+    decide_err[0] = lookup_err;
+    decide_err[1] = err_merge(dir_ce_err, flush_err);
 
     // A line can have corrected and uncorrected words at once
     data_ue_err = '0;
