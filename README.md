@@ -89,9 +89,9 @@ because their test program is large and two of their compiler processes take
 up to 3.5 GB each.
 
 The mutant table holds 33 one-line faults, each a deliberate test bug applied
-to a copy of the tree: the 30 first drawn across the units, less M027, M028
-and M029, whose lines are gone, and the rows drawn later for the I/O port,
-the registers, the flush walker and the power manager. Two (M006 and M008)
+to a copy of the tree: the 30 first drawn across the units, less M005, M027,
+M028 and M029, whose lines are gone, and the rows drawn later for the data
+array, the I/O port, the registers, the flush walker and the power manager. Two (M006 and M008)
 are waived as equivalent, each proved so by eqy (`make equiv`), and CI passes
 only when every other row is killed by its test.
 
@@ -148,25 +148,35 @@ placement, with ideal clocks.
 
 | Figure | Measured |
 |---|---|
-| Standard cells | 162,389, of which 16,646 flops |
+| Standard cells | 161,514, of which 16,810 flops |
 | Macros | 112: 60 `fakeram7_2048x39`, 32 `fakeram_256x64`, 20 `fakeregfile_128x64` |
-| Area | 251,910 µm², of which the macros take 231,308 |
-| Arrays over 4,096 bits left in flops | none, the largest is 2,972 bits in the snoop unit |
-| Worst setup slack, slow corner | −1,859.8 ps, total negative slack −198,128 ps |
-| Worst setup slack, fast corner | +254.7 ps |
-| Worst hold slack | +0.8 ps at the slow corner, −31.2 ps at the fast corner |
+| Area | 251,696 µm², of which the macros take 231,308 |
+| Arrays over 4,096 bits left in flops | none |
+| Worst setup slack, slow corner | +83.2 ps, no failing endpoint |
+| Worst setup slack, fast corner | +764.6 ps |
+| Worst hold slack | −2.7 ps at the slow corner, −42.3 ps at the fast corner |
 
-The worst setup slack of each unit in the bank, in ps: data array −1,859.8,
-error logging −353.7, tag pipeline +268.6, miss trackers +469.5, conflict
-queue +570.8, snoop +667.7, engine port +683.3, victim +744.2, input +806.9,
-flush walker +872.8, response queue +1,312.9.
+The worst setup slack of each unit in the bank, in ps: tag pipeline +83.2,
+miss trackers +333.8, conflict queue +337.4, snoop +399.3, error logging
++453.8, data array +464.5, input +573.2, engine port +683.4, victim +744.2,
+flush walker +872.8, response queue +919.0, clock gate +1,160.6, reset walker
++1,856.0. The worst path into an output port has +126.2 ps. The worst paths
+of most units start at the writeback buffer's addresses (`wb.entry_addr`),
+whose compare in the tag pipeline's decide stage feeds most of the bank's
+decisions. Hold is repaired after clock tree synthesis, which was not run.
+
+The data array registers its request in flops of each way group, so that no
+request net reaches all 60 data macros, and it returns the decoded row
+without a register, so a read still takes two cycles. The bank registers
+every error report before it merges them, so an error reaches the registers
+two cycles after it is found.
 
 ## Known issues
 
 Not built or not measured:
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which Verilator flattens into one model. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
-- `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 21 minutes with Yosys at 417 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. Two bank paths fail 2222 ps and are not fixed. The data array's `request_write` is driven by one OR3 into 61 loads without a buffer (−1,859.8 ps), which placement buffering should mostly recover, but placement was not run. In the bank's error logging, 48 cells of logic run from the writeback buffer address compare through the tag pipeline's decide stage (−353.7 ps against the unit's 550 ps input budget). With two attempts at the node spent, the miss is listed here.
-- `make pnr` has to run below bank level. One bank is 162,389 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
+- `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 17 minutes with Yosys at 420 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. The one bank that was timed, with `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`, meets 2222 ps before placement with +83.2 ps, and that margin is thin. The path runs from the writeback buffer addresses through the tag pipeline's decide stage into a directory macro, and placement will add wire to it. The data array returns its decoded read data without a register, so a read's data arrives at the response queue 1,233 ps into the cycle. When the queue is bypassed it reaches the bank's response output after 1,220 ps, which leaves +401.8 ps against the unit's 550 ps output budget. The crossbar and core port behind that output were not timed with it.
+- `make pnr` has to run below bank level. One bank is 161,514 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
 - The one-node figures of the results table were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
 - `make elab` counts 289,183 elaborated cells for the ring build at full size and 111,222 at layout size. The standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
 - Each gated entry has a free-running idle counter of four flops, which the gating figure does not count. The figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
