@@ -133,6 +133,7 @@
 #define SP_NODE_SOURCE_HOME 9
 #define SP_NODE_SOURCE_MEMORY 10
 #define SP_NODE_SOURCE_IO 11
+#define SP_NODE_SOURCE_SNOOP 12
 
 /* Error counts, one register per category */
 #define SP_NODE_ERR_COUNT_TAG_OFFSET 0x060u

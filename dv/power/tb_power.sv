@@ -87,6 +87,7 @@ module tb_power
       .home_err   ('0),
       .mem_err    ('0),
       .io_err     ('0),
+      .snoop_err  ('0),
       .way_write  (way_enable_write),
       .ctrl_write (power_ctrl_write),
       .write_grant(write_grant),

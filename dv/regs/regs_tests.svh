@@ -259,10 +259,11 @@ task automatic test_same_cycle_sources();
   reports[9] = make_report(ERR_FILTER_UE, random_line());
   reports[10] = make_report(ERR_MEM_WRITE, random_line());
   reports[11] = make_report(ERR_PROTOCOL, random_line());
+  reports[SP_NODE_SOURCE_SNOOP] = make_report(ERR_PROTOCOL, random_line());
   pulse_reports(reports);
   expect_reg(SP_NODE_ERR_COUNT_TAG_OFFSET, 32'h1_0000, "tag count");
   expect_reg(SP_NODE_ERR_COUNT_DIR_OFFSET, 32'h1_0000, "directory count");
-  expect_reg(SP_NODE_ERR_COUNT_PROTOCOL_OFFSET, 32'h1_0000, "protocol count");
+  expect_reg(SP_NODE_ERR_COUNT_PROTOCOL_OFFSET, 32'h2_0000, "protocol count");
   expect_reg(SP_NODE_ERR_COUNT_FILTER_OFFSET, 32'h1_0000, "filter count");
   expect_reg(SP_NODE_ERR_COUNT_MEM_OFFSET, 32'h1_0000, "memory count");
   expect_reg(SP_NODE_ERR_COUNT_IO_OFFSET, 32'h1_0001, "I/O count");
@@ -271,6 +272,37 @@ task automatic test_same_cycle_sources();
   expect_reg(SP_NODE_UE_ADDR_LO_OFFSET, {first_line[25:0], 6'b0}, "UE_ADDR_LO");
   expect_reg(SP_NODE_UE_ADDR_HI_OFFSET, 32'(first_line[39:26]), "UE_ADDR_HI");
   expect_reg(SP_NODE_CE_LOG_OFFSET, 32'h3 | (32'(ERR_DATA_CE) << 4), "CE_LOG after every source");
+endtask
+
+// The snoop responder's protocol errors, alone and with another unit's
+task automatic test_snoop_source();
+  err_report_t reports[SOURCES];
+  line_addr_t  line;
+  $display("[%0d] protocol errors from the snoop responder", cycle);
+  clear_errors();
+
+  // Alone, it fills the log with its own source
+  reports = '{default: '0};
+  line = random_line();
+  reports[SP_NODE_SOURCE_SNOOP] = make_report(ERR_PROTOCOL, line);
+  pulse_reports(reports);
+  expect_reg(SP_NODE_ERR_COUNT_PROTOCOL_OFFSET, 32'h1_0000, "protocol count of one responder report");
+  expect_reg(SP_NODE_UE_LOG_OFFSET,
+             32'h1 | (32'(ERR_PROTOCOL) << 4) | (32'(SP_NODE_SOURCE_SNOOP) << 8),
+             "UE_LOG of a responder report");
+  expect_reg(SP_NODE_UE_ADDR_LO_OFFSET, {line[25:0], 6'b0}, "UE_ADDR_LO of the responder report");
+  expect_reg(SP_NODE_UE_ADDR_HI_OFFSET, 32'(line[39:26]), "UE_ADDR_HI of the responder report");
+  expect_reg(SP_NODE_IRQ_STATUS_OFFSET, 32'h1 << SP_NODE_CATEGORY_PROTOCOL,
+             "IRQ_STATUS after a responder report");
+
+  // With a bank's protocol error in the same cycle, both are counted and the bank is logged
+  write_reg(SP_NODE_UE_LOG_OFFSET, 32'h3);
+  line = random_line();
+  reports[0] = make_report(ERR_PROTOCOL, line);
+  pulse_reports(reports);
+  expect_reg(SP_NODE_ERR_COUNT_PROTOCOL_OFFSET, 32'h3_0000, "protocol count with a bank report");
+  expect_reg(SP_NODE_UE_LOG_OFFSET, 32'h3 | (32'(ERR_PROTOCOL) << 4), "UE_LOG with a bank report");
+  expect_reg(SP_NODE_UE_ADDR_LO_OFFSET, {line[25:0], 6'b0}, "UE_ADDR_LO of the bank report");
 endtask
 
 // Overflow of a held log, and of a log filled by two reports at once
@@ -437,7 +469,8 @@ endtask
 // Counts stop at 0xFFFF
 task automatic test_saturation();
   err_report_t reports[SOURCES];
-  int per_cycle = 0;
+  int corrected_per_cycle = 0;
+  int uncorrected_per_cycle = 0;
   int cycles;
   $display("[%0d] counts at their limit", cycle);
   clear_errors();
@@ -445,10 +478,14 @@ task automatic test_saturation();
   for (int s = 0; s < SOURCES; s++) begin
     if (source_exists(s) && s != SP_NODE_SOURCE_IO) begin
       reports[s] = make_report((s % 2 == 0) ? ERR_FILTER_CE : ERR_FILTER_UE, random_line());
-      per_cycle++;
+      if (s % 2 == 0) corrected_per_cycle++;
+      else uncorrected_per_cycle++;
     end
   end
-  cycles = (COUNT_LIMIT / (per_cycle / 2)) + 2;
+
+  // Run until the slower of the two counts has passed its limit
+  cycles = COUNT_LIMIT / ((corrected_per_cycle < uncorrected_per_cycle) ?
+      corrected_per_cycle : uncorrected_per_cycle) + 2;
   @(negedge clk);
   for (int s = 0; s < SOURCES; s++) report[s] = reports[s];
   tick(cycles);
@@ -637,6 +674,7 @@ initial begin
       test_unmapped();
       test_each_kind();
       test_same_cycle_sources();
+      test_snoop_source();
       test_overflow();
       test_one_source_several();
       test_write_meets_report();

@@ -10,7 +10,7 @@ module tb_regs
 
   localparam size_e SIZE = LAYOUT ? SIZE_LAYOUT : SIZE_FULL;
   localparam int BANKS = cfg_banks(SIZE);
-  localparam int SOURCES = 12;
+  localparam int SOURCES = SP_NODE_SOURCE_SNOOP + 1;
   localparam int CATEGORIES = 7;
   localparam int CYCLE_LIMIT = 400000;
   localparam node_id_t NODE_ID = 2'd2;
@@ -109,10 +109,11 @@ module tb_regs
       .apb_pslverr(pslverr),
       .init_done  (init_done),
       .bank_err   (bank_err),
-      .core_err   (report[8]),
-      .home_err   (report[9]),
-      .mem_err    (report[10]),
-      .io_err     (report[11]),
+      .core_err   (report[SP_NODE_SOURCE_CORE_PORTS]),
+      .home_err   (report[SP_NODE_SOURCE_HOME]),
+      .mem_err    (report[SP_NODE_SOURCE_MEMORY]),
+      .io_err     (report[SP_NODE_SOURCE_IO]),
+      .snoop_err  (report[SP_NODE_SOURCE_SNOOP]),
       .way_write  (way_enable_write),
       .ctrl_write (power_ctrl_write),
       .write_grant(power_write_grant),

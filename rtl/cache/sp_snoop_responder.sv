@@ -15,24 +15,40 @@ module sp_snoop_responder
     sp_msg_if.sink   snoop_in,
     sp_msg_if.source handler_snoop,
     sp_msg_if.sink   handler_rsp,
-    sp_msg_if.source snoop_rsp
+    sp_msg_if.source snoop_rsp,
+
+    output err_report_t err
 );
 
   logic     respond;
+  logic     taken;
+  logic     snoop_type;
   logic     answer_valid;
   msg_hdr_t answer_hdr;
   logic     answer_load;
   logic     answer_sent;
+  logic     own_selected;
+  logic     handler_held;
 
   assign respond = cache_reset || !cache_ready || cache_off;
 
   // Pass snoops to the handler while the cache can answer them
   assign handler_snoop.valid = !rst && !respond && snoop_in.valid;
-  assign handler_snoop.hdr   = snoop_in.hdr;
-  assign handler_snoop.data  = snoop_in.data;
+  assign handler_snoop.hdr = snoop_in.hdr;
+  assign handler_snoop.data = snoop_in.data;
 
-  assign answer_load = !rst && respond && snoop_in.valid && !answer_valid;
   assign snoop_in.ready = !rst && (respond ? !answer_valid : handler_snoop.ready);
+  assign taken = respond && snoop_in.valid && snoop_in.ready;
+  assign snoop_type = (snoop_in.hdr.msg_type == MSG_SNP_SHARED) ||
+      (snoop_in.hdr.msg_type == MSG_SNP_INV);
+  assign answer_load = taken && snoop_type;
+
+  // Drop any other message unanswered as a protocol error. While the handler
+  // has the port, the bank reports it instead.
+  always_comb begin
+    err = '0;
+    if (taken && !snoop_type) err = err_report(ERR_PROTOCOL, snoop_in.hdr.addr);
+  end
 
   // Answer I for a cache that holds nothing
   always_ff @(posedge clk) begin
@@ -57,11 +73,18 @@ module sp_snoop_responder
     end
   end
 
-  // Own answers go ahead of the handler's
-  assign answer_sent       = answer_valid && snoop_rsp.ready;
+  // Own answers go ahead of the handler's, except that a handler answer already
+  // offered and refused stays on the port until it is taken
+  always_ff @(posedge clk) begin
+    if (rst) handler_held <= 1'b0;
+    else handler_held <= !own_selected && handler_rsp.valid && !snoop_rsp.ready;
+  end
+
+  assign own_selected      = answer_valid && !(handler_held && handler_rsp.valid);
+  assign answer_sent       = own_selected && snoop_rsp.ready;
   assign snoop_rsp.valid   = !rst && (answer_valid || handler_rsp.valid);
-  assign snoop_rsp.hdr     = answer_valid ? answer_hdr : handler_rsp.hdr;
-  assign snoop_rsp.data    = answer_valid ? '0 : handler_rsp.data;
-  assign handler_rsp.ready = !rst && !answer_valid && snoop_rsp.ready;
+  assign snoop_rsp.hdr     = own_selected ? answer_hdr : handler_rsp.hdr;
+  assign snoop_rsp.data    = own_selected ? '0 : handler_rsp.data;
+  assign handler_rsp.ready = !rst && !own_selected && snoop_rsp.ready;
 
 endmodule

@@ -29,6 +29,7 @@ module sp_regs
     input err_report_t                       home_err,
     input err_report_t                       mem_err,
     input err_report_t                       io_err,
+    input err_report_t                       snoop_err,
 
     output logic        way_write,
     output logic        ctrl_write,
@@ -73,6 +74,7 @@ module sp_regs
     report[SOURCE_HOME]       = home_err;
     report[SOURCE_MEMORY]     = mem_err;
     report[SOURCE_IO]         = io_err;
+    report[SOURCE_SNOOP]      = snoop_err;
   end
 
   for (genvar c = 0; c < CATEGORIES; c++) begin : g_count_clear

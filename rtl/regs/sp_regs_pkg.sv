@@ -73,12 +73,13 @@ package sp_regs_pkg;
   localparam int IRQ_BITS = CATEGORIES + 1;
 
   // Report sources: banks first, then the other units
-  localparam int SOURCES = MAX_BANKS + 4;
+  localparam int SOURCES = MAX_BANKS + 5;
   localparam int SOURCE_BITS = 4;
   localparam int SOURCE_CORE_PORTS = MAX_BANKS;
   localparam int SOURCE_HOME = MAX_BANKS + 1;
   localparam int SOURCE_MEMORY = MAX_BANKS + 2;
   localparam int SOURCE_IO = MAX_BANKS + 3;
+  localparam int SOURCE_SNOOP = MAX_BANKS + 4;
 
   typedef logic [SOURCE_BITS-1:0] source_t;
 

@@ -400,7 +400,8 @@ module sp_node
   sp_msg_if handler_snoop ();
   sp_msg_if handler_rsp ();
 
-  logic handler_idle;
+  logic        handler_idle;
+  err_report_t snoop_err;
 
   sp_snoop_responder u_snoop_responder (
       .clk          (clk),
@@ -412,7 +413,8 @@ module sp_node
       .snoop_in     (cache_snp_in),
       .handler_snoop(handler_snoop),
       .handler_rsp  (handler_rsp),
-      .snoop_rsp    (snoop_rsp)
+      .snoop_rsp    (snoop_rsp),
+      .err          (snoop_err)
   );
 
   sp_snoop_handler #(
@@ -706,6 +708,7 @@ module sp_node
       .home_err   (home_err),
       .mem_err    (mem_err),
       .io_err     (io_err),
+      .snoop_err  (snoop_err),
       .way_write  (way_enable_write),
       .ctrl_write (power_ctrl_write),
       .write_grant(power_write_grant),
