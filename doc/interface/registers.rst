@@ -354,7 +354,8 @@ Errors
 ------
 
 Every unit sends one ``err_report_t`` a cycle on its ``err`` output: each
-bank, the core ports, the home agent, the memory port and the I/O port. The
+bank, the core ports, the home agent, the memory port, the I/O port and the
+always-on snoop responder. The
 report stands for every error that the unit found in that cycle. ``kind`` and
 ``addr`` name one of them, and ``more[k]`` counts the others of kind ``k``
 (5 bits each). The named error is the unit's first uncorrected error of the
@@ -370,7 +371,7 @@ given by its kind and source.
      - Kind
      - Category
      - Class
-   * - bank, core ports, home agent or memory port
+   * - bank, core ports, home agent, memory port or snoop responder
      - ``ERR_TAG_CE``, ``ERR_TAG_UE``
      - tags
      - corrected, uncorrected
@@ -404,8 +405,11 @@ given by its kind and source.
      - uncorrected
 
 The source number in the logs is the bank number (0 to 7) for a bank, 8 for
-the core ports, 9 for the home agent, 10 for the memory port and 11 for the
-I/O port. Until the I/O port is built its report input is held idle.
+the core ports, 9 for the home agent, 10 for the memory port, 11 for the I/O
+port and 12 for the snoop responder (``SP_NODE_SOURCE_*`` in the C header).
+The snoop responder reports only ``ERR_PROTOCOL``, for a message other than
+a snoop that it takes while the cache cannot answer (Remote snoop handler,
+Reset and cache off).
 
 A report that a unit presents in cycle ``t`` is registered at the end of
 ``t`` and applied to the counters, logs and ``IRQ_STATUS`` at the end of
@@ -541,7 +545,8 @@ standalone build at layout size. A reference model written from this section
 checks every APB answer, ``irq``, ``cfg`` and the SoC answers in every cycle.
 The tests read the register offsets from the C header and check every
 register's reset value and access type, PSLVERR on unmapped addresses, the
-first access after reset, reports from several sources in one cycle, each
+first access after reset, reports from several sources in one cycle (the
+snoop responder's protocol report among them), each
 log's overflow, the same-cycle cases above, the counter limit, the interrupt
 raised and cleared, a reset in mid-traffic and random traffic on every offset.
 In these tests a stand-in for the power manager applies every power register

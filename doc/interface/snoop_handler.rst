@@ -31,7 +31,8 @@ its message until it is taken.
      - Contents
    * - ``sp_snoop_responder.snoop_in``
      - in
-     - SnpShared and SnpInv from the router's ``cache_snp_in``
+     - Snoop-class messages (SnpShared and SnpInv) from the router's
+       ``cache_snp_in``
    * - ``sp_snoop_responder.handler_snoop``
      - out
      - The same snoops, while the cache domain can answer them
@@ -45,6 +46,9 @@ its message until it is taken.
      - in
      - The cache domain's reset, the banks' ``init_done``, and the power
        manager's cache-off handover
+   * - ``sp_snoop_responder.err``
+     - out
+     - Protocol error report (``err_report_t``) to the register block
    * - ``sp_snoop_handler.snoop_in``
      - in
      - Snoops from the responder
@@ -243,9 +247,10 @@ While the cache domain's reset is high, and after it until every bank has set
 ``init_done``, the responder answers every snoop itself with SnpRsp I and no
 data, one snoop per two cycles. The answer is correct because the cache holds
 nothing in these states. From the cycle after ``init_done`` is set, snoops go
-to the handler. The responder's own answer, if any, leaves ahead of the
-handler's answers. The responder sits in the always-on domain and takes
-nothing while ``rst`` is high.
+to the handler. The responder's own answer leaves ahead of the handler's
+answers, except that a handler answer that ``snoop_rsp`` has already offered
+and not had taken stays on the port until it is taken. The responder sits in
+the always-on domain and takes nothing while ``rst`` is high.
 
 The same path serves cache off. The power manager raises ``cache_off`` once
 the flush has emptied the cache and the cores and no miss tracker is busy, and
@@ -257,6 +262,16 @@ A reset of the cache domain clears the handler, every snoop table and every
 answer queue, so the power manager must not reset it while any of them holds
 a snoop.
 
+While the responder answers, it also takes any message on ``snoop_in`` that is
+not SnpShared or SnpInv (any other ``msg_type`` code, defined or not). As for
+a snoop, it is taken only while no own answer waits, and it gets no answer. In the cycle it is
+taken, ``err`` carries ``ERR_PROTOCOL`` with the message's ``addr`` and a
+``more`` of zero, because the responder takes at most one message a cycle.
+The register block counts it in the protocol category under source 12. While
+the handler has the port, the same message goes to its bank, which logs it as
+described under Bank snoop table, so each such message is reported exactly
+once. ``err`` is zero in every other cycle.
+
 Bound checkers
 --------------
 
@@ -267,8 +282,11 @@ per line, and holds at most one snoop per tracker. The last three flag a home
 that breaks the protocol, which the bank also logs, so ``bank_snoops`` turns
 assertions off while it sends such messages.
 ``sp_snoop_responder_checker`` asserts that nothing is taken or sent during
-reset, that no snoop reaches the handler while the responder answers, and that
-the responder's answers are SnpRsp I without data.
+reset, that no snoop reaches the handler while the responder answers, that
+the responder's answers are SnpRsp I without data, that an answer offered on
+``snoop_rsp`` stays until it is taken, and that every other message taken
+while the responder answers is reported once with its line and gets no
+answer.
 
 Verification
 ------------
@@ -289,6 +307,17 @@ Verification
        Retry before the resend, a second snoop of a held line and a message
        that is not a snoop (two protocol errors, both snoops answered after
        the fill), and 200 snoops among random core traffic on 40 lines
+   * - ``snoop_responder_unit``
+     - The responder alone, with a handler model that answers after up to 12
+       cycles and random backpressure on every channel. Snoops and other
+       messages in cache reset, during the tag walk, with the cache on and
+       with the cache off, where every one of the 32 type codes is sent once.
+       Own answers are checked field by field and other messages against
+       their error reports. The answer port is held for 50 cycles while
+       messages wait, the cache goes off while handler answers are in
+       flight, 3,000 messages run with random changes of the three state
+       inputs, and ``rst`` is asserted in mid-traffic, followed by a snoop in
+       the first cycle after it
    * - ``top_remote_dirty_read``
      - SnpShared and SnpInv of an owner whose core holds the line dirty
    * - ``top_upgrade_cross``
@@ -313,3 +342,8 @@ reads, which snoop the cache in that build. In the ring build no sequence of
 port events sends a snoop to a node while its tags are initialized, because
 the filter is cleared by the same reset and a node enters it only through its
 own requests.
+
+A message other than a snoop reaches the responder only from a home that
+breaks the protocol, so only ``snoop_responder_unit`` sends one. No top-level
+test puts such a message on the ring while a node's cache is off or its tags
+are initialized.

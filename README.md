@@ -41,7 +41,7 @@ and the formal proofs are in `doc/formal.rst`.
 | Data array controller | built, unit test, top |
 | Writeback buffer and cache agent | built, unit tests, top |
 | Coherence engine (core snoops, back-invalidation) | built, unit tests, top |
-| Remote snoop handler and always-on snoop responder | built, bank test `bank_snoops`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
+| Remote snoop handler and always-on snoop responder | built, bank test `bank_snoops`, responder test `snoop_responder_unit`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
 | Home agent, snoop filter and memory port | built, home testbench, memory port tests, top |
 | I/O coherence port | built, unit tests `io_random` and `io_reset`, top-level I/O tests in both builds |
 | Registers (APB, settings, error counters and logs, interrupt) and C header | built, unit tests `regs_unit` and `regs_unit_layout`, top test `top_regs` |
@@ -182,7 +182,8 @@ Weaknesses found and not yet fixed:
 - Each bank handles snoops that must snoop cores one at a time.
 - A miss tracker that holds a SnpInv when its Upgrade is retried can send the Upgrade again while the held snoop is still collecting core answers, so the node answers the snoop after its new request has left, which the snoop rules forbid. The home retries the resend and no data is lost. `top_snp_random_seed2` showed it on an earlier tree and passes on this one because its traffic no longer meets the case. Making every request of a tracker wait until the answer of a snoop bound to it had left the bank was tried and taken out again, because the request can still reach the ring ahead of the answer: the response and request classes are not ordered with each other in the cache agent, router and ring stop, and under that change `top_snp_random` failed on seed 1 in the same way.
 - The writeback buffer sends at most one line every other cycle since its lines moved into a RAM with one read port, and a bank's snoop that meets an unsent writeback while another bank holds the buffer's take slot is looked up again. The round-robin take slot bounds that to seven lookups. The bank testbench exercises the lookup again but never a take hit, which only `top_snp_wb_buffer` covers.
-- The core ports report one illegal opcode a cycle, the always-on responder logs nothing, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
+- The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
+- The always-on snoop responder logs a message other than a snoop as a protocol error, but only `snoop_responder_unit` sends it one. No top-level test puts such a message on the ring while a node's cache is off.
 - The answer queue slot kept for a bank's snoop worker, half of the fix for held Data answers, has no test of its own. `bank_wb_full` covers the writeback buffer reservation. A miss with a dirty victim now sends its request one cycle later.
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
