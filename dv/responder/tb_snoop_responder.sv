@@ -482,8 +482,8 @@ module tb_snoop_responder;
     if (messages_dropped == 0 || snoops_answered == 0 || handler_answers == 0)
       tb_error("a kind of traffic never ran");
     $display(
-        "[%0d] %0d own answers, %0d dropped and reported, %0d handler answers, %0d others to the handler",
-        cycle, snoops_answered, messages_dropped, handler_answers, handler_others);
+        "[%0d] %0d own answers, %0d dropped and reported, %0d of %0d handler answers, %0d others to the handler",
+        cycle, snoops_answered, messages_dropped, handler_answers, handler_snoops, handler_others);
     if (errors == 0) $display("PASS %s", TEST_NAME);
     else $display("FAIL %s: %s", TEST_NAME, first_error);
     $finish;
