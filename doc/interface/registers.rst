@@ -355,14 +355,13 @@ Errors
 
 Every unit sends one ``err_report_t`` a cycle on its ``err`` output: each
 bank, the core ports, the home agent, the memory port, the I/O port and the
-always-on snoop responder. The
-report stands for every error that the unit found in that cycle. ``kind`` and
-``addr`` name one of them, and ``more[k]`` counts the others of kind ``k``
-(5 bits each). The named error is the unit's first uncorrected error of the
-cycle, or its first corrected error when it has no uncorrected one. ``more``
-is zero while ``valid`` is low. The register block takes every source's report
-in every cycle, and counts every error in it once, in a category and a class
-given by its kind and source.
+always-on snoop responder. The report stands for every error that the unit
+found in that cycle. ``kind`` and ``addr`` name one of them, and ``more[k]``
+counts the others of kind ``k`` (5 bits each). The named error is the unit's
+first uncorrected error of the cycle, or its first corrected error when it has
+no uncorrected one. ``more`` is zero while ``valid`` is low. The register
+block takes every source's report in every cycle, and counts every error in it
+once, in a category and a class given by its kind and source.
 
 .. list-table::
    :header-rows: 1
@@ -545,10 +544,10 @@ standalone build at layout size. A reference model written from this section
 checks every APB answer, ``irq``, ``cfg`` and the SoC answers in every cycle.
 The tests read the register offsets from the C header and check every
 register's reset value and access type, PSLVERR on unmapped addresses, the
-first access after reset, reports from several sources in one cycle (the
-snoop responder's protocol report among them), each
-log's overflow, the same-cycle cases above, the counter limit, the interrupt
-raised and cleared, a reset in mid-traffic and random traffic on every offset.
+first access after reset, reports from several sources in one cycle (the snoop
+responder's protocol report among them), each log's overflow, the same-cycle
+cases above, the counter limit, the interrupt raised and cleared, a reset in
+mid-traffic and random traffic on every offset.
 In these tests a stand-in for the power manager applies every power register
 write at once. The power registers with the real power manager, and the SoC
 handshake, are checked by ``make power_unit``. ``make top_regs`` reaches the block through
