@@ -997,3 +997,8 @@ Tests not written yet
    * - ``top_stream_stores`` as a separate target
      - reported today beside ``perf_stream``
      - R10
+   * - a snoop-class message other than a snoop, put on the link into a node
+       whose cache is off, in ``top_err_protocol``
+     - a cache-off step in the error test. The message must be consumed
+       unanswered and logged under source 12 with its line
+     - errors table
