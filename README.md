@@ -41,7 +41,7 @@ and the formal proofs are in `doc/formal.rst`.
 | Data array controller | built, unit test, top |
 | Writeback buffer and cache agent | built, unit tests, top |
 | Coherence engine (core snoops, back-invalidation) | built, unit tests, top |
-| Remote snoop handler and always-on snoop responder | built, bank tests `bank_snoops`, `bank_snoop_resend`, `bank_wb_take` and `bank_worker_slot`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
+| Remote snoop handler and always-on snoop responder | built, bank tests `bank_snoops`, `bank_snoop_resend`, `bank_wb_take` and `bank_worker_slot`, responder test `snoop_responder_unit`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
 | Home agent, snoop filter and memory port | built, home testbench, memory port tests, top |
 | I/O coherence port | built, unit tests `io_random` and `io_reset`, top-level I/O tests in both builds |
 | Registers (APB, settings, error counters and logs, interrupt) and C header | built, unit tests `regs_unit` and `regs_unit_layout`, top test `top_regs` |
@@ -192,7 +192,8 @@ Weaknesses found and not yet fixed:
 - Each bank handles snoops that must snoop cores one at a time.
 - A resend after a Retry leaves the bank only after the SnpRsp of every snoop bound to its tracker, which `bank_snoop_resend` checks at the bank's outputs. The request and response classes are not ordered with each other in the cache agent, router and ring stop, so the home can still receive the resend before the SnpRsp, and it retries the resend because the line is busy. The four-node snoop tests have not yet been run on this change.
 - The writeback buffer sends at most one line every other cycle since its lines moved into a RAM with one read port, and a bank's snoop that meets an unsent writeback while another bank holds the buffer's take slot is looked up again. The round-robin take slot bounds that to seven lookups. A take hit is covered by `bank_wb_take` against the bank testbench's model of the buffer, and by `top_snp_wb_buffer` with the buffer itself.
-- The core ports report one illegal opcode a cycle, the always-on responder logs nothing, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
+- The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
+- The always-on snoop responder logs a message other than a snoop as a protocol error, but only `snoop_responder_unit` sends it one. No top-level test puts such a message on the ring while a node's cache is off.
 - The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench and none at the top level: `bank_wb_full` covers the writeback buffer reservation and `bank_worker_slot` the answer queue slot kept for the snoop worker.
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
