@@ -220,7 +220,7 @@ task automatic test_worker_slot();
     wait_idle(500);
 
     // Hold the answer output and the core snoop of the worker
-    snoop_rsp.ready <= 1'b0;
+    snoop_rsp_hold = 1'b1;
     hold_core_snoops = 1'b1;
     answer_entries.delete();
     worker_done_cycle = 0;
@@ -281,7 +281,7 @@ task automatic test_worker_slot();
 
     // Release the output, and the worker's answer leaves with the queue
     released_at = snoop_answers_taken;
-    snoop_rsp.ready <= 1'b1;
+    snoop_rsp_hold = 1'b0;
     wait_snoop_answer(owned, 200, answer);
     position = snoop_answer_order[owned] - released_at;
     $display("[%0d] output released, answer %0d of the queue was the worker's", cycle,
