@@ -20,9 +20,12 @@ gold-nomatch /u_cache_agent\.(bank_selected|select_accept|u_request_arb\.accept)
 [collect *]
 join *
 
+# A combinational partition that SAT alone does not finish in minutes (the window's at_limit
+# compare) goes on to the next strategy, whose ABC front end merges the identical logic first
 [strategy sat]
 use sat
 depth 2
+timeout 10
 
 [strategy sby]
 use sby
