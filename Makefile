@@ -8,6 +8,7 @@ BUILD_DIR := build
 BUILDS := ring standalone
 SIZES := full layout
 COMBINATIONS := $(foreach b,$(BUILDS),$(foreach s,$(SIZES),$(b)-$(s)))
+LINT_TOOLS := verilator slang
 
 # Tests run side by side, each Verilator build on two jobs
 CORES := $(shell nproc)
@@ -50,7 +51,8 @@ EQUIV_MUTANTS := $(sort $(patsubst formal/equiv/%.eqy,%,$(wildcard formal/equiv/
 
 .PHONY: help lint elab test perf model mutants equiv synth pnr clean \
 	$(addprefix equiv-,$(EQUIV_MUTANTS)) \
-	$(addprefix lint-,$(COMBINATIONS) lib) $(addprefix elab-,$(COMBINATIONS) lib)
+	$(addprefix lint-,$(COMBINATIONS) lib) $(addprefix elab-,$(COMBINATIONS) lib) \
+	$(foreach t,$(LINT_TOOLS),$(addsuffix -$(t),$(addprefix lint-,$(COMBINATIONS))))
 
 help:
 	@echo "Targets:"
@@ -78,12 +80,19 @@ build_times = for log in $(BUILD_DIR)/test/*/build.log; do \
 # Lint and elaboration of each build and size, full sizes first because they take longest
 CHECK_ORDER := lib $(filter %-full,$(COMBINATIONS)) $(filter-out %-full,$(COMBINATIONS))
 
+# Verilator and slang lint each build and size as separate single-threaded jobs, one per core,
+# so the step lasts as long as the slowest of them
+LINT_JOBS := lint-lib $(foreach c,$(filter-out lib,$(CHECK_ORDER)),$(foreach t,$(LINT_TOOLS),lint-$(c)-$(t)))
+
 lint:
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix lint-,$(CHECK_ORDER)) || status=1; \
+	$(MAKE) --no-print-directory -k -j $(CORES) -O $(LINT_JOBS) || status=1; \
 	$(call step_time,lint); exit $$status
 
 $(addprefix lint-,$(COMBINATIONS)): lint-%:
+	@scripts/lint.sh $(subst -, ,$*)
+
+$(foreach t,$(LINT_TOOLS),$(addsuffix -$(t),$(addprefix lint-,$(COMBINATIONS)))): lint-%:
 	@scripts/lint.sh $(subst -, ,$*)
 
 lint-lib:
@@ -138,13 +147,13 @@ VERILATOR_OWNERS := $(foreach t,$(VERILATOR_TESTS),$(call verilator_owner,$(t)))
 $(foreach t,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(t),$(call verilator_owner,$(t)))))
 $(foreach b,$(sort $(VERILATOR_OWNERS)),$(eval $(call verilator_build,$(b))))
 
-# Every test runs, and the summary decides. The top-level, bank and home tests are started first
-# because their builds are the longest and most of the mutants wait for the bank and home builds.
-LONG_TESTS = $(TOP_RING_TESTS) $(TOP_SA_TESTS) $(BANK_TESTS) $(HOME_TESTS)
-TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TEST_TARGETS))) $(filter-out $(LONG_TESTS),$(TEST_TARGETS))
+# Every test runs, and the summary decides. Make starts a waiting job in the order it became
+# ready, so a test whose build has just finished waits behind every build queued before it. The
+# tests therefore run in two makes, each with few enough builds that its tests start soon.
 
-# The four-node tests run in a make of their own with a job per core, because their one build
-# is the longest and the simulations behind it are single-threaded. The slowest start first.
+# The four-node tests run in a make with a job per core, because their one build is the longest and
+# the simulations behind it are single-threaded. The slowest start first. The short unit tests
+# use the job slots that stay idle while the four-node build runs.
 SLOW_RING_TESTS := top_io_bursts top_gate_idle top_cache_off_traffic top_way_shutdown \
 	top_snp_upgrade_cross top_way_shutdown_victim top_power_handshake top_io_random_seed2 \
 	top_io_random top_snp_reset top_power_reset top_io_write_rows top_snp_random_seed2 \
@@ -152,15 +161,21 @@ SLOW_RING_TESTS := top_io_bursts top_gate_idle top_cache_off_traffic top_way_shu
 	top_snp_wb_credits
 RING_TEST_ORDER = $(foreach t,$(SLOW_RING_TESTS),$(filter $(t),$(TOP_RING_TESTS))) \
 	$(filter-out $(SLOW_RING_TESTS),$(TOP_RING_TESTS))
-OTHER_TEST_ORDER = $(filter-out $(TOP_RING_TESTS),$(TEST_ORDER))
+
+# The standalone top, bank and home tests share the other make. Their builds are the next longest,
+# and most of the mutants wait for the bank and home tests.
+LONG_TESTS = $(TOP_SA_TESTS) $(BANK_TESTS) $(HOME_TESTS)
+LONG_TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TEST_TARGETS)))
+SHORT_TEST_ORDER = $(filter-out $(TOP_RING_TESTS) $(LONG_TESTS),$(TEST_TARGETS))
 
 # Generate the register package before the test makes start. A build that waits on a
 # prerequisite is otherwise queued behind every other goal.
 test: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@rm -f $(foreach t,$(TEST_TARGETS),$(BUILD_DIR)/test/$(t)/result)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(CORES) -O $(RING_TEST_ORDER) & ring=$$!; \
-	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(OTHER_TEST_ORDER) || true; \
+	$(MAKE) --no-print-directory -k -j $(CORES) -O $(RING_TEST_ORDER) $(SHORT_TEST_ORDER) & \
+	ring=$$!; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(LONG_TEST_ORDER) || true; \
 	wait $$ring || true; \
 	$(call step_time,test)
 	@$(call build_times)

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Lint one shipped build with Verilator and slang
 #
-# Usage: lint.sh <ring|standalone> <full|layout>
+# Usage: lint.sh <ring|standalone> <full|layout> [verilator|slang]
 #        lint.sh lib
 set -euo pipefail
 
@@ -10,12 +10,14 @@ waivers=rtl/lint_waivers.vlt
 verilator_flags=(--lint-only -Wall --timing "$waivers")
 slang_flags=(-Wextra -Werror --error-limit 50)
 
+tools="verilator slang"
 if [ "$1" = lib ]; then
   name=lib
 else
   build=$1
   size=$2
   name=$build-$size
+  tools=${3:-$tools}
   case $build in
     ring) ring_en=1 ;;
     standalone) ring_en=0 ;;
@@ -32,6 +34,11 @@ fi
 for tool in verilator slang; do
   command -v "$tool" > /dev/null || { echo "FAIL lint $name: $tool not found" >&2; exit 1; }
 done
+case $tools in
+  verilator | slang) name=$name-$tools ;;
+  "verilator slang") ;;
+  *) echo "lint: unknown tool $tools" >&2; exit 2 ;;
+esac
 
 out=build/lint/$name
 mkdir -p "$out"
@@ -65,10 +72,14 @@ if [ "$name" = lib ]; then
     rtl/pkg/sp_pkg.sv -f rtl/lib.f "${macros[@]}"
 elif [ -f rtl/top/$top.sv ]; then
   flist=rtl/${top}_$build.f
-  run "verilator-$name" verilator "${verilator_flags[@]}" -f "$flist" --top-module "$top" \
-    -GRING_EN="$ring_en" -GSIZE="$size_number"
-  run "slang-$name" slang "${slang_flags[@]}" -f "$flist" --top "$top" -G "RING_EN=$ring_en" \
-    -G "SIZE=$size_name"
+  if [[ $tools == *verilator* ]]; then
+    run "verilator-$build-$size" verilator "${verilator_flags[@]}" -f "$flist" --top-module "$top" \
+      -GRING_EN="$ring_en" -GSIZE="$size_number"
+  fi
+  if [[ $tools == *slang* ]]; then
+    run "slang-$build-$size" slang "${slang_flags[@]}" -f "$flist" --top "$top" \
+      -G "RING_EN=$ring_en" -G "SIZE=$size_name"
+  fi
 else
   echo "lint $name: rtl/top/$top.sv does not exist yet, so only the package, interfaces and library are linted"
   run "verilator-$name-package" verilator "${verilator_flags[@]}" -f "rtl/${top}_$build.f" \
