@@ -20,13 +20,20 @@ gold-nomatch /u_data_array\.(macro_read_.*|read_row|decoded_.*|word_.*|gen_decod
 [collect *]
 join *
 
+# Prove the four read outputs in one partition, because each of them holds the whole read path and
+# its sequential proof is the slowest step
+[partition sp_data_array_flat]
+merge /port\.read_(data|poison|corrected|uncorrected)/
+
 # Combinational partitions first, with a short time limit, then PDR for the read path
 [strategy sat]
 use sat
 depth 2
 timeout 10
 
+# Merge the signals that induction shows equal in both designs before PDR starts, because the
+# read partition alone took 508 s in plain PDR and 394 s after the merge
 [strategy sby]
 use sby
 depth 5
-engine abc pdr
+engine abc scorr; pdr
