@@ -148,12 +148,12 @@ $(foreach t,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(t),$(call verilato
 $(foreach b,$(sort $(VERILATOR_OWNERS)),$(eval $(call verilator_build,$(b))))
 
 # Every test runs, and the summary decides. Make starts a waiting job in the order it became
-# ready, so a test whose build has just finished waits behind every build queued before it. The
-# tests therefore run in two makes, each with few enough builds that its tests start soon.
+# ready, so in one make of every test each test waited behind all the builds queued before it. The
+# four-node tests therefore run in a make of their own, and every other build runs its tests as one
+# job, so its results come as soon as it is built.
 
 # The four-node tests run in a make with a job per core, because their one build is the longest and
-# the simulations behind it are single-threaded. The slowest start first. The short unit tests
-# use the job slots that stay idle while the four-node build runs.
+# the simulations behind it are single-threaded. The slowest start first.
 SLOW_RING_TESTS := top_io_bursts top_gate_idle top_cache_off_traffic top_way_shutdown \
 	top_snp_upgrade_cross top_way_shutdown_victim top_power_handshake top_io_random_seed2 \
 	top_io_random top_snp_reset top_power_reset top_io_write_rows top_snp_random_seed2 \
@@ -162,20 +162,36 @@ SLOW_RING_TESTS := top_io_bursts top_gate_idle top_cache_off_traffic top_way_shu
 RING_TEST_ORDER = $(foreach t,$(SLOW_RING_TESTS),$(filter $(t),$(TOP_RING_TESTS))) \
 	$(filter-out $(SLOW_RING_TESTS),$(TOP_RING_TESTS))
 
-# The standalone top, bank and home tests share the other make. Their builds are the next longest,
-# and most of the mutants wait for the bank and home tests.
-LONG_TESTS = $(TOP_SA_TESTS) $(BANK_TESTS) $(HOME_TESTS)
-LONG_TEST_ORDER = $(foreach t,$(LONG_TESTS),$(filter $(t),$(TEST_TARGETS)))
-SHORT_TEST_ORDER = $(filter-out $(TOP_RING_TESTS) $(LONG_TESTS),$(TEST_TARGETS))
+# The build that each unit test runs
+unit_build = $(strip \
+	$(if $(filter $(1),$(BANK_TESTS)),bank_tb_$(firstword $($(1)_RUN)), \
+	$(if $(filter $(1),$(HOME_TESTS)),home_tb_$(firstword $($(1)_RUN)), \
+	$(if $(filter $(1),$(RING_TESTS)),ring_tb_$(firstword $($(1)_RUN)), \
+	$(or $(call verilator_owner,$(1)),$(1))))))
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+
+# Unit tests in groups by build, bank and home first because most of the mutants wait for them
+UNIT_TESTS = $(filter-out $(TOP_RING_TESTS) $(TOP_SA_TESTS),$(TEST_TARGETS))
+UNIT_TEST_ORDER = $(filter $(BANK_TESTS) $(HOME_TESTS),$(UNIT_TESTS)) \
+	$(filter-out $(BANK_TESTS) $(HOME_TESTS),$(UNIT_TESTS))
+$(foreach t,$(UNIT_TEST_ORDER),$(eval $(t)_GROUP := $(call unit_build,$(t))))
+UNIT_GROUPS := $(call uniq,$(foreach t,$(UNIT_TEST_ORDER),$($(t)_GROUP)))
+
+define unit_group
+.PHONY: group-$(1)
+group-$(1):
+	@$$(MAKE) --no-print-directory -k -O $(foreach t,$(UNIT_TEST_ORDER),$(if $(filter $(1),$($(t)_GROUP)),$(t)))
+endef
+$(foreach g,$(UNIT_GROUPS),$(eval $(call unit_group,$(g))))
 
 # Generate the register package before the test makes start. A build that waits on a
 # prerequisite is otherwise queued behind every other goal.
 test: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@rm -f $(foreach t,$(TEST_TARGETS),$(BUILD_DIR)/test/$(t)/result)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(CORES) -O $(RING_TEST_ORDER) $(SHORT_TEST_ORDER) & \
-	ring=$$!; \
-	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(LONG_TEST_ORDER) || true; \
+	$(MAKE) --no-print-directory -k -j $(CORES) -O $(RING_TEST_ORDER) & ring=$$!; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TOP_SA_TESTS) $(addprefix group-,$(UNIT_GROUPS)) \
+		|| true; \
 	wait $$ring || true; \
 	$(call step_time,test)
 	@$(call build_times)

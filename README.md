@@ -72,15 +72,24 @@ make lint elab test
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
 still runs and is reported, but it does not fail `make test`. CI
-(`.ci/run`) runs `make test`, with `make lint elab` beside it at a lower
-priority and the mutant table and `make equiv` at the lowest. It prints the
-time of each step, build and test, and closes with one `N passed, N failed`
-line for the tests and mutants together. `make test` starts the four-node
-build first and runs its tests in a make of their own with one job per core,
-slowest first. Each mutant waits until its test has a result on the
-unchanged tree, so the shared compiler cache already holds every file that
-its fault leaves alone, and half as many mutants as cores run at once. Unit
-testbenches compile at `-O1` for the evaluation code and `-O0` for the rest,
+(`.ci/run`) runs `make test`, with `make lint elab equiv` beside it at a
+lower priority and the mutant table at the lowest. It prints the time of each
+step, build and test, and closes with one `N passed, N failed` line for the
+tests and mutants together.
+
+`make test` runs the four-node tests in a make of their own with one job per
+core, slowest first, because that build is the longest. A second make runs the
+standalone top tests and, as one job per build, every unit build followed by
+its tests, bank and home first. Make starts a waiting job in the order it
+became ready, so when every test was a job of that second make, each test
+waited behind all the builds queued before it. `make lint` runs Verilator and
+slang on each build and size as separate jobs, one per core.
+
+Each mutant waits until its test has a result on the unchanged tree, so the
+shared compiler cache already holds every file that its fault leaves alone,
+and half as many mutants as cores run at once. A bank mutant then compiles
+only the few generated files that its fault changes, and the rest come from the
+cache. Unit testbenches compile at `-O1` for the evaluation code and `-O0` for the rest,
 except the bank testbench, whose test program gcc compiles in minutes at
 `-O1` and in about one at `-O0`, so it compiles at `-O0` throughout. The bank
 and home testbenches compile file by file. The top-level testbenches compile
@@ -168,7 +177,7 @@ Not built or not measured:
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 21 minutes with Yosys at 417 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. Two bank paths fail 2222 ps and are not fixed. The data array's `request_write` is driven by one OR3 into 61 loads without a buffer (−1,859.8 ps), which placement buffering should mostly recover, but placement was not run. In the bank's error logging, 48 cells of logic run from the writeback buffer address compare through the tag pipeline's decide stage (−353.7 ps against the unit's 550 ps input budget). With two attempts at the node spent, the miss is listed here.
 - `make pnr` has to run below bank level. One bank is 162,389 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
 - The one-node figures of the results table were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
-- `make elab` counts 289,183 elaborated cells for the ring build at full size and 111,222 at layout size. The standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
+- `make elab` counts 289,301 elaborated cells for the ring build at full size, 111,274 at layout size and 93,987 for the standalone build at layout size. The standalone count at full size was last 273,380, before the writeback buffer moved into a RAM.
 - Each gated entry has a free-running idle counter of four flops, which the gating figure does not count. The figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
@@ -191,6 +200,20 @@ Weaknesses found and not yet fixed:
 - The top-level testbench uses a task of the error tests before the snoop tests declare its log, so slang accepts it only with `--allow-use-before-declare`.
 - The protocol model does not finish at four cache nodes with two lines and I/O within five minutes. The runs that are checked, and what each leaves out, are listed in `doc/interface/protocol.rst`.
 - The class-ordering proof is bounded at 38 cycles, pass-through and progress within a bound are not proved, the tracker proof harness sends no snoops, and `make formal` is not part of CI. Its one complete run took 546 s on a loaded machine (see `doc/formal.rst`).
-- CI misses its aim of ten minutes, after two attempts to shorten it. On a clean clone on 8 cores, with a full-size synthesis run and three four-node simulations beside it, `.ci/run` took 2,855 s: 311 s for lint and 846 s for elab, both beside the tests, 2,847 s for the tests, and the mutants, which ran beside them, were all done before the tests ended. The four-node testbench is the longest chain, about 40 minutes of verilation and compile before its first test. Before this release's changes the whole run took 3,528 s. Every mutant that is not waived was killed.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Verilator inlines every test task into one test-program function and refuses to keep a task separate when it touches module variables, so verilating the four-node testbench is the longest step of CI. Splitting the test program into separate modules or classes would shorten it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
+- CI misses its aim of ten minutes. The four-node testbench is the longest chain, about 40 minutes of verilation and compile before its first test. On a clean clone on 8 cores, with a full-size synthesis run and three four-node simulations beside it, `.ci/run` took 2,855 s: 311 s for lint and 846 s for elab, both beside the tests, and 2,847 s for the tests. A later run on this machine, while other builds kept its load near 30, showed two more faults. No unit test had a result 46 minutes in, because make queued every unit build ahead of the unit tests, and both equivalence proofs ran into their limit of 1,800 s at the mutants' priority, which would have failed the two waived rows. Both are fixed (see Running and `.ci/run`), but `.ci/run` has not been run in full since. The steps that stand beside the four-node chain were then measured on the same 8-core machine, each with its own make target, at the load average given.
+
+| Step | Make target | Wall time | Jobs | Load |
+|---|---|---|---|---|
+| Verilator lint, ring build at full size | `make lint-ring-full-verilator` | 139 s | 1 | 22 |
+| slang lint, ring build at full size | `make lint-ring-full-slang` | 13 s | 1 | 23 |
+| Whole lint step | `make lint` | 513 s | 8 | 28 |
+| Elaboration, ring build at full size (peak 4.4 GB) | `make elab-ring-full` | 500 s | 1 | 17 |
+| Bank testbench at full size, empty compiler cache | `make build/test/bank_tb_full/obj/sim` | 271 s | 2 | 25 |
+| The same build in a mutant's copy, shared cache | `make build/test/bank_tb_full/obj/sim` | 60 to 155 s | 2 | 29 |
+| The 69 unit tests in 37 build groups, compiler cache warm | `make test TOP_RING_TESTS= TOP_SA_TESTS= JOBS=3` | 155 s | 3 | 11 |
+| Two mutant rows against `bank_snoops`, both killed | `scripts/mutants.sh run snoop_handler` | 121 s | 2 | 28 |
+| Equivalence proof of M006 | `make equiv-M006` | 678 s | 4 | 28 |
+| Equivalence proof of M008 | `make equiv-M008` | 341 s | 2 | 33 |
+
