@@ -202,9 +202,9 @@ Weaknesses found and not yet fixed:
 - The class-ordering proof is bounded at 38 cycles, pass-through and progress within a bound are not proved, the tracker proof harness sends no snoops, and `make formal` is not part of CI. Its one complete run took 546 s on a loaded machine (see `doc/formal.rst`).
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Verilator inlines every test task into one test-program function and refuses to keep a task separate when it touches module variables, so verilating the four-node testbench is the longest step of CI. Splitting the test program into separate modules or classes would shorten it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
-- CI misses its aim of ten minutes. The four-node testbench is the longest chain, about 40 minutes of verilation and compile before its first test. On a clean clone on 8 cores, with a full-size synthesis run and three four-node simulations beside it, `.ci/run` took 2,855 s: 311 s for lint and 846 s for elab, both beside the tests, and 2,847 s for the tests. A later run on this machine, while other builds kept its load near 30, showed two more faults. No unit test had a result 46 minutes in, because make queued every unit build ahead of the unit tests, and both equivalence proofs ran into their limit of 1,800 s at the mutants' priority, which would have failed the two waived rows. Both are fixed (see Running and `.ci/run`), but `.ci/run` has not been run in full since. The steps that stand beside the four-node chain were then measured on the same 8-core machine, each with its own make target, at the load average given.
+- CI misses its aim of ten minutes. The four-node testbench is the longest chain, about 40 minutes of verilation and compile before its first test. On a clean clone on 8 cores, with a full-size synthesis run and three four-node simulations beside it, `.ci/run` took 2,855 s: 311 s for lint and 846 s for elab, both beside the tests, and 2,847 s for the tests. A later run on this machine, while other builds kept its load near 30, showed two more faults. No unit test had a result 46 minutes in, because make queued every unit build ahead of the unit tests, and both equivalence proofs ran into their limit of 1,800 s at the mutants' priority, which would have failed the two waived rows. The test queue and the proofs have been changed since (see Running and `.ci/run`), but `.ci/run` has not been run in full after the change. The steps that stand beside the four-node chain were then measured on the same 8-core machine, each with its own make target, at the load average given.
 
-| Step | Make target | Wall time | Jobs | Load |
+| Step | Make target | Wall time | Jobs | Load average |
 |---|---|---|---|---|
 | Verilator lint, ring build at full size | `make lint-ring-full-verilator` | 139 s | 1 | 22 |
 | slang lint, ring build at full size | `make lint-ring-full-slang` | 13 s | 1 | 23 |
@@ -216,4 +216,5 @@ Weaknesses found and not yet fixed:
 | Two mutant rows against `bank_snoops`, both killed | `scripts/mutants.sh run snoop_handler` | 121 s | 2 | 28 |
 | Equivalence proof of M006 | `make equiv-M006` | 678 s | 4 | 28 |
 | Equivalence proof of M008 | `make equiv-M008` | 341 s | 2 | 33 |
+| Both proofs side by side, as in CI | `make -j 2 equiv` | 642 s | 2 × 4 | 14 |
 
