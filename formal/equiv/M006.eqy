@@ -20,8 +20,9 @@ gold-nomatch /u_data_array\.(macro_read_.*|read_row|decoded_.*|word_.*|gen_decod
 [collect *]
 join *
 
-# Keep read_valid in the same partition as the read outputs that it gates, so the proof sees
-# macro_read_valid behind it instead of a free input
+# Prove read_valid and the four read outputs in one partition. Each output holds the whole read
+# path, and read_valid gates them, so apart the proofs repeat the slowest step and see
+# macro_read_valid as a free input
 [partition sp_data_array_flat]
 merge /(port\.)?read_(valid|data|poison|corrected|uncorrected)/
 
@@ -31,7 +32,9 @@ use sat
 depth 2
 timeout 10
 
+# Merge the signals that induction shows equal in both designs before PDR starts, because the
+# read partition alone took 508 s in plain PDR and 394 s after the merge
 [strategy sby]
 use sby
 depth 5
-engine abc pdr
+engine abc scorr; pdr
