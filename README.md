@@ -197,10 +197,8 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 
 Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
-- Row S4 cannot be reached from the ports in the ring build. In the standalone build `top_sa_snp_shared_reads` reaches it 48 times.
-- Each bank handles snoops that must snoop cores one at a time.
 - A resend after a Retry leaves the bank only after the SnpRsp of every snoop bound to its tracker, which `bank_snoop_resend` checks at the bank's outputs. The request and response classes are not ordered with each other in the cache agent, router and ring stop, so the home can still receive the resend before the SnpRsp, and it retries the resend because the line is busy. The four-node snoop tests have not yet been run on this change.
-- The writeback buffer sends at most one line every other cycle since its lines moved into a RAM with one read port, and a bank's snoop that meets an unsent writeback while another bank holds the buffer's take slot is looked up again. The round-robin take slot bounds that to seven lookups. A take hit is covered by `bank_wb_take` against the bank testbench's model of the buffer, and by `top_snp_wb_buffer` with the buffer itself.
+- The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The always-on snoop responder logs a message other than a snoop as a protocol error, but only `snoop_responder_unit` sends it one. No top-level test puts such a message on the ring while a node's cache is off.
 - The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench and none at the top level: `bank_wb_full` covers the writeback buffer reservation and `bank_worker_slot` the answer queue slot kept for the snoop worker.
