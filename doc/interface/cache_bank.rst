@@ -432,9 +432,9 @@ count as flops), are split over the gates as follows:
    * - Clock
      - Flops
    * - Bank gate
-     - 14,587
+     - 14,449
    * - Miss tracker entry gate, behind the bank gate
-     - 228 per entry, 1,824 for the eight entries
+     - 230 per entry, 1,840 for the eight entries
    * - Free-running clock (gate control)
      - 12
 

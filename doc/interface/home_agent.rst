@@ -294,9 +294,9 @@ answer, and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them.
 ``gate_enable`` is the OR of the entry gate enables.
 
 At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
-file keeps 320 more flops on the free-running clock, and the rest of the home
+file keeps 576 more flops on the free-running clock, and the rest of the home
 agent (ingress, filter pipeline, writeback slots and reservations) holds
-21,485 flops on the free-running clock. ``make gate_flops`` counts them in the
+21,565 flops on the free-running clock. ``make gate_flops`` counts them in the
 elaborated design.
 
 Pipeline model

@@ -561,11 +561,11 @@ endfunction
 // Flops of each clock gate domain at full size, counted by make gate_flops. The miss tracker
 // entry gates sit behind the bank gate. The rest of the bank and of the home tracker file runs on
 // the free clock.
-localparam int BANK_GATED_FLOPS = 14587;
+localparam int BANK_GATED_FLOPS = 14449;
 localparam int BANK_FREE_FLOPS = 12;
-localparam int MISS_ENTRY_FLOPS = 228;
+localparam int MISS_ENTRY_FLOPS = 230;
 localparam int HOME_ENTRY_FLOPS = 673;
-localparam int HOME_FILE_FREE_FLOPS = 320;
+localparam int HOME_FILE_FREE_FLOPS = 576;
 
 // Last cycle with a transfer on any port of node 0, and the gated share after it
 longint unsigned last_transfer_cycle;
