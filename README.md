@@ -105,11 +105,11 @@ says otherwise. Each was measured by the make target named beside it.
 | Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | 9 cycles | `make perf_hit_latency` |
 | Unloaded local hit, standalone build | at most 14 cycles | 9 cycles | `make perf_sa_hit_latency` |
 | Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | 99% (255 bytes per cycle) | `make perf_stream` |
-| Eight cores streaming stores, beside the read figure | reported | 382 bytes per cycle of fill and write data together | `make perf_stream` |
+| Eight cores streaming stores, beside the read figure | reported | 383 bytes per cycle of fill and write data together | `make perf_stream` |
 | Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | 1.43 per line read, 2.01 per line stored, see the note below | `make perf_stream` |
 | I/O streams of whole lines, ring build | reported | 31.9 bytes per cycle written, 31.9 read | `make perf_io_bandwidth` |
 | I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read | `make perf_sa_io_bandwidth` |
-| Bank and tracker flops behind a closed gate within 32 idle cycles | at least 90% | 99.8%, with the flop counts of each gate domain from `make gate_flops` | `make perf_gating` |
+| Bank and tracker flops behind a closed gate within 32 idle cycles | at least 90% | 99.6%, every gate closed, see the note below | `make perf_gating` |
 | Cycles that waking a closed bank gate adds to the next hit | at most 2 | 0 | `make perf_gating` |
 | Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, see the known issues | `make perf_ring_messages` |
 | The same at layout size, 49% of core accesses stores | at most 2.5 | 2.90 (request 1.00, Data 0.99, writebacks 0.59, snoops 0.12 with 0.12 answers, retries 0.04 with 0.04 resends, grants 0.01), links 39% busy on average and 45% in the busiest direction | `make perf_ring_messages_layout` |
@@ -118,12 +118,13 @@ says otherwise. Each was measured by the make target named beside it.
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
-The one-node figures were taken at full size on a tree that had the remote
-snoop handler but not yet the power manager, the flush walker, the writeback
-buffer reservation or the writeback buffer's RAM. The layout-size four-node
-figures were taken on a tree that differs from this release only in a miss
-tracker change that was taken out again (see the known issues). `make perf`
-has not been run to its end on the tree of this release.
+The one-node figures of the ring build were taken at full size on the tree
+of this release. Those of the standalone build were taken on a tree that had
+the remote snoop handler but not yet the power manager, the flush walker, the
+writeback buffer reservation or the writeback buffer's RAM. The layout-size
+four-node figures were taken on a tree that differs from this release only in
+a miss tracker change that was taken out again (see the known issues).
+`make perf` has not been run to its end on the tree of this release.
 
 The ring-message figure follows the architecture's estimate: an unshared
 miss costs two messages and a dirty victim, whose home is remote three times
@@ -131,6 +132,16 @@ in four, adds its writeback, so at 49% stores the writebacks alone take the
 figure past 2.5. At layout size the miss-bandwidth figure is bounded by its
 16 trackers (16 lines of 64 bytes over a 166-cycle hold is 6.2 bytes per
 cycle), so it does not show whether 64 trackers reach 27 bytes per cycle.
+
+The gating figure was printed as 99.8% by a `perf_ring` build that still
+carried the flop counts of the earlier tree. One open gate would have lowered
+that share by at least 0.13 points, so in that run every bank gate, miss
+tracker entry gate and home tracker entry gate was closed from 16 idle cycles
+on. With the counts that `make gate_flops` gives on this tree, which the
+testbench and the Power sections of the specification now carry, the same
+closed gates make 99.6%. The idle counters of the home tracker entries (four
+flops each) are counted there among the free-running flops of the tracker
+file, and those of the miss tracker entries run on the bank's gated clock.
 
 In the read stream the core ports see exactly one RdShared per line, and
 every tag pipeline operation is a lookup, so about 0.43 lookups per line
@@ -167,9 +178,10 @@ Not built or not measured:
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which Verilator flattens into one model. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 21 minutes with Yosys at 417 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. Two bank paths fail 2222 ps and are not fixed. The data array's `request_write` is driven by one OR3 into 61 loads without a buffer (−1,859.8 ps), which placement buffering should mostly recover, but placement was not run. In the bank's error logging, 48 cells of logic run from the writeback buffer address compare through the tag pipeline's decide stage (−353.7 ps against the unit's 550 ps input budget). With two attempts at the node spent, the miss is listed here.
 - `make pnr` has to run below bank level. One bank is 162,389 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
-- The one-node figures of the results table were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
+- The standalone build's one-node figures (`make perf_sa_hit_latency`, `make perf_sa_io_bandwidth`) were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
 - `make elab` counts 289,183 elaborated cells for the ring build at full size and 111,222 at layout size. The standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
-- Each gated entry has a free-running idle counter of four flops, which the gating figure does not count. The figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
+- The gating figure leaves out the home agent's 21,565 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.6%.
+- `make perf_gating` has not been run on a build that carries this tree's flop counts. Its figure in the results table follows from a run with the earlier counts, as the note under the table explains.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `top_snp_before_fill`: the stimulus now stops the middle node's response input with writebacks to its home while that node's memory writes are held. In its eight trials on the four-node build the requester's Data still arrived before the snoop, so the directed case is not reached. `top_snp_random` reaches it.
