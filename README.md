@@ -118,13 +118,11 @@ says otherwise. Each was measured by the make target named beside it.
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
-The one-node figures of the ring build were taken at full size on the tree
-of this release. Those of the standalone build were taken on a tree that had
-the remote snoop handler but not yet the power manager, the flush walker, the
-writeback buffer reservation or the writeback buffer's RAM. The layout-size
-four-node figures were taken on a tree that differs from this release only in
-a miss tracker change that was taken out again (see the known issues).
-`make perf` has not been run to its end on the tree of this release.
+The one-node figures of both builds were taken at full size on the tree of
+this release. The layout-size four-node figures were taken on a tree that
+differs from this release only in a miss tracker change that was taken out
+again (see the known issues). `make perf` has not been run to its end on the
+tree of this release.
 
 The ring-message figure follows the architecture's estimate: an unshared
 miss costs two messages and a dirty victim, whose home is remote three times
@@ -178,7 +176,6 @@ Not built or not measured:
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which Verilator flattens into one model. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 21 minutes with Yosys at 417 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. Two bank paths fail 2222 ps and are not fixed. The data array's `request_write` is driven by one OR3 into 61 loads without a buffer (−1,859.8 ps), which placement buffering should mostly recover, but placement was not run. In the bank's error logging, 48 cells of logic run from the writeback buffer address compare through the tag pipeline's decide stage (−353.7 ps against the unit's 550 ps input budget). With two attempts at the node spent, the miss is listed here.
 - `make pnr` has to run below bank level. One bank is 162,389 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
-- The standalone build's one-node figures (`make perf_sa_hit_latency`, `make perf_sa_io_bandwidth`) were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
 - `make elab` counts 289,183 elaborated cells for the ring build at full size and 111,222 at layout size. The standalone counts were last 273,380 at full size and 93,729 at layout size, before the writeback buffer moved into a RAM.
 - The gating figure leaves out the home agent's 21,565 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.6%.
 - `make perf_gating` has not been run on a build that carries this tree's flop counts. Its figure in the results table follows from a run with the earlier counts, as the note under the table explains.
