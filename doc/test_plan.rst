@@ -21,8 +21,12 @@ Testbench
      - Node instances, ring links, clock, resets, ring monitor, interrupt
        check and cycle watchdog
    * - Tests
-     - ``dv/top/sp_top_tests.svh``
-     - Test tasks, selected with ``+test=<name>``
+     - ``dv/top/sp_top_tests.svh`` and the other ``sp_top_*_tests.svh``
+     - Test tasks, as static tasks of one class per file, each class
+       extending the one included before it
+   * - Test selection
+     - ``dv/top/sp_top_select.svh``
+     - Picks the test named by ``+test=<name>``, one statement per test
    * - Core model
      - ``dv/top/sp_top_core_bfm.sv``
      - One per core port, with its own private MESI cache

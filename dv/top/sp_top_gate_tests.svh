@@ -1,4 +1,4 @@
-// Entry and ring stop gate tests, included in sp_top_tb
+// Entry and ring stop gate tests
 
 localparam int ENGINE_ENTRIES = 2 * MAX_BANKS;
 
@@ -9,15 +9,6 @@ typedef enum int {
   GATE_RING_STOP,
   GATE_KINDS
 } gate_kind_e;
-
-function automatic string gate_kind_name(int kind);
-  case (kind)
-    GATE_MISS_ENTRY: return "miss tracker entries";
-    GATE_HOME_ENTRY: return "home tracker entries";
-    GATE_ENGINE_ENTRY: return "engine entries";
-    default: return "ring stop";
-  endcase
-endfunction
 
 // Idle counts in effect on each node, as the testbench wrote them
 int entry_idle_now[NODES];
@@ -194,129 +185,140 @@ typedef struct {
   int mismatches;
 } gate_counts_t;
 
-function automatic gate_counts_t gate_counts(int node, int kind);
-  gate_counts_t counts = '{0, 0, 0};
-  case (kind)
-    GATE_MISS_ENTRY: begin
-      for (int t = 0; t < banks * MISS_TRACKERS_PER_BANK; t++) begin
-        counts.closes += miss_gate_closes[node][t];
-        counts.idle_open += miss_gate_idle_open[node][t];
-        counts.mismatches += miss_gate_mismatches[node][t];
-      end
-    end
-    GATE_HOME_ENTRY: begin
-      for (int i = 0; i < HOME_TRACKERS; i++) begin
-        counts.closes += home_gate_closes[node][i];
-        counts.idle_open += home_gate_idle_open[node][i];
-        counts.mismatches += home_gate_mismatches[node][i];
-      end
-    end
-    GATE_ENGINE_ENTRY: begin
-      for (int e = 0; e < 2 * banks; e++) begin
-        counts.closes += engine_gate_closes[node][e];
-        counts.idle_open += engine_gate_idle_open[node][e];
-        counts.mismatches += engine_gate_mismatches[node][e];
-      end
-    end
-    default: begin
-      counts.closes = ring_gate_closes[node];
-      counts.idle_open = ring_gate_idle_open[node];
-      counts.mismatches = ring_gate_mismatches[node];
-    end
-  endcase
-  return counts;
-endfunction
+class sp_top_gate_tests extends sp_top_power_ram_tests;
+  static function automatic string gate_kind_name(int kind);
+    case (kind)
+      GATE_MISS_ENTRY: return "miss tracker entries";
+      GATE_HOME_ENTRY: return "home tracker entries";
+      GATE_ENGINE_ENTRY: return "engine entries";
+      default: return "ring stop";
+    endcase
+  endfunction
 
-// Misses, core snoops and remote reads on every bank of a node, with idle gaps between them
-task automatic gate_traffic(int node, int tag_base);
-  for (int b = 0; b < banks; b++) begin
-    line_addr_t line = make_line((node + b) % NODES, b, 50 + b, tag_base + b);
-    int owner = b % NUM_CORES;
-    int reader = (b + 3) % NUM_CORES;
-    issue(node, owner, CMD_RD_UNIQUE, line);
-    issue(node, owner, CMD_STORE, line);
-    wait_idle();
-    tick(40);
-    issue(node, reader, CMD_READ, line);
-    wait_idle();
-    tick(40);
-    if (NODES > 1) begin
-      issue((node + 1) % NODES, reader, CMD_READ, line);
+  static function automatic gate_counts_t gate_counts(int node, int kind);
+    gate_counts_t counts = '{0, 0, 0};
+    case (kind)
+      GATE_MISS_ENTRY: begin
+        for (int t = 0; t < banks * MISS_TRACKERS_PER_BANK; t++) begin
+          counts.closes += miss_gate_closes[node][t];
+          counts.idle_open += miss_gate_idle_open[node][t];
+          counts.mismatches += miss_gate_mismatches[node][t];
+        end
+      end
+      GATE_HOME_ENTRY: begin
+        for (int i = 0; i < HOME_TRACKERS; i++) begin
+          counts.closes += home_gate_closes[node][i];
+          counts.idle_open += home_gate_idle_open[node][i];
+          counts.mismatches += home_gate_mismatches[node][i];
+        end
+      end
+      GATE_ENGINE_ENTRY: begin
+        for (int e = 0; e < 2 * banks; e++) begin
+          counts.closes += engine_gate_closes[node][e];
+          counts.idle_open += engine_gate_idle_open[node][e];
+          counts.mismatches += engine_gate_mismatches[node][e];
+        end
+      end
+      default: begin
+        counts.closes = ring_gate_closes[node];
+        counts.idle_open = ring_gate_idle_open[node];
+        counts.mismatches = ring_gate_mismatches[node];
+      end
+    endcase
+    return counts;
+  endfunction
+
+  // Misses, core snoops and remote reads on every bank of a node, with idle gaps between them
+  static task automatic gate_traffic(int node, int tag_base);
+    for (int b = 0; b < banks; b++) begin
+      line_addr_t line = make_line((node + b) % NODES, b, 50 + b, tag_base + b);
+      int owner = b % NUM_CORES;
+      int reader = (b + 3) % NUM_CORES;
+      issue(node, owner, CMD_RD_UNIQUE, line);
+      issue(node, owner, CMD_STORE, line);
+      wait_idle();
+      tick(40);
+      issue(node, reader, CMD_READ, line);
+      wait_idle();
+      tick(40);
+      if (NODES > 1) begin
+        issue((node + 1) % NODES, reader, CMD_READ, line);
+        wait_idle();
+        tick(40);
+      end
+      line = make_line((node + 2) % NODES, b, 56 + b, tag_base + b);
+      issue(node, reader, CMD_RD_UNIQUE, line);
+      issue(node, reader, CMD_STORE, line);
+      issue(node, reader, CMD_WB_DIRTY, line);
       wait_idle();
       tick(40);
     end
-    line = make_line((node + 2) % NODES, b, 56 + b, tag_base + b);
-    issue(node, reader, CMD_RD_UNIQUE, line);
-    issue(node, reader, CMD_STORE, line);
-    issue(node, reader, CMD_WB_DIRTY, line);
-    wait_idle();
-    tick(40);
-  end
-endtask
+  endtask
 
-// ENTRY_IDLE and RING_IDLE written through APB reach every entry and ring stop gate
-task automatic test_entry_gate_idle();
-  import sp_node_regs_pkg::*;
-  int entry_counts[$] = '{0, 1, 3, 15, 6, 0};
-  int ring_counts[$] = '{0, 2, 15, 1, 9, 0};
-  int kinds = RING_EN ? GATE_KINDS : GATE_RING_STOP;
-  start_complex();
+  // ENTRY_IDLE and RING_IDLE written through APB reach every entry and ring stop gate
+  static task automatic test_entry_gate_idle();
+    import sp_node_regs_pkg::*;
+    int entry_counts[$] = '{0, 1, 3, 15, 6, 0};
+    int ring_counts[$] = '{0, 2, 15, 1, 9, 0};
+    int kinds = RING_EN ? GATE_KINDS : GATE_RING_STOP;
+    start_complex();
 
-  // Keep each bank clock running past the longest entry count, so entry gates fed from it close
-  for (int n = 0; n < NODES; n++) set_gate_idle(n, 40);
-  gate_check_on = 1;
+    // Keep each bank clock running past the longest entry count, so entry gates fed from it close
+    for (int n = 0; n < NODES; n++) set_gate_idle(n, 40);
+    gate_check_on = 1;
 
-  foreach (entry_counts[k]) begin
-    gate_counts_t start_counts[NODES][GATE_KINDS];
-    logic [31:0] value = SP_NODE_GATE_RESET & ~SP_NODE_GATE_GATE_IDLE_MASK | 32'd40 |
-        (32'(entry_counts[k]) << SP_NODE_GATE_ENTRY_IDLE_SHIFT) |
-        (32'(ring_counts[k]) << SP_NODE_GATE_RING_IDLE_SHIFT);
-    for (int n = 0; n < NODES; n++) begin
-      apb_write(n, SP_NODE_GATE_OFFSET, value);
-      apb_expect(n, SP_NODE_GATE_OFFSET, value, "GATE");
-      if (entry_idle_now[n] != entry_counts[k] || ring_idle_now[n] != ring_counts[k])
-        tb_error($sformatf(
-                 "node %0d: testbench took idle counts %0d and %0d from a GATE write",
-                 n,
-                 entry_idle_now[n],
-                 ring_idle_now[n]
-                 ));
-    end
-    tick(50);
-    for (int n = 0; n < NODES; n++)
-    for (int kind = 0; kind < kinds; kind++) start_counts[n][kind] = gate_counts(n, kind);
-
-    for (int n = 0; n < NODES; n++) gate_traffic(n, 6100 + 40 * k + 10 * n);
-    tick(100);
-
-    // Every kind of gate closed, and held open while idle when the count allows it
-    for (int n = 0; n < NODES; n++) begin
-      for (int kind = 0; kind < kinds; kind++) begin
-        gate_counts_t after = gate_counts(n, kind);
-        int count = kind == GATE_RING_STOP ? ring_counts[k] : entry_counts[k];
-        int closes = after.closes - start_counts[n][kind].closes;
-        int idle_open = after.idle_open - start_counts[n][kind].idle_open;
-        $display(
-            "[%0d] node %0d %s: idle count %0d, %0d closes, %0d idle cycles open, %0d mismatches",
-            cycle, n, gate_kind_name(kind), count, closes, idle_open,
-            after.mismatches - start_counts[n][kind].mismatches);
-        if (closes == 0)
+    foreach (entry_counts[k]) begin
+      gate_counts_t start_counts[NODES][GATE_KINDS];
+      logic [31:0] value = SP_NODE_GATE_RESET & ~SP_NODE_GATE_GATE_IDLE_MASK | 32'd40 |
+          (32'(entry_counts[k]) << SP_NODE_GATE_ENTRY_IDLE_SHIFT) |
+          (32'(ring_counts[k]) << SP_NODE_GATE_RING_IDLE_SHIFT);
+      for (int n = 0; n < NODES; n++) begin
+        apb_write(n, SP_NODE_GATE_OFFSET, value);
+        apb_expect(n, SP_NODE_GATE_OFFSET, value, "GATE");
+        if (entry_idle_now[n] != entry_counts[k] || ring_idle_now[n] != ring_counts[k])
           tb_error($sformatf(
-                   "node %0d %s: no gate closed at idle count %0d", n, gate_kind_name(kind), count
-                   ));
-        if (count > 0 && idle_open < closes * count)
-          tb_error($sformatf(
-                   "node %0d %s: %0d idle cycles open for %0d closes at idle count %0d",
+                   "node %0d: testbench took idle counts %0d and %0d from a GATE write",
                    n,
-                   gate_kind_name(
-                       kind
-                   ),
-                   idle_open,
-                   closes,
-                   count
+                   entry_idle_now[n],
+                   ring_idle_now[n]
                    ));
       end
+      tick(50);
+      for (int n = 0; n < NODES; n++)
+      for (int kind = 0; kind < kinds; kind++) start_counts[n][kind] = gate_counts(n, kind);
+
+      for (int n = 0; n < NODES; n++) gate_traffic(n, 6100 + 40 * k + 10 * n);
+      tick(100);
+
+      // Every kind of gate closed, and held open while idle when the count allows it
+      for (int n = 0; n < NODES; n++) begin
+        for (int kind = 0; kind < kinds; kind++) begin
+          gate_counts_t after = gate_counts(n, kind);
+          int count = kind == GATE_RING_STOP ? ring_counts[k] : entry_counts[k];
+          int closes = after.closes - start_counts[n][kind].closes;
+          int idle_open = after.idle_open - start_counts[n][kind].idle_open;
+          $display(
+              "[%0d] node %0d %s: idle count %0d, %0d closes, %0d idle cycles open, %0d mismatches",
+              cycle, n, gate_kind_name(kind), count, closes, idle_open,
+              after.mismatches - start_counts[n][kind].mismatches);
+          if (closes == 0)
+            tb_error($sformatf(
+                     "node %0d %s: no gate closed at idle count %0d", n, gate_kind_name(kind), count
+                     ));
+          if (count > 0 && idle_open < closes * count)
+            tb_error($sformatf(
+                     "node %0d %s: %0d idle cycles open for %0d closes at idle count %0d",
+                     n,
+                     gate_kind_name(
+                         kind
+                     ),
+                     idle_open,
+                     closes,
+                     count
+                     ));
+        end
+      end
     end
-  end
-  gate_check_on = 0;
-endtask
+    gate_check_on = 0;
+  endtask
+endclass

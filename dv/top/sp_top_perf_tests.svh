@@ -76,12 +76,6 @@ always @(posedge clk) begin
   end
 end
 
-function automatic void clear_ring_counts();
-  for (int kind = 0; kind < RING_KINDS; kind++) ring_kind_count[kind] = 0;
-  for (int link = 0; link < 2 * MAX_NODES; link++) ring_flits[link] = 0;
-  ring_requests_by_type.delete();
-endfunction
-
 // Miss tracker and home tracker views, from the bound checkers of every node
 localparam int MISS_TRACKERS_PER_BANK = 8;
 localparam int MISS_TRACKERS = MAX_BANKS * MISS_TRACKERS_PER_BANK;
@@ -180,163 +174,8 @@ always @(posedge clk) begin
   end
 end
 
-function automatic void clear_miss_probe();
-  occupancy_cycles = 0;
-  for (int n = 0; n < NODES; n++) begin
-    miss_latency_sum[n] = 0;
-    miss_latency_count[n] = 0;
-    miss_retries[n] = 0;
-    miss_occupancy_sum[n] = 0;
-    home_occupancy_sum[n] = 0;
-  end
-endfunction
-
-function automatic real average_miss_latency();
-  longint unsigned total = 0;
-  longint unsigned count = 0;
-  for (int n = 0; n < NODES; n++) begin
-    total += miss_latency_sum[n];
-    count += miss_latency_count[n];
-  end
-  return count == 0 ? 0.0 : real'(total) / real'(count);
-endfunction
-
-// Lines of one core spread over the homes, banks and a few sets of each, so the caches evict.
-// Private lines of different cores differ in their tag, and shared line k is the same at every
-// node.
-function automatic line_addr_t spread_line(int index, int sets, int owner, int tag_base);
-  int places = MAX_NODES * banks * sets;
-  int place = index % places;
-  return make_line(place % MAX_NODES, (place / MAX_NODES) % banks, place / (MAX_NODES * banks),
-                   tag_base + (index / places) * (CORE_SLOTS + 1) + owner);
-endfunction
-
-function automatic void make_footprint_pools(int private_lines, int shared_lines, int sets);
-  for (int slot = 0; slot < slots(); slot++) begin
-    int core = slot % NUM_CORES;
-    pool[slot].delete();
-    for (int k = 0; k < private_lines; k++) pool[slot].push_back(spread_line(k, sets, slot, 7000));
-    for (int k = 0; k < shared_lines; k++)
-    pool[slot].push_back(spread_line(core * shared_lines + k, sets, CORE_SLOTS, 7000));
-  end
-endfunction
-
-function automatic void footprint_mix(int slot, int rate);
-  random_on[slot] = 1;
-  random_rate[slot] = rate;
-  weight[slot][ACT_RD_SHARED] = 30;
-  weight[slot][ACT_RD_UNIQUE] = 10;
-  weight[slot][ACT_UPGRADE] = 10;
-  weight[slot][ACT_WB_DIRTY] = 20;
-  weight[slot][ACT_EVICT_CLEAN] = 20;
-  weight[slot][ACT_STORE] = 30;
-  weight[slot][ACT_LOAD] = 30;
-  weight[slot][ACT_DROP] = 20;
-endfunction
-
 function automatic real per_miss(longint unsigned count, longint unsigned misses);
   return misses == 0 ? 0.0 : real'(count) / real'(misses);
-endfunction
-
-// Four-node random workload with a tenth of each core's lines shared by all nodes
-task automatic test_ring_messages();
-  int sets = 1;
-  int lines_per_core;
-  int private_lines;
-  int shared_lines;
-  int rate = 30;
-  int warm_cycles = 3000;
-  int span = 10000;
-  longint unsigned messages = 0;
-  longint unsigned misses;
-  longint unsigned stores = 0;
-  longint unsigned loads = 0;
-  longint unsigned peak_flits = 0;
-  longint unsigned all_flits = 0;
-  real ratio;
-  void'($value$plusargs("sets=%d", sets));
-
-  // Half as many lines again as the ways of the sets in use, a tenth of them shared
-  lines_per_core = 3 * WAYS * MAX_NODES * banks * sets / (2 * NUM_CORES);
-  shared_lines = lines_per_core / 10;
-  private_lines = lines_per_core - shared_lines;
-  void'($value$plusargs("rate=%d", rate));
-  void'($value$plusargs("warm=%d", warm_cycles));
-  void'($value$plusargs("span=%d", span));
-  if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
-  start_complex();
-
-  // Warm the caches until they evict
-  make_footprint_pools(private_lines, shared_lines, sets);
-  for (int slot = 0; slot < slots(); slot++) footprint_mix(slot, rate);
-  $display("[%0d] %0d private and %0d shared lines per core over %0d sets of each home and bank",
-           cycle, private_lines, shared_lines, sets);
-  tick(warm_cycles);
-
-  // Count every message once, where it leaves its source node
-  clear_stats();
-  clear_ring_counts();
-  ring_count_on = 1;
-  $display("[%0d] counting ring messages for %0d cycles", cycle, span);
-  for (int step = 0; step < span / 1000; step++) begin
-    tick(1000);
-    $display("[%0d] %0d remote misses, %0d ring messages so far", cycle,
-             ring_kind_count[RING_REQUEST], ring_messages_counted());
-  end
-  ring_count_on = 0;
-  for (int slot = 0; slot < slots(); slot++) begin
-    stores += longint'(stores_done[slot]);
-    loads += longint'(loads_done[slot]);
-  end
-  stop_random();
-  wait_idle();
-
-  // Messages, snoops and retries per remote miss, and the link load
-  misses = ring_kind_count[RING_REQUEST];
-  messages = ring_messages_counted();
-  ratio = per_miss(messages, misses);
-  for (int link = 0; link < 2 * NODES; link++) begin
-    all_flits += ring_flits[link];
-    if (ring_flits[link] > peak_flits) peak_flits = ring_flits[link];
-  end
-  $display("[%0d] %0d remote misses (%0d RdShared, %0d RdUnique, %0d Upgrade), %0d messages",
-           cycle, misses, request_count("MSG_RD_SHARED"), request_count("MSG_RD_UNIQUE"),
-           request_count("MSG_UPGRADE"), messages);
-  for (int kind = 0; kind < RING_KINDS; kind++) begin
-    ring_kind_e named = ring_kind_e'(kind);
-    $display("  %s: %0d, %0.3f per remote miss", named.name(), ring_kind_count[kind],
-             per_miss(ring_kind_count[kind], misses));
-  end
-  for (int n = 0; n < NODES; n++)
-  $display("  node %0d out: clockwise %0d%%, counter-clockwise %0d%% of %0d cycles", n,
-           int'(ring_flits[2*n] * 100 / longint'(span)),
-           int'(ring_flits[2*n+1] * 100 / longint'(span)), span);
-  $display("FIGURE %s %0.2f messages/remote miss", test_name, ratio);
-  $display("FIGURE %s_snoops %0.3f per remote miss", test_name,
-           per_miss(ring_kind_count[RING_SNOOP], misses));
-  $display("FIGURE %s_retries %0.3f per remote miss", test_name,
-           per_miss(ring_kind_count[RING_RETRY], misses));
-  $display("FIGURE %s_writebacks %0.3f per remote miss", test_name,
-           per_miss(ring_kind_count[RING_WB], misses));
-  $display("FIGURE %s_store_fraction %0d %% of loads and stores", test_name,
-           int'(stores * 100 / (stores + loads + 1)));
-  $display("FIGURE %s_link_load %0d %% mean, %0d %% busiest link direction", test_name,
-           int'(all_flits * 100 / longint'(span * 2 * NODES)),
-           int'(peak_flits * 100 / longint'(span)));
-  if (misses == 0) tb_error("no remote miss in the counted span");
-  else if (ratio > RING_MESSAGE_TARGET)
-    tb_error($sformatf("%0.2f ring messages per remote miss, target at most %0.1f", ratio,
-                       RING_MESSAGE_TARGET));
-endtask
-
-function automatic longint unsigned ring_messages_counted();
-  longint unsigned total = 0;
-  for (int kind = 0; kind < RING_KINDS; kind++) total += ring_kind_count[kind];
-  return total;
-endfunction
-
-function automatic longint unsigned request_count(string name);
-  return ring_requests_by_type.exists(name) ? ring_requests_by_type[name] : 0;
 endfunction
 
 // Miss stream of one core: line k is requested, then followed up once the request lag later,
@@ -344,178 +183,6 @@ endfunction
 bit feed_on;
 int feed_next[CORE_SLOTS];
 int feed_done[CORE_SLOTS];
-
-function automatic line_addr_t miss_line(int slot, int index, int sets);
-  return spread_line(index, sets, slot, 9000);
-endfunction
-
-function automatic void queue_follow_up(int slot, int index, int sets, bit dirty);
-  line_addr_t line = miss_line(slot, index, sets);
-  if (dirty) begin
-    cmd_q[slot].push_back('{kind: CMD_STORE, addr: line, raw_op: 3'd0});
-    cmd_q[slot].push_back('{kind: CMD_WB_DIRTY, addr: line, raw_op: 3'd0});
-  end else begin
-    cmd_q[slot].push_back('{kind: CMD_EVICT_CLEAN, addr: line, raw_op: 3'd0});
-  end
-endfunction
-
-task automatic feed_misses(int lag, int sets, bit dirty);
-  cmd_kind_e kind = dirty ? CMD_RD_UNIQUE : CMD_RD_SHARED;
-  while (feed_on) begin
-    for (int slot = 0; slot < slots(); slot++) begin
-      while (cmd_q[slot].size() < 3 * lag) begin
-        if (feed_next[slot] >= lag) queue_follow_up(slot, feed_done[slot]++, sets, dirty);
-        cmd_q[slot].push_back('{kind: kind, addr: miss_line(slot, feed_next[slot]++, sets),
-                              raw_op: 3'd0});
-      end
-    end
-    tick();
-  end
-
-  // Follow up every line still open, so the caches end clean or dirty as set
-  for (int slot = 0; slot < slots(); slot++) begin
-    while (feed_done[slot] < feed_next[slot]) queue_follow_up(slot, feed_done[slot]++, sets, dirty);
-  end
-endtask
-
-function automatic longint unsigned node_fill_beats(int node);
-  longint unsigned total = 0;
-  for (int core = 0; core < NUM_CORES; core++) total += fill_beats[slot_of(node, core)];
-  return total;
-endfunction
-
-function automatic longint unsigned node_fills(int node);
-  longint unsigned total = 0;
-  for (int core = 0; core < NUM_CORES; core++) total += longint'(fills_done[slot_of(node, core)]);
-  return total;
-endfunction
-
-// Every core of every node misses to fresh lines over the four homes, with the memory latency set
-// so that the average miss, from the request leaving its bank to its Data coming back, is 150
-// cycles
-task automatic test_miss_bandwidth(bit dirty);
-  int sets = 2;
-  int span = 6000;
-  int windows = 6;
-  int lag = dirty ? 15 : 16;
-  int capacity;
-  longint unsigned warm_fills;
-  int skipped = 0;
-  real latency;
-  real worst_rate = 1.0e9;
-  real rate_sum = 0.0;
-  longint unsigned start_beats[NODES];
-  longint unsigned core_latency_sum = 0;
-  longint unsigned core_latency_count = 0;
-  void'($value$plusargs("sets=%d", sets));
-  void'($value$plusargs("span=%d", span));
-  void'($value$plusargs("windows=%d", windows));
-  if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
-  start_complex();
-  mem_latency_min = 100;
-  void'($value$plusargs("memory_latency=%d", mem_latency_min));
-  mem_latency_max = mem_latency_min;
-  for (int slot = 0; slot < slots(); slot++) begin
-    feed_next[slot] = 0;
-    feed_done[slot] = 0;
-    ack_delay_max[slot] = 0;
-
-    // A back-invalidation can take a line before its follow-up, which is then skipped
-    skip_illegal[slot] = 1;
-    commands_skipped[slot] = 0;
-  end
-
-  // Fill the sets in use once over, so every later miss evicts a victim
-  capacity = banks * MAX_NODES * sets * WAYS;
-  $display("[%0d] %s victims, %0d misses in flight per core, %0d sets of each home and bank", cycle,
-           pick(dirty, "dirty", "clean"), lag, sets);
-  feed_on = 1;
-  fork
-    feed_misses(lag, sets, dirty);
-  join_none
-  warm_fills = longint'(capacity) * 5 / 4;
-  while (node_fills(0) < warm_fills) tick(100);
-  $display("[%0d] %0d lines filled per node, the caches now evict", cycle, node_fills(0));
-
-  // Move the memory latency until the average miss is at its target
-  miss_probe_on = 1;
-  for (int window = 0; window < windows; window++) begin
-    int step;
-    clear_miss_probe();
-    tick(CALIBRATION_WINDOW);
-    latency = average_miss_latency();
-    $display("[%0d] memory latency %0d: average miss %0.1f cycles", cycle, mem_latency_min, latency);
-    if (latency >= real'(MISS_LATENCY_TARGET) - 2.0 && latency <= real'(MISS_LATENCY_TARGET) + 2.0)
-      break;
-    step = int'(real'(MISS_LATENCY_TARGET) - latency);
-    if (mem_latency_min + step < 1) step = 1 - mem_latency_min;
-    if (step == 0) break;
-    mem_latency_min += step;
-    mem_latency_max = mem_latency_min;
-  end
-
-  // Measure fill bandwidth and tracker occupancy at that latency
-  clear_stats();
-  clear_miss_probe();
-  for (int n = 0; n < NODES; n++) start_beats[n] = node_fill_beats(n);
-  occupancy_on = 1;
-  tick(span);
-  occupancy_on = 0;
-  miss_probe_on = 0;
-  latency = average_miss_latency();
-  for (int n = 0; n < NODES; n++) begin
-    real rate = real'((node_fill_beats(n) - start_beats[n]) * BEAT_BYTES) / real'(span);
-    real miss_held = real'(miss_occupancy_sum[n]) / real'(occupancy_cycles);
-    real home_held = real'(home_occupancy_sum[n]) / real'(occupancy_cycles);
-    rate_sum += rate;
-    if (rate < worst_rate) worst_rate = rate;
-    $display("  node %0d: %0.1f fill bytes/cycle, %0.1f miss and %0.1f home trackers busy, miss %0.1f cycles, %0.3f retries per miss, hold %0.1f cycles",
-             n, rate, miss_held, home_held,
-             per_miss(miss_latency_sum[n], miss_latency_count[n]),
-             per_miss(miss_retries[n], miss_latency_count[n]),
-             rate == 0.0 ? 0.0 : miss_held * LINE_BYTES / rate);
-  end
-  for (int slot = 0; slot < slots(); slot++) begin
-    core_latency_sum += latency_sum[slot];
-    core_latency_count += longint'(latency_count[slot]);
-  end
-  feed_on = 0;
-  tick();
-  wait_idle();
-  for (int slot = 0; slot < slots(); slot++) skipped += commands_skipped[slot];
-  $display("[%0d] %0d follow-ups skipped after a back-invalidation", cycle, skipped);
-
-  $display("FIGURE %s %0.1f bytes/cycle/node", test_name, rate_sum / real'(NODES));
-  $display("FIGURE %s_worst_node %0.1f bytes/cycle", test_name, worst_rate);
-  $display("FIGURE %s_miss_latency %0.1f cycles", test_name, latency);
-  $display("FIGURE %s_memory_latency %0d cycles", test_name, mem_latency_min);
-  $display("FIGURE %s_core_latency %0.1f cycles", test_name,
-           per_miss(core_latency_sum, core_latency_count));
-  $display("FIGURE %s_miss_trackers %0.1f busy of %0d per node", test_name,
-           average_occupancy(miss_occupancy_sum), banks * MISS_TRACKERS_PER_BANK);
-  $display("FIGURE %s_home_trackers %0.1f busy of %0d per node", test_name,
-           average_occupancy(home_occupancy_sum), HOME_TRACKERS);
-  $display("FIGURE %s_link_load %0d %% busiest link direction", test_name, busiest_link(span));
-  if (latency > real'(MISS_LATENCY_TARGET) + 5.0 || latency < real'(MISS_LATENCY_TARGET) - 5.0)
-    tb_error($sformatf("average miss %0.1f cycles at memory latency %0d, not %0d", latency,
-                       mem_latency_min, MISS_LATENCY_TARGET));
-  if (rate_sum / real'(NODES) < MISS_BYTES_TARGET)
-    tb_error($sformatf("%0.1f fill bytes per cycle per node at a %0.1f-cycle miss, sizing %0.1f",
-                       rate_sum / real'(NODES), latency, MISS_BYTES_TARGET));
-endtask
-
-function automatic real average_occupancy(longint unsigned sums[NODES]);
-  longint unsigned total = 0;
-  for (int n = 0; n < NODES; n++) total += sums[n];
-  return occupancy_cycles == 0 ? 0.0 : real'(total) / real'(occupancy_cycles * NODES);
-endfunction
-
-function automatic int busiest_link(int span);
-  longint unsigned peak = 0;
-  for (int link = 0; link < 2 * MAX_NODES; link++)
-    if (longint'(link_flits[link]) > peak) peak = longint'(link_flits[link]);
-  return int'(peak * 100 / longint'(span));
-endfunction
 
 // Tag pipeline operations of node 0 by kind, and core requests of node 0 by opcode
 bit slot_kinds_on;
@@ -609,98 +276,434 @@ always @(posedge clk) begin
   if (idle <= longint'(GATE_WINDOW * 2)) gate_share_after[int'(idle)] = gated_share();
 end
 
-// One hit from core 0, returning its latency and whether the bank gate was open when it was sent
-task automatic timed_hit(line_addr_t line, output int latency, output bit gate_was_open);
-  int bank = bank_of(line, SIZE);
-  gate_was_open = bank_clocked[0][bank] === 1'b1;
-  issue(0, 0, CMD_RD_SHARED, line);
-  wait_idle();
-  if (memory_reads() != 0) tb_error($sformatf("line %h missed", line));
-  latency = last_latency[slot_of(0, 0)];
-endtask
+class sp_top_perf_tests extends sp_top_tests;
+  static function automatic void clear_ring_counts();
+    for (int kind = 0; kind < RING_KINDS; kind++) ring_kind_count[kind] = 0;
+    for (int link = 0; link < 2 * MAX_NODES; link++) ring_flits[link] = 0;
+    ring_requests_by_type.delete();
+  endfunction
 
-// Gated share of bank and tracker flops after a burst of hits, and the cost of waking a bank
-task automatic test_gating();
-  int worst_wake = -1000;
-  int first_closed = -1;
-  real burst_share;
-  if (LAYOUT) fatal("the flop counts are those of the full size");
-  start_complex();
-  make_stream_pools(8, 4608);
-  for (int core = 0; core < NUM_CORES; core++) begin
-    foreach (pool[slot_of(0, core)][k]) begin
-      issue(0, core, CMD_RD_SHARED, pool[slot_of(0, core)][k]);
-      issue(0, core, CMD_EVICT_CLEAN, pool[slot_of(0, core)][k]);
+  static function automatic void clear_miss_probe();
+    occupancy_cycles = 0;
+    for (int n = 0; n < NODES; n++) begin
+      miss_latency_sum[n] = 0;
+      miss_latency_count[n] = 0;
+      miss_retries[n] = 0;
+      miss_occupancy_sum[n] = 0;
+      home_occupancy_sum[n] = 0;
     end
-  end
-  wait_idle();
+  endfunction
 
-  // Run a burst of hits on every bank, then let the node go idle
-  clear_stats();
-  for (int core = 0; core < NUM_CORES; core++) begin
-    int slot = slot_of(0, core);
+  static function automatic real average_miss_latency();
+    longint unsigned total = 0;
+    longint unsigned count = 0;
+    for (int n = 0; n < NODES; n++) begin
+      total += miss_latency_sum[n];
+      count += miss_latency_count[n];
+    end
+    return count == 0 ? 0.0 : real'(total) / real'(count);
+  endfunction
+
+  // Lines of one core spread over the homes, banks and a few sets of each, so the caches evict.
+  // Private lines of different cores differ in their tag, and shared line k is the same at every
+  // node.
+  static function automatic line_addr_t spread_line(int index, int sets, int owner, int tag_base);
+    int places = MAX_NODES * banks * sets;
+    int place = index % places;
+    return make_line(place % MAX_NODES, (place / MAX_NODES) % banks, place / (MAX_NODES * banks),
+                     tag_base + (index / places) * (CORE_SLOTS + 1) + owner);
+  endfunction
+
+  static function automatic void make_footprint_pools(int private_lines, int shared_lines,
+                                                      int sets);
+    for (int slot = 0; slot < slots(); slot++) begin
+      int core = slot % NUM_CORES;
+      pool[slot].delete();
+      for (int k = 0; k < private_lines; k++) pool[slot].push_back(spread_line(k, sets, slot, 7000));
+      for (int k = 0; k < shared_lines; k++)
+      pool[slot].push_back(spread_line(core * shared_lines + k, sets, CORE_SLOTS, 7000));
+    end
+  endfunction
+
+  static function automatic void footprint_mix(int slot, int rate);
     random_on[slot] = 1;
-    random_rate[slot] = 100;
-    weight[slot][ACT_RD_SHARED] = 1;
-    drop_after_fill[slot] = 1;
-  end
-  tick(2000);
-  stop_random();
-  wait_idle();
+    random_rate[slot] = rate;
+    weight[slot][ACT_RD_SHARED] = 30;
+    weight[slot][ACT_RD_UNIQUE] = 10;
+    weight[slot][ACT_UPGRADE] = 10;
+    weight[slot][ACT_WB_DIRTY] = 20;
+    weight[slot][ACT_EVICT_CLEAN] = 20;
+    weight[slot][ACT_STORE] = 30;
+    weight[slot][ACT_LOAD] = 30;
+    weight[slot][ACT_DROP] = 20;
+  endfunction
 
-  // Take the share after the burst, which ends with every bank busy
-  while (cycle - last_transfer_cycle <= longint'(GATE_WINDOW * 2)) tick();
-  burst_share = gate_share_after[GATE_WINDOW];
-  $display("[%0d] %0.1f%% of bank and tracker flops gated %0d cycles after the burst", cycle,
-           burst_share, GATE_WINDOW);
+  // Four-node random workload with a tenth of each core's lines shared by all nodes
+  static task automatic test_ring_messages();
+    int sets = 1;
+    int lines_per_core;
+    int private_lines;
+    int shared_lines;
+    int rate = 30;
+    int warm_cycles = 3000;
+    int span = 10000;
+    longint unsigned messages = 0;
+    longint unsigned misses;
+    longint unsigned stores = 0;
+    longint unsigned loads = 0;
+    longint unsigned peak_flits = 0;
+    longint unsigned all_flits = 0;
+    real ratio;
+    void'($value$plusargs("sets=%d", sets));
 
-  // Clear the core-valid bits that the silent drops left, so later hits snoop no core
-  for (int core = 0; core < NUM_CORES; core++) begin
-    drop_after_fill[slot_of(0, core)] = 0;
-    foreach (pool[slot_of(0, core)][k]) begin
-      issue(0, core, CMD_RD_SHARED, pool[slot_of(0, core)][k]);
-      issue(0, core, CMD_EVICT_CLEAN, pool[slot_of(0, core)][k]);
+    // Half as many lines again as the ways of the sets in use, a tenth of them shared
+    lines_per_core = 3 * WAYS * MAX_NODES * banks * sets / (2 * NUM_CORES);
+    shared_lines = lines_per_core / 10;
+    private_lines = lines_per_core - shared_lines;
+    void'($value$plusargs("rate=%d", rate));
+    void'($value$plusargs("warm=%d", warm_cycles));
+    void'($value$plusargs("span=%d", span));
+    if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
+    start_complex();
+
+    // Warm the caches until they evict
+    make_footprint_pools(private_lines, shared_lines, sets);
+    for (int slot = 0; slot < slots(); slot++) footprint_mix(slot, rate);
+    $display("[%0d] %0d private and %0d shared lines per core over %0d sets of each home and bank",
+             cycle, private_lines, shared_lines, sets);
+    tick(warm_cycles);
+
+    // Count every message once, where it leaves its source node
+    clear_stats();
+    clear_ring_counts();
+    ring_count_on = 1;
+    $display("[%0d] counting ring messages for %0d cycles", cycle, span);
+    for (int step = 0; step < span / 1000; step++) begin
+      tick(1000);
+      $display("[%0d] %0d remote misses, %0d ring messages so far", cycle,
+               ring_kind_count[RING_REQUEST], ring_messages_counted());
     end
-  end
-  wait_idle();
-  while (cycle - last_transfer_cycle <= longint'(GATE_WINDOW * 2)) tick();
-  $display("[%0d] node idle since cycle %0d", cycle, last_transfer_cycle);
-  for (int idle = 0; idle <= GATE_WINDOW * 2; idle++) begin
-    if (first_closed < 0 && gate_share_after[idle] >= real'(GATE_SHARE_TARGET)) first_closed = idle;
-    if (idle % 8 == 0)
-      $display("  %0d idle cycles: %0.1f%% of bank and tracker flops gated", idle,
-               gate_share_after[idle]);
-  end
-
-  // Time a hit to each bank with its gate closed, then one while it is still open
-  for (int bank = 0; bank < banks; bank++) begin
-    line_addr_t closed_line = pool[slot_of(0, 1)][bank];
-    line_addr_t open_line = pool[slot_of(0, 2)][bank];
-    int closed_latency;
-    int open_latency;
-    bit was_open;
-    tick(GATE_WINDOW * 2);
-    timed_hit(closed_line, closed_latency, was_open);
-    if (was_open) tb_error($sformatf("bank %0d gate open after %0d idle cycles", bank, GATE_WINDOW * 2));
-    timed_hit(open_line, open_latency, was_open);
-    if (!was_open) tb_error($sformatf("bank %0d gate closed right after a hit", bank));
-    $display("[%0d] bank %0d: hit %0d cycles with the gate closed, %0d with it open", cycle, bank,
-             closed_latency, open_latency);
-    if (closed_latency - open_latency > worst_wake) worst_wake = closed_latency - open_latency;
-    issue(0, 0, CMD_EVICT_CLEAN, closed_line);
-    issue(0, 0, CMD_EVICT_CLEAN, open_line);
+    ring_count_on = 0;
+    for (int slot = 0; slot < slots(); slot++) begin
+      stores += longint'(stores_done[slot]);
+      loads += longint'(loads_done[slot]);
+    end
+    stop_random();
     wait_idle();
-  end
 
-  if (gate_share_after[GATE_WINDOW] < burst_share) burst_share = gate_share_after[GATE_WINDOW];
-  $display("FIGURE %s %0.1f %% gated %0d cycles after the last transfer", test_name, burst_share,
-           GATE_WINDOW);
-  $display("FIGURE %s_close %0d cycles to %0d %%", test_name, first_closed, GATE_SHARE_TARGET);
-  $display("FIGURE %s_wake %0d cycles", test_name, worst_wake);
-  if (burst_share < real'(GATE_SHARE_TARGET))
-    tb_error($sformatf("%0.1f%% of bank and tracker flops gated after %0d idle cycles, target %0d%%",
-                       burst_share, GATE_WINDOW, GATE_SHARE_TARGET));
-  if (worst_wake > WAKE_COST_TARGET)
-    tb_error($sformatf("waking a bank adds %0d cycles to a hit, target at most %0d", worst_wake,
-                       WAKE_COST_TARGET));
-endtask
+    // Messages, snoops and retries per remote miss, and the link load
+    misses = ring_kind_count[RING_REQUEST];
+    messages = ring_messages_counted();
+    ratio = per_miss(messages, misses);
+    for (int link = 0; link < 2 * NODES; link++) begin
+      all_flits += ring_flits[link];
+      if (ring_flits[link] > peak_flits) peak_flits = ring_flits[link];
+    end
+    $display("[%0d] %0d remote misses (%0d RdShared, %0d RdUnique, %0d Upgrade), %0d messages",
+             cycle, misses, request_count("MSG_RD_SHARED"), request_count("MSG_RD_UNIQUE"),
+             request_count("MSG_UPGRADE"), messages);
+    for (int kind = 0; kind < RING_KINDS; kind++) begin
+      ring_kind_e named = ring_kind_e'(kind);
+      $display("  %s: %0d, %0.3f per remote miss", named.name(), ring_kind_count[kind],
+               per_miss(ring_kind_count[kind], misses));
+    end
+    for (int n = 0; n < NODES; n++)
+    $display("  node %0d out: clockwise %0d%%, counter-clockwise %0d%% of %0d cycles", n,
+             int'(ring_flits[2*n] * 100 / longint'(span)),
+             int'(ring_flits[2*n+1] * 100 / longint'(span)), span);
+    $display("FIGURE %s %0.2f messages/remote miss", test_name, ratio);
+    $display("FIGURE %s_snoops %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_SNOOP], misses));
+    $display("FIGURE %s_retries %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_RETRY], misses));
+    $display("FIGURE %s_writebacks %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_WB], misses));
+    $display("FIGURE %s_store_fraction %0d %% of loads and stores", test_name,
+             int'(stores * 100 / (stores + loads + 1)));
+    $display("FIGURE %s_link_load %0d %% mean, %0d %% busiest link direction", test_name,
+             int'(all_flits * 100 / longint'(span * 2 * NODES)),
+             int'(peak_flits * 100 / longint'(span)));
+    if (misses == 0) tb_error("no remote miss in the counted span");
+    else if (ratio > RING_MESSAGE_TARGET)
+      tb_error($sformatf("%0.2f ring messages per remote miss, target at most %0.1f", ratio,
+                         RING_MESSAGE_TARGET));
+  endtask
+
+  static function automatic longint unsigned ring_messages_counted();
+    longint unsigned total = 0;
+    for (int kind = 0; kind < RING_KINDS; kind++) total += ring_kind_count[kind];
+    return total;
+  endfunction
+
+  static function automatic longint unsigned request_count(string name);
+    return ring_requests_by_type.exists(name) ? ring_requests_by_type[name] : 0;
+  endfunction
+
+  static function automatic line_addr_t miss_line(int slot, int index, int sets);
+    return spread_line(index, sets, slot, 9000);
+  endfunction
+
+  static function automatic void queue_follow_up(int slot, int index, int sets, bit dirty);
+    line_addr_t line = miss_line(slot, index, sets);
+    if (dirty) begin
+      cmd_q[slot].push_back('{kind: CMD_STORE, addr: line, raw_op: 3'd0});
+      cmd_q[slot].push_back('{kind: CMD_WB_DIRTY, addr: line, raw_op: 3'd0});
+    end else begin
+      cmd_q[slot].push_back('{kind: CMD_EVICT_CLEAN, addr: line, raw_op: 3'd0});
+    end
+  endfunction
+
+  static task automatic feed_misses(int lag, int sets, bit dirty);
+    cmd_kind_e kind = dirty ? CMD_RD_UNIQUE : CMD_RD_SHARED;
+    while (feed_on) begin
+      for (int slot = 0; slot < slots(); slot++) begin
+        while (cmd_q[slot].size() < 3 * lag) begin
+          if (feed_next[slot] >= lag) queue_follow_up(slot, feed_done[slot]++, sets, dirty);
+          cmd_q[slot].push_back('{kind: kind, addr: miss_line(slot, feed_next[slot]++, sets),
+                                raw_op: 3'd0});
+        end
+      end
+      tick();
+    end
+
+    // Follow up every line still open, so the caches end clean or dirty as set
+    for (int slot = 0; slot < slots(); slot++) begin
+      while (feed_done[slot] < feed_next[slot]) queue_follow_up(slot, feed_done[slot]++, sets, dirty);
+    end
+  endtask
+
+  static function automatic longint unsigned node_fill_beats(int node);
+    longint unsigned total = 0;
+    for (int core = 0; core < NUM_CORES; core++) total += fill_beats[slot_of(node, core)];
+    return total;
+  endfunction
+
+  static function automatic longint unsigned node_fills(int node);
+    longint unsigned total = 0;
+    for (int core = 0; core < NUM_CORES; core++) total += longint'(fills_done[slot_of(node, core)]);
+    return total;
+  endfunction
+
+  // Every core of every node misses to fresh lines over the four homes, with the memory latency set
+  // so that the average miss, from the request leaving its bank to its Data coming back, is 150
+  // cycles
+  static task automatic test_miss_bandwidth(bit dirty);
+    int sets = 2;
+    int span = 6000;
+    int windows = 6;
+    int lag = dirty ? 15 : 16;
+    int capacity;
+    longint unsigned warm_fills;
+    int skipped = 0;
+    real latency;
+    real worst_rate = 1.0e9;
+    real rate_sum = 0.0;
+    longint unsigned start_beats[NODES];
+    longint unsigned core_latency_sum = 0;
+    longint unsigned core_latency_count = 0;
+    void'($value$plusargs("sets=%d", sets));
+    void'($value$plusargs("span=%d", span));
+    void'($value$plusargs("windows=%d", windows));
+    if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
+    start_complex();
+    mem_latency_min = 100;
+    void'($value$plusargs("memory_latency=%d", mem_latency_min));
+    mem_latency_max = mem_latency_min;
+    for (int slot = 0; slot < slots(); slot++) begin
+      feed_next[slot] = 0;
+      feed_done[slot] = 0;
+      ack_delay_max[slot] = 0;
+
+      // A back-invalidation can take a line before its follow-up, which is then skipped
+      skip_illegal[slot] = 1;
+      commands_skipped[slot] = 0;
+    end
+
+    // Fill the sets in use once over, so every later miss evicts a victim
+    capacity = banks * MAX_NODES * sets * WAYS;
+    $display("[%0d] %s victims, %0d misses in flight per core, %0d sets of each home and bank", cycle,
+             pick(dirty, "dirty", "clean"), lag, sets);
+    feed_on = 1;
+    fork
+      feed_misses(lag, sets, dirty);
+    join_none
+    warm_fills = longint'(capacity) * 5 / 4;
+    while (node_fills(0) < warm_fills) tick(100);
+    $display("[%0d] %0d lines filled per node, the caches now evict", cycle, node_fills(0));
+
+    // Move the memory latency until the average miss is at its target
+    miss_probe_on = 1;
+    for (int window = 0; window < windows; window++) begin
+      int step;
+      clear_miss_probe();
+      tick(CALIBRATION_WINDOW);
+      latency = average_miss_latency();
+      $display("[%0d] memory latency %0d: average miss %0.1f cycles", cycle, mem_latency_min, latency);
+      if (latency >= real'(MISS_LATENCY_TARGET) - 2.0 && latency <= real'(MISS_LATENCY_TARGET) + 2.0)
+        break;
+      step = int'(real'(MISS_LATENCY_TARGET) - latency);
+      if (mem_latency_min + step < 1) step = 1 - mem_latency_min;
+      if (step == 0) break;
+      mem_latency_min += step;
+      mem_latency_max = mem_latency_min;
+    end
+
+    // Measure fill bandwidth and tracker occupancy at that latency
+    clear_stats();
+    clear_miss_probe();
+    for (int n = 0; n < NODES; n++) start_beats[n] = node_fill_beats(n);
+    occupancy_on = 1;
+    tick(span);
+    occupancy_on = 0;
+    miss_probe_on = 0;
+    latency = average_miss_latency();
+    for (int n = 0; n < NODES; n++) begin
+      real rate = real'((node_fill_beats(n) - start_beats[n]) * BEAT_BYTES) / real'(span);
+      real miss_held = real'(miss_occupancy_sum[n]) / real'(occupancy_cycles);
+      real home_held = real'(home_occupancy_sum[n]) / real'(occupancy_cycles);
+      rate_sum += rate;
+      if (rate < worst_rate) worst_rate = rate;
+      $display("  node %0d: %0.1f fill bytes/cycle, %0.1f miss and %0.1f home trackers busy, miss %0.1f cycles, %0.3f retries per miss, hold %0.1f cycles",
+               n, rate, miss_held, home_held,
+               per_miss(miss_latency_sum[n], miss_latency_count[n]),
+               per_miss(miss_retries[n], miss_latency_count[n]),
+               rate == 0.0 ? 0.0 : miss_held * LINE_BYTES / rate);
+    end
+    for (int slot = 0; slot < slots(); slot++) begin
+      core_latency_sum += latency_sum[slot];
+      core_latency_count += longint'(latency_count[slot]);
+    end
+    feed_on = 0;
+    tick();
+    wait_idle();
+    for (int slot = 0; slot < slots(); slot++) skipped += commands_skipped[slot];
+    $display("[%0d] %0d follow-ups skipped after a back-invalidation", cycle, skipped);
+
+    $display("FIGURE %s %0.1f bytes/cycle/node", test_name, rate_sum / real'(NODES));
+    $display("FIGURE %s_worst_node %0.1f bytes/cycle", test_name, worst_rate);
+    $display("FIGURE %s_miss_latency %0.1f cycles", test_name, latency);
+    $display("FIGURE %s_memory_latency %0d cycles", test_name, mem_latency_min);
+    $display("FIGURE %s_core_latency %0.1f cycles", test_name,
+             per_miss(core_latency_sum, core_latency_count));
+    $display("FIGURE %s_miss_trackers %0.1f busy of %0d per node", test_name,
+             average_occupancy(miss_occupancy_sum), banks * MISS_TRACKERS_PER_BANK);
+    $display("FIGURE %s_home_trackers %0.1f busy of %0d per node", test_name,
+             average_occupancy(home_occupancy_sum), HOME_TRACKERS);
+    $display("FIGURE %s_link_load %0d %% busiest link direction", test_name, busiest_link(span));
+    if (latency > real'(MISS_LATENCY_TARGET) + 5.0 || latency < real'(MISS_LATENCY_TARGET) - 5.0)
+      tb_error($sformatf("average miss %0.1f cycles at memory latency %0d, not %0d", latency,
+                         mem_latency_min, MISS_LATENCY_TARGET));
+    if (rate_sum / real'(NODES) < MISS_BYTES_TARGET)
+      tb_error($sformatf("%0.1f fill bytes per cycle per node at a %0.1f-cycle miss, sizing %0.1f",
+                         rate_sum / real'(NODES), latency, MISS_BYTES_TARGET));
+  endtask
+
+  static function automatic real average_occupancy(longint unsigned sums[NODES]);
+    longint unsigned total = 0;
+    for (int n = 0; n < NODES; n++) total += sums[n];
+    return occupancy_cycles == 0 ? 0.0 : real'(total) / real'(occupancy_cycles * NODES);
+  endfunction
+
+  static function automatic int busiest_link(int span);
+    longint unsigned peak = 0;
+    for (int link = 0; link < 2 * MAX_NODES; link++)
+      if (longint'(link_flits[link]) > peak) peak = longint'(link_flits[link]);
+    return int'(peak * 100 / longint'(span));
+  endfunction
+
+  // One hit from core 0, returning its latency and whether the bank gate was open when it was sent
+  static task automatic timed_hit(line_addr_t line, output int latency, output bit gate_was_open);
+    int bank = bank_of(line, SIZE);
+    gate_was_open = bank_clocked[0][bank] === 1'b1;
+    issue(0, 0, CMD_RD_SHARED, line);
+    wait_idle();
+    if (memory_reads() != 0) tb_error($sformatf("line %h missed", line));
+    latency = last_latency[slot_of(0, 0)];
+  endtask
+
+  // Gated share of bank and tracker flops after a burst of hits, and the cost of waking a bank
+  static task automatic test_gating();
+    int worst_wake = -1000;
+    int first_closed = -1;
+    real burst_share;
+    if (LAYOUT) fatal("the flop counts are those of the full size");
+    start_complex();
+    make_stream_pools(8, 4608);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      foreach (pool[slot_of(0, core)][k]) begin
+        issue(0, core, CMD_RD_SHARED, pool[slot_of(0, core)][k]);
+        issue(0, core, CMD_EVICT_CLEAN, pool[slot_of(0, core)][k]);
+      end
+    end
+    wait_idle();
+
+    // Run a burst of hits on every bank, then let the node go idle
+    clear_stats();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int slot = slot_of(0, core);
+      random_on[slot] = 1;
+      random_rate[slot] = 100;
+      weight[slot][ACT_RD_SHARED] = 1;
+      drop_after_fill[slot] = 1;
+    end
+    tick(2000);
+    stop_random();
+    wait_idle();
+
+    // Take the share after the burst, which ends with every bank busy
+    while (cycle - last_transfer_cycle <= longint'(GATE_WINDOW * 2)) tick();
+    burst_share = gate_share_after[GATE_WINDOW];
+    $display("[%0d] %0.1f%% of bank and tracker flops gated %0d cycles after the burst", cycle,
+             burst_share, GATE_WINDOW);
+
+    // Clear the core-valid bits that the silent drops left, so later hits snoop no core
+    for (int core = 0; core < NUM_CORES; core++) begin
+      drop_after_fill[slot_of(0, core)] = 0;
+      foreach (pool[slot_of(0, core)][k]) begin
+        issue(0, core, CMD_RD_SHARED, pool[slot_of(0, core)][k]);
+        issue(0, core, CMD_EVICT_CLEAN, pool[slot_of(0, core)][k]);
+      end
+    end
+    wait_idle();
+    while (cycle - last_transfer_cycle <= longint'(GATE_WINDOW * 2)) tick();
+    $display("[%0d] node idle since cycle %0d", cycle, last_transfer_cycle);
+    for (int idle = 0; idle <= GATE_WINDOW * 2; idle++) begin
+      if (first_closed < 0 && gate_share_after[idle] >= real'(GATE_SHARE_TARGET)) first_closed = idle;
+      if (idle % 8 == 0)
+        $display("  %0d idle cycles: %0.1f%% of bank and tracker flops gated", idle,
+                 gate_share_after[idle]);
+    end
+
+    // Time a hit to each bank with its gate closed, then one while it is still open
+    for (int bank = 0; bank < banks; bank++) begin
+      line_addr_t closed_line = pool[slot_of(0, 1)][bank];
+      line_addr_t open_line = pool[slot_of(0, 2)][bank];
+      int closed_latency;
+      int open_latency;
+      bit was_open;
+      tick(GATE_WINDOW * 2);
+      timed_hit(closed_line, closed_latency, was_open);
+      if (was_open) tb_error($sformatf("bank %0d gate open after %0d idle cycles", bank, GATE_WINDOW * 2));
+      timed_hit(open_line, open_latency, was_open);
+      if (!was_open) tb_error($sformatf("bank %0d gate closed right after a hit", bank));
+      $display("[%0d] bank %0d: hit %0d cycles with the gate closed, %0d with it open", cycle, bank,
+               closed_latency, open_latency);
+      if (closed_latency - open_latency > worst_wake) worst_wake = closed_latency - open_latency;
+      issue(0, 0, CMD_EVICT_CLEAN, closed_line);
+      issue(0, 0, CMD_EVICT_CLEAN, open_line);
+      wait_idle();
+    end
+
+    if (gate_share_after[GATE_WINDOW] < burst_share) burst_share = gate_share_after[GATE_WINDOW];
+    $display("FIGURE %s %0.1f %% gated %0d cycles after the last transfer", test_name, burst_share,
+             GATE_WINDOW);
+    $display("FIGURE %s_close %0d cycles to %0d %%", test_name, first_closed, GATE_SHARE_TARGET);
+    $display("FIGURE %s_wake %0d cycles", test_name, worst_wake);
+    if (burst_share < real'(GATE_SHARE_TARGET))
+      tb_error($sformatf("%0.1f%% of bank and tracker flops gated after %0d idle cycles, target %0d%%",
+                         burst_share, GATE_WINDOW, GATE_SHARE_TARGET));
+    if (worst_wake > WAKE_COST_TARGET)
+      tb_error($sformatf("waking a bank adds %0d cycles to a hit, target at most %0d", worst_wake,
+                         WAKE_COST_TARGET));
+  endtask
+endclass

@@ -1,4 +1,4 @@
-// Snoop handler and race tests, included in sp_top_tb
+// Snoop handler and race tests
 
 localparam int SWEEP_TRIALS = 8;
 localparam int HOLD_WAIT = 300;
@@ -127,150 +127,6 @@ always @(posedge clk) begin
   if (node_rst != '0) node_record.delete();
 end
 
-function automatic void hit(string row);
-  if (!row_hits.exists(row)) row_hits[row] = 0;
-  row_hits[row]++;
-endfunction
-
-function automatic int hits_of(string row);
-  return row_hits.exists(row) ? row_hits[row] : 0;
-endfunction
-
-function automatic void report_rows();
-  int skipped = 0;
-  for (int slot = 0; slot < CORE_SLOTS; slot++) skipped += commands_skipped[slot];
-  $display("[%0d] rows and cases reached, %0d directed commands skipped after a race:", cycle,
-           skipped);
-  foreach (row_hits[row]) $display("  %s: %0d", row, row_hits[row]);
-endfunction
-
-// Fail the test for every named row that no trial reached
-function automatic void require_rows(string rows[$]);
-  foreach (rows[i]) begin
-    if (hits_of(rows[i]) == 0) tb_error($sformatf("%s was never reached", rows[i]));
-  end
-endfunction
-
-function automatic void snoop_setup();
-  ring_log.delete();
-  ring_log_on = 1;
-  snoop_checks_on = 1;
-  node_record.delete();
-  row_hits.delete();
-  for (int slot = 0; slot < CORE_SLOTS; slot++) begin
-    skip_illegal[slot] = 1;
-    commands_skipped[slot] = 0;
-    ack_hold[slot] = 0;
-    snoops_on_upgrade[slot] = 0;
-    snoops_from_wb[slot] = 0;
-    snoop_beats_no_credit[slot] = 0;
-    snoop_hold[slot] = 0;
-    wdata_credit_hold[slot] = 0;
-  end
-  core_snoop_log.delete();
-  core_snoop_log_on = 1;
-  for (int n = 0; n < MAX_NODES; n++) begin
-    mem_read_hold[n]  = 0;
-    mem_write_hold[n] = 0;
-  end
-endfunction
-
-// Line that no earlier trial touched, in the sets below 40, which set_lines never uses
-function automatic line_addr_t fresh_line(int home);
-  line_addr_t line = make_line(
-      home, fresh_count % banks, (fresh_count / banks) % 40, 6000 + fresh_count / (banks * 40)
-  );
-  fresh_count++;
-  return line;
-endfunction
-
-// Lines that share one cache set of every node, with a set never used by fresh_line
-function automatic void set_lines(int home, int set_free, int count, int tag_base,
-                                  ref line_addr_t lines[$]);
-  lines.delete();
-  for (int k = 0; k < count; k++)
-  lines.push_back(make_line(home, 1 % banks, set_free, tag_base + k));
-endfunction
-
-// Index of the first event at or after a cycle, found by halving since the log is in cycle order
-function automatic int first_at(longint unsigned after);
-  int low = 0;
-  int high = ring_log.size();
-  while (low < high) begin
-    int middle = (low + high) / 2;
-    if (ring_log[middle].cycle < after) low = middle + 1;
-    else high = middle;
-  end
-  return low;
-endfunction
-
-// Index of the first event after a cycle that matches a line, a type and a node
-function automatic int find_event(line_addr_t addr, msg_type_e kind, int node, bit at_input,
-                                  longint unsigned after);
-  for (int i = first_at(after); i < ring_log.size(); i++) begin
-    if (ring_log[i].header.addr == addr && ring_log[i].header.msg_type == kind &&
-        ring_log[i].node == node && ring_log[i].at_input == at_input)
-      return i;
-  end
-  return -1;
-endfunction
-
-function automatic int count_events(line_addr_t addr, msg_type_e kind, int node, bit at_input,
-                                    longint unsigned after);
-  int count = 0;
-  foreach (ring_log[i]) begin
-    if (ring_log[i].cycle < after) continue;
-    if (ring_log[i].header.addr == addr && ring_log[i].header.msg_type == kind &&
-        ring_log[i].node == node && ring_log[i].at_input == at_input)
-      count++;
-  end
-  return count;
-endfunction
-
-// Wait up to a number of cycles for a ring event, and say whether it came
-task automatic wait_event(line_addr_t addr, msg_type_e kind, int node, bit at_input,
-                          longint unsigned after, int limit, output bit seen);
-  seen = find_event(addr, kind, node, at_input, after) >= 0;
-  for (int i = 0; i < limit && !seen; i++) begin
-    tick();
-    seen = find_event(addr, kind, node, at_input, after) >= 0;
-  end
-endtask
-
-// Node that a message between two opposite nodes passes
-function automatic int middle_node(int from);
-  return (from % 2 == 0) ? (from + 1) % MAX_NODES : (from + MAX_NODES - 1) % MAX_NODES;
-endfunction
-
-// Newest WB that left a node after a cycle for one of a list of lines, or -1
-function automatic int newest_wb(int node, line_addr_t lines[$], longint unsigned after);
-  for (int i = ring_log.size() - 1; i >= 0 && ring_log[i].cycle >= after; i--) begin
-    if (ring_log[i].at_input || ring_log[i].node != node || ring_log[i].header.msg_type != MSG_WB)
-      continue;
-    foreach (lines[k]) if (lines[k] == ring_log[i].header.addr) return i;
-  end
-  return -1;
-endfunction
-
-// Lines of a list that a node's cores were asked to invalidate after a cycle, oldest first
-function automatic void invalidated_since(int node, line_addr_t lines[$], longint unsigned after,
-                                          ref line_addr_t found[$]);
-  bit listed[line_addr_t];
-  foreach (lines[k]) listed[lines[k]] = 1;
-  foreach (core_snoop_log[i]) begin
-    core_snoop_t snoop = core_snoop_log[i];
-    if (snoop.cycle < after || snoop.slot / NUM_CORES != node || snoop.op != CORE_SNP_INV) continue;
-    if (listed.exists(snoop.addr)) found.push_back(snoop.addr);
-  end
-endfunction
-
-task automatic set_backoff(int node, int cycles);
-  import sp_node_regs_pkg::*;
-  apb_write(node, SP_NODE_RETRY_OFFSET,
-            (SP_NODE_RETRY_RESET & ~SP_NODE_RETRY_BACKOFF_MASK) |
-                (32'(cycles) << SP_NODE_RETRY_BACKOFF_SHIFT));
-endtask
-
 // Counts kept by the bound checkers, for cases that the ports show only in part
 logic [31:0] unsent_takes[NODES];
 logic [31:0] responder_answers[NODES];
@@ -281,133 +137,6 @@ for (genvar n = 0; n < NODES; n++) begin : checker_counts
       nodes[n].dut.u_snoop_responder.u_sp_snoop_responder_checker.own_answers;
 end
 
-// The snoop that reached a node after a cycle, and its answer, against one row of the snoop table
-function automatic void expect_answer(string row, line_addr_t addr, int node, msg_type_e snoop,
-                                      state_e state, bit has_data, longint unsigned since);
-  int arrived = find_event(addr, snoop, node, 1, since);
-  int answered = find_event(addr, MSG_SNP_RSP, node, 0, since);
-  if (arrived < 0) begin
-    tb_error($sformatf("%s: no %s for line %h reached node %0d", row, snoop.name(), addr, node));
-    return;
-  end
-  if (answered < 0) begin
-    tb_error($sformatf("%s: node %0d never answered the snoop for line %h", row, node, addr));
-    return;
-  end
-  if (ring_log[answered].header.state != state || ring_log[answered].header.has_data != has_data
-      ) begin
-    tb_error($sformatf(
-             "%s: node %0d answered %s for line %h with %s%s, expected %s%s",
-             row,
-             node,
-             snoop.name(),
-             addr,
-             state_name(
-                 ring_log[answered].header.state
-             ),
-             pick(
-                 ring_log[answered].header.has_data, " and data", ""
-             ),
-             state_name(
-                 state
-             ),
-             pick(
-                 has_data, " and data", ""
-             )
-             ));
-    return;
-  end
-  hit(row);
-  $display("[%0d] %s: node %0d answered %s for line %h with SnpRsp %s%s", cycle, row, node,
-           snoop.name(), addr, state_name(state), pick(has_data, " and data", ""));
-endfunction
-
-// Sort every snoop of a line at one node by the state of that node's request, from the ring alone
-function automatic void classify(line_addr_t addr, int node);
-  longint unsigned request_out = 0;
-  longint unsigned answer_in = 0;
-  longint unsigned snoop_in = 0;
-  msg_type_e answer_kind = MSG_DATA;
-  msg_type_e request_kind = MSG_RD_SHARED;
-  msg_type_e snoop_kind = MSG_SNP_INV;
-  bit request_open = 0;
-  bit backing_off = 0;
-  bit snoop_open = 0;
-  bit held_in_sent = 0;
-  bit in_backoff = 0;
-  bit copy_gone = 0;
-  foreach (ring_log[i]) begin
-    ring_event_t event_now = ring_log[i];
-    msg_hdr_t header = event_now.header;
-    if (header.addr != addr || event_now.node != node) continue;
-
-    // Request leaving the node, a resend when it follows a Retry
-    if (!event_now.at_input && (header.msg_type == MSG_RD_SHARED ||
-        header.msg_type == MSG_RD_UNIQUE || header.msg_type == MSG_UPGRADE)) begin
-      if (backing_off && copy_gone && header.msg_type == MSG_UPGRADE)
-        tb_error(
-            $sformatf(
-            "line %h: node %0d resent its Upgrade after a snoop invalidated its copy", addr, node));
-      else if (backing_off && copy_gone && request_kind == MSG_UPGRADE)
-        hit("T9 Upgrade resent as RdUnique");
-      if (snoop_open && in_backoff) in_backoff = 0;
-      request_out = event_now.cycle;
-      request_kind = header.msg_type;
-      request_open = 1;
-      backing_off = 0;
-      copy_gone = 0;
-    end
-
-    // Answer to the node's own request
-    if (event_now.at_input && !header.requester.io && (header.msg_type == MSG_DATA ||
-        header.msg_type == MSG_GRANT_E || header.msg_type == MSG_RETRY ||
-        header.msg_type == MSG_COMP)) begin
-      answer_in = event_now.cycle;
-      answer_kind = header.msg_type;
-      request_open = 0;
-      backing_off = header.msg_type == MSG_RETRY;
-    end
-
-    // Snoop arriving, sorted by the request's state at that moment
-    if (event_now.at_input && (header.msg_type == MSG_SNP_SHARED ||
-        header.msg_type == MSG_SNP_INV)) begin
-      snoop_in = event_now.cycle;
-      snoop_kind = header.msg_type;
-      snoop_open = 1;
-      held_in_sent = request_open && request_out < snoop_in;
-      in_backoff = backing_off && answer_in + 4 < snoop_in;
-    end
-
-    // Answer to the snoop
-    if (!event_now.at_input && header.msg_type == MSG_SNP_RSP && snoop_open) begin
-      snoop_open = 0;
-      if (snoop_kind == MSG_SNP_INV || header.state == STATE_I) copy_gone = 1;
-      if (held_in_sent) begin
-        if (request_open || answer_in < snoop_in)
-          tb_error($sformatf(
-                   "line %h: node %0d answered a snoop at cycle %0d while its request was in flight",
-                   addr,
-                   node,
-                   event_now.cycle
-                   ));
-        else begin
-          hit("S1 held in Sent");
-          if (answer_kind == MSG_RETRY) hit("T6 held snoop answered at Retry");
-          else hit("snoop reached requester before its fill");
-        end
-      end else if (in_backoff && backing_off) begin
-        hit("T10 snoop answered in Backoff");
-      end
-      held_in_sent = 0;
-      in_backoff   = 0;
-    end
-  end
-endfunction
-
-function automatic void classify_lines(line_addr_t lines[$]);
-  foreach (lines[i]) for (int n = 0; n < NODES; n++) classify(lines[i], n);
-endfunction
-
 // Node trios for directed rows: home, snooped node and requester, with the fourth node left over
 int trio_home[6] = '{2, 0, 1, 3, 0, 1};
 int trio_node[6] = '{1, 3, 0, 2, 2, 3};
@@ -416,10 +145,6 @@ int trio_requester[6] = '{3, 1, 2, 0, 1, 2};
 // Two trios with the home one hop from both nodes and one with the snooped node two hops away
 int row_trios[3] = '{0, 1, 4};
 
-function automatic int fourth_node(int trio);
-  return 6 - trio_home[trio] - trio_node[trio] - trio_requester[trio];
-endfunction
-
 typedef enum int {
   SETUP_E_CLEAN,
   SETUP_E_DIRTY,
@@ -427,447 +152,6 @@ typedef enum int {
   SETUP_M_CORE,
   SETUP_S
 } setup_e;
-
-// Bring a fresh line into a node state at the snooped node, with its cores clean or dirty
-task automatic setup_line(setup_e setup, int node, int other, line_addr_t line);
-  case (setup)
-    SETUP_E_CLEAN: issue(node, 1, CMD_RD_SHARED, line);
-    SETUP_E_DIRTY: begin
-      issue(node, 1, CMD_RD_UNIQUE, line);
-      issue(node, 1, CMD_STORE, line);
-    end
-    SETUP_M_ARRAY: begin
-      issue(node, 1, CMD_RD_UNIQUE, line);
-      issue(node, 1, CMD_STORE, line);
-      issue(node, 1, CMD_WB_DIRTY, line);
-    end
-    SETUP_M_CORE: begin
-      issue(node, 1, CMD_RD_UNIQUE, line);
-      issue(node, 1, CMD_STORE, line);
-      issue(node, 1, CMD_WB_DIRTY, line);
-      wait_idle();
-      issue(node, 2, CMD_RD_UNIQUE, line);
-      issue(node, 2, CMD_STORE, line);
-    end
-    default: begin
-      issue(node, 1, CMD_RD_SHARED, line);
-      wait_idle();
-      issue(other, 5, CMD_RD_SHARED, line);
-    end
-  endcase
-  wait_idle();
-endtask
-
-function automatic bit core_dirty(int node, line_addr_t line);
-  for (int core = 0; core < NUM_CORES; core++)
-  if (ref_model.state_of(line, slot_of(node, core)) == STATE_M) return 1;
-  return 0;
-endfunction
-
-function automatic string setup_row(setup_e setup, bit invalidate, bit dirty_core);
-  case (setup)
-    SETUP_E_CLEAN, SETUP_E_DIRTY:
-    return $sformatf(
-        "%s node E, core %s", pick(invalidate, "S7", "S6"), pick(dirty_core, "dirty", "clean")
-    );
-    SETUP_M_ARRAY, SETUP_M_CORE:
-    return $sformatf(
-        "%s node M, %s",
-        pick(
-            invalidate, "S9", "S8"
-        ),
-        pick(
-            setup == SETUP_M_CORE, "core dirty", "array only"
-        )
-    );
-    default: return "S5 node S";
-  endcase
-endfunction
-
-// One row of the snoop table: set the line up, send the request from the requester, check the answer
-task automatic snoop_row(int trio, setup_e setup, bit invalidate);
-  int home = trio_home[trio];
-  int node = trio_node[trio];
-  int requester = trio_requester[trio];
-  int other = fourth_node(trio);
-  line_addr_t line = fresh_line(home);
-  longint unsigned since;
-  bit dirty;
-  string row;
-  setup_line(setup, node, other, line);
-  dirty = core_dirty(node, line) || setup == SETUP_M_ARRAY || setup == SETUP_M_CORE;
-  row   = setup_row(setup, invalidate, core_dirty(node, line));
-  since = cycle;
-  issue(requester, 3, invalidate ? CMD_RD_UNIQUE : CMD_RD_SHARED, line);
-  wait_idle();
-  expect_answer(row, line, node, invalidate ? MSG_SNP_INV : MSG_SNP_SHARED,
-                invalidate ? STATE_I : STATE_S, dirty, since);
-  if (setup == SETUP_S) expect_answer("S5 node S", line, other, MSG_SNP_INV, STATE_I, 0, since);
-
-  // Read it back everywhere it may still be held
-  if (invalidate) issue(requester, 3, CMD_STORE, line);
-  issue(requester, 3, CMD_LOAD, line);
-  wait_idle();
-  issue(node, 1, CMD_READ, line);
-  issue(node, 2, CMD_READ, line);
-  wait_idle();
-endtask
-
-// Rows S6 and S8, a read from another node snooping an owner with SnpShared
-task automatic test_snoop_shared_rows();
-  start_complex();
-  snoop_setup();
-  foreach (row_trios[i]) begin
-    int trio = row_trios[i];
-    $display("[%0d] home %0d, snooped node %0d, requester %0d", cycle, trio_home[trio],
-             trio_node[trio], trio_requester[trio]);
-    snoop_row(trio, SETUP_E_CLEAN, 0);
-    snoop_row(trio, SETUP_E_DIRTY, 0);
-    snoop_row(trio, SETUP_M_ARRAY, 0);
-    snoop_row(trio, SETUP_M_CORE, 0);
-  end
-  report_rows();
-  require_rows('{"S6 node E, core clean", "S6 node E, core dirty", "S8 node M, array only",
-               "S8 node M, core dirty"});
-endtask
-
-// Rows S5, S7 and S9, a RdUnique from another node invalidating every holder
-task automatic test_snoop_inv_rows();
-  start_complex();
-  snoop_setup();
-  foreach (row_trios[i]) begin
-    int trio = row_trios[i];
-    $display("[%0d] home %0d, snooped node %0d, requester %0d", cycle, trio_home[trio],
-             trio_node[trio], trio_requester[trio]);
-    snoop_row(trio, SETUP_S, 1);
-    snoop_row(trio, SETUP_E_CLEAN, 1);
-    snoop_row(trio, SETUP_E_DIRTY, 1);
-    snoop_row(trio, SETUP_M_ARRAY, 1);
-    snoop_row(trio, SETUP_M_CORE, 1);
-  end
-  report_rows();
-  require_rows('{"S5 node S", "S7 node E, core clean", "S7 node E, core dirty",
-               "S9 node M, array only", "S9 node M, core dirty"});
-endtask
-
-// Row S2: a clean victim held by a core leaves the cache, and its address is still queued
-task automatic test_snoop_lost_victim();
-  start_complex();
-  snoop_setup();
-  for (int trio = 0; trio < 2; trio++) begin
-    int home = trio_home[trio];
-    int node = trio_node[trio];
-    int requester = trio_requester[trio];
-    line_addr_t lines[$];
-    line_addr_t victims[$];
-    longint unsigned since;
-
-    // Every line of one set held by a core, one more than the ways
-    set_lines(home, 40 + trio, WAYS + 1, 7000 + 100 * trio, lines);
-    foreach (lines[k]) begin
-      issue(node, k % NUM_CORES, CMD_RD_SHARED, lines[k]);
-      wait_idle();
-    end
-
-    // The victim is the line whose core was back-invalidated
-    foreach (lines[k])
-    if (ref_model.state_of(lines[k], slot_of(node, k % NUM_CORES)) == STATE_I)
-      victims.push_back(lines[k]);
-    if (victims.size() != 1) begin
-      tb_error($sformatf(
-               "node %0d: %0d lines of a full set left the cores, expected 1", node, victims.size()
-               ));
-      continue;
-    end
-    $display("[%0d] node %0d dropped line %h, its address waits for the next request to home %0d",
-             cycle, node, victims[0], home);
-
-    since = cycle;
-    issue(requester, 6, CMD_RD_UNIQUE, victims[0]);
-    issue(requester, 6, CMD_STORE, victims[0]);
-    wait_idle();
-    expect_answer("S2 node I", victims[0], node, MSG_SNP_INV, STATE_I, 0, since);
-    issue(node, 0, CMD_READ, victims[0]);
-    wait_idle();
-  end
-  report_rows();
-  require_rows('{"S2 node I"});
-endtask
-
-// Evict one dirty line of a set at a time, until a miss gets no fill because its victim cannot
-// leave, and list the lines that the cores gave up
-task automatic evict_until_stalled(int node, line_addr_t lines[$], ref int used,
-                                   ref line_addr_t evicted[$]);
-  bit stalled = 0;
-  while (used < lines.size() && !stalled) begin
-    int core = used % NUM_CORES;
-    int slot = slot_of(node, core);
-    int fills_before = fills_done[slot];
-    longint unsigned since = cycle;
-    issue(node, core, CMD_RD_UNIQUE, lines[used]);
-    issue(node, core, CMD_STORE, lines[used]);
-    used++;
-    for (int i = 0; i < BACKUP_QUIET && fills_done[slot] == fills_before; i++) tick();
-    stalled = fills_done[slot] == fills_before;
-    invalidated_since(node, lines, since, evicted);
-  end
-  $display("[%0d] node %0d: %0d lines used, %0d evicted, %s", cycle, node, used, evicted.size(),
-           pick(stalled, "the last miss waits for its victim", "no miss stalled"));
-endtask
-
-// Row S3: memory writes held at the home until dirty victims stay in the writeback buffer
-task automatic test_snoop_wb_buffer();
-  string row = "S3 writeback buffer entry not sent";
-  start_complex();
-  snoop_setup();
-  for (int attempt = 0; attempt < BACKUP_ATTEMPTS && hits_of(row) == 0; attempt++) begin
-    int trio = attempt;
-    int home = trio_home[trio];
-    int node = trio_node[trio];
-    int requester = trio_requester[trio];
-    int entries = cfg_wb_entries(SIZE);
-    line_addr_t lines[$];
-    line_addr_t evicted[$];
-    line_addr_t waiting[$];
-    int used = WAYS;
-    int takes_before;
-    longint unsigned since;
-
-    // Fill one set with lines that the cores hold dirty
-    set_lines(home, 44 + attempt, 6 * WAYS, 8000 + 200 * attempt, lines);
-    for (int k = 0; k < WAYS; k++) begin
-      issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
-      issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
-    end
-    wait_idle();
-    $display("[%0d] node %0d holds a set of dirty lines, memory writes at home %0d held", cycle,
-             node, home);
-    mem_write_hold[home] = 1;
-    evict_until_stalled(node, lines, used, evicted);
-
-    // Snoop the newest victims whose WB never reached the ring, which wait in the writeback buffer
-    for (int k = evicted.size() - 1; k >= 0 && waiting.size() < entries; k--) begin
-      if (count_events(evicted[k], MSG_WB, node, 0, 0) == 0) waiting.push_back(evicted[k]);
-    end
-    $display("[%0d] %0d victims of node %0d have not left it, snooping them from node %0d", cycle,
-             waiting.size(), node, requester);
-    takes_before = unsent_takes[node];
-    since = cycle;
-    foreach (waiting[k]) begin
-      issue(requester, k, CMD_RD_UNIQUE, waiting[k]);
-      issue(requester, k, CMD_STORE, waiting[k]);
-    end
-    tick(HOLD_WAIT);
-    mem_write_hold[home] = 0;
-    progress_cycle = cycle;
-    wait_idle();
-    tick(200);
-
-    // Check that dirty data left once, and count snoop data with no WB ever sent as a take
-    foreach (waiting[k]) begin
-      int wbs = count_events(waiting[k], MSG_WB, node, 0, 0);
-      int answer = find_event(waiting[k], MSG_SNP_RSP, node, 0, since);
-      bit data = answer >= 0 && ring_log[answer].header.has_data;
-      if (wbs + int'(data) != 1)
-        tb_error($sformatf(
-                 "line %h: node %0d sent %0d WBs and %0d snoop answers with data",
-                 waiting[k],
-                 node,
-                 wbs,
-                 int'(data)
-                 ));
-      else if (data) begin
-        hit(row);
-        $display("[%0d] S3: node %0d answered for victim %h with its data and never sent the WB",
-                 cycle, node, waiting[k]);
-      end
-    end
-    $display("[%0d] the writeback buffer checker of node %0d counted %0d snoop takes", cycle, node,
-             unsent_takes[node] - takes_before);
-    if (hits_of(row) != 0 && unsent_takes[node] == takes_before)
-      tb_error("snoops answered from unsent WBs, but the writeback buffer counted no take");
-
-    // Read every line back where it went
-    foreach (waiting[k]) issue(requester, k, CMD_READ, waiting[k]);
-    for (int k = 0; k < used; k++) issue(node, k % NUM_CORES, CMD_READ, lines[k]);
-    wait_idle();
-  end
-  report_rows();
-  require_rows('{row});
-endtask
-
-// Rows S1 and T7 in Fill and T11: the requester's core holds back its fill acknowledgment
-task automatic held_in_fill(int trio, cmd_kind_e first, bit store, cmd_kind_e second);
-  int home = trio_home[trio];
-  int node = trio_node[trio];
-  int requester = trio_requester[trio];
-  int slot = slot_of(node, 4);
-  line_addr_t line = fresh_line(home);
-  int fills_before = fills_done[slot];
-  longint unsigned since;
-  int answered;
-  bit invalidate = second == CMD_RD_UNIQUE;
-  ack_hold[slot] = 1;
-  issue(node, 4, first, line);
-  if (store) issue(node, 4, CMD_STORE, line);
-  for (int i = 0; i < IDLE_TIMEOUT && fills_done[slot] == fills_before; i++) tick();
-  tick(10);
-  since = cycle;
-  issue(requester, 2, second, line);
-  tick(HOLD_WAIT);
-  if (find_event(line, invalidate ? MSG_SNP_INV : MSG_SNP_SHARED, node, 1, since) < 0)
-    tb_error($sformatf("line %h: no snoop reached node %0d while its fill was open", line, node));
-  if (find_event(line, MSG_SNP_RSP, node, 0, since) >= 0)
-    tb_error($sformatf(
-             "line %h: node %0d answered before its core acknowledged the fill", line, node));
-  ack_hold[slot] = 0;
-  wait_idle();
-  answered = find_event(line, MSG_SNP_RSP, node, 0, since);
-  if (answered >= 0 && ring_log[answered].cycle > last_ack_cycle[slot]) begin
-    hit("S1 and T7 held in Fill");
-    hit("T11 answered after the acknowledgment");
-    $display("[%0d] node %0d held the snoop for line %h until cycle %0d, then answered %s%s", cycle,
-             node, line, ring_log[answered].cycle, state_name(ring_log[answered].header.state),
-             pick(ring_log[answered].header.has_data, " and data", ""));
-  end else begin
-    tb_error($sformatf("line %h: node %0d did not answer after the acknowledgment", line, node));
-  end
-  if (store && answered >= 0 && !ring_log[answered].header.has_data)
-    tb_error($sformatf("line %h: node %0d answered without the stored data", line, node));
-  if (invalidate) issue(requester, 2, CMD_STORE, line);
-  issue(requester, 2, CMD_LOAD, line);
-  issue(node, 4, CMD_READ, line);
-  wait_idle();
-endtask
-
-task automatic test_snoop_held_fill();
-  start_complex();
-  snoop_setup();
-  foreach (row_trios[i]) begin
-    int trio = row_trios[i];
-    held_in_fill(trio, CMD_RD_SHARED, 0, CMD_RD_UNIQUE);
-    held_in_fill(trio, CMD_RD_UNIQUE, 1, CMD_RD_UNIQUE);
-    held_in_fill(trio, CMD_RD_UNIQUE, 1, CMD_RD_SHARED);
-  end
-  report_rows();
-  require_rows('{"S1 and T7 held in Fill", "T11 answered after the acknowledgment"});
-endtask
-
-// First Data, GrantE or Retry that reached a node for a line after a cycle
-function automatic int first_answer_at(line_addr_t line, int node, longint unsigned after);
-  foreach (ring_log[i]) begin
-    if (ring_log[i].cycle < after || ring_log[i].header.addr != line || !ring_log[i].at_input ||
-        ring_log[i].node != node)
-      continue;
-    if (ring_log[i].header.msg_type inside {MSG_GRANT_E, MSG_DATA, MSG_RETRY}) return i;
-  end
-  return -1;
-endfunction
-
-// Two sharers upgrade one line, the second some cycles after the first
-task automatic upgrade_pair(int home, int first, int second, int offset, line_addr_t line,
-                            ref int crossed);
-  longint unsigned start;
-  int first_out;
-  int second_out;
-  issue(first, 1, CMD_RD_SHARED, line);
-  wait_idle();
-  issue(second, 6, CMD_RD_SHARED, line);
-  wait_idle();
-  start = cycle;
-  issue(first, 1, CMD_UPGRADE, line);
-  issue(first, 1, CMD_STORE, line);
-  tick(offset);
-  issue(second, 6, CMD_UPGRADE, line);
-  issue(second, 6, CMD_STORE, line);
-  wait_idle();
-
-  // Both Upgrades on the ring before either was answered
-  first_out  = find_event(line, MSG_UPGRADE, first, 0, start);
-  second_out = find_event(line, MSG_UPGRADE, second, 0, start);
-  if (first_out >= 0 && second_out >= 0) begin
-    int first_answer = first_answer_at(line, first, start);
-    int second_answer = first_answer_at(line, second, start);
-    if (first_answer >= 0 && second_answer >= 0 &&
-        ring_log[first_answer].cycle > ring_log[second_out].cycle &&
-        ring_log[second_answer].cycle > ring_log[first_out].cycle) begin
-      crossed++;
-      hit("Upgrades crossing on the ring");
-    end
-  end
-  classify(line, first);
-  classify(line, second);
-  issue(6 - home - first - second, 0, CMD_READ, line);
-  wait_idle();
-endtask
-
-// Rows S1 in Sent, T6 and T9: Upgrades of one line from two sharers, crossing on the ring
-task automatic test_snoop_upgrade_cross();
-  int crossed = 0;
-  start_complex();
-  snoop_setup();
-  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
-    int trio = trial % 4;
-    int home = trio_home[trio];
-    int offset = (trial / 4) * 5;
-    line_addr_t line = fresh_line(home);
-    if (trial % 2 == 0)
-      upgrade_pair(home, trio_node[trio], trio_requester[trio], offset, line, crossed);
-    else upgrade_pair(home, trio_requester[trio], trio_node[trio], offset, line, crossed);
-  end
-  $display("[%0d] %0d of %0d pairs of Upgrades crossed on the ring", cycle, crossed,
-           2 * SWEEP_TRIALS);
-  report_rows();
-  require_rows('{"Upgrades crossing on the ring", "S1 held in Sent",
-               "T6 held snoop answered at Retry", "T9 Upgrade resent as RdUnique"});
-endtask
-
-// Row T10: one sharer backs off for the longest backoff while the other sharer's Upgrade snoops it
-task automatic test_snoop_backoff();
-  string row = "T10 snoop answered in Backoff";
-  start_complex();
-  snoop_setup();
-  for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
-    int trio = trial % 4;
-    int home = trio_home[trio];
-    int node = trio_node[trio];
-    int sharer = trio_requester[trio];
-    int reader = fourth_node(trio);
-    line_addr_t line = fresh_line(home);
-    longint unsigned start;
-    bit retried;
-    issue(node, 1, CMD_RD_SHARED, line);
-    wait_idle();
-    issue(sharer, 6, CMD_RD_SHARED, line);
-    wait_idle();
-    set_backoff(node, SLOW_BACKOFF);
-
-    // Keep the line busy with a held memory read, so the node's Upgrade is retried
-    start = cycle;
-    mem_read_hold[home] = 1;
-    issue(reader, 3, CMD_RD_SHARED, line);
-    tick(30);
-    issue(node, 1, CMD_UPGRADE, line);
-    issue(node, 1, CMD_STORE, line);
-    wait_event(line, MSG_RETRY, node, 1, start, HOLD_WAIT, retried);
-    if (!retried) $display("[%0d] node %0d: no Retry for line %h", cycle, node, line);
-
-    // Serve the sharer's Upgrade while the node still backs off
-    issue(sharer, 6, CMD_UPGRADE, line);
-    issue(sharer, 6, CMD_STORE, line);
-    tick(10 + 5 * (trial % 4));
-    mem_read_hold[home] = 0;
-    wait_idle();
-    set_backoff(node, int'(CFG_DEFAULT.retry_backoff));
-    classify(line, node);
-    classify(line, sharer);
-    classify(line, reader);
-    issue(reader, 3, CMD_READ, line);
-    wait_idle();
-  end
-  report_rows();
-  require_rows('{row});
-endtask
 
 // Responses held in each node's input buffers, counted on the links as messages that arrived
 // less the slots returned for them. Node n has its west input at 2 * n and its east at 2 * n + 1.
@@ -894,710 +178,1429 @@ always @(posedge clk) begin
   end
 end
 
-// Input buffer of a node that takes the messages of one neighbour
-function automatic int input_buffer(int node, int from);
-  return 2 * node + ((from + 1) % MAX_NODES == node ? 0 : 1);
-endfunction
+class sp_top_snoop_tests extends sp_top_io_tests;
+  static function automatic void hit(string row);
+    if (!row_hits.exists(row)) row_hits[row] = 0;
+    row_hits[row]++;
+  endfunction
 
-// A snoop overtakes its requester's Data. The home's neighbour on the way to the requester has its
-// memory writes held, so a WB from the home stops at the head of that neighbour's response input
-// and the Data waits behind it, while the snoop passes in its own class.
-task automatic test_snoop_before_fill();
-  string row = "snoop reached requester before its fill";
-  int blocked_trials = 0;
-  start_complex();
-  snoop_setup();
-  for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
-    int trio = 4 + trial % 2;
-    int home = trio_home[trio];
-    int node = trio_node[trio];
-    int middle = middle_node(home);
-    int writer = 6 - home - node - middle;
-    int buffer = input_buffer(middle, home);
-    int used = WAYS;
-    line_addr_t line = fresh_line(home);
-    line_addr_t lines[$];
-    longint unsigned start;
-    bit blocked = 0;
-    bit seen;
+  static function automatic int hits_of(string row);
+    return row_hits.exists(row) ? row_hits[row] : 0;
+  endfunction
 
-    // Fill one set at the home with dirty lines of the middle node's memory
-    set_lines(middle, 40 + trial, 6 * WAYS, 14000 + 200 * trial, lines);
-    for (int k = 0; k < WAYS; k++) begin
-      issue(home, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
-      issue(home, k % NUM_CORES, CMD_STORE, lines[k]);
+  static function automatic void report_rows();
+    int skipped = 0;
+    for (int slot = 0; slot < CORE_SLOTS; slot++) skipped += commands_skipped[slot];
+    $display("[%0d] rows and cases reached, %0d directed commands skipped after a race:", cycle,
+             skipped);
+    foreach (row_hits[row]) $display("  %s: %0d", row, row_hits[row]);
+  endfunction
+
+  // Fail the test for every named row that no trial reached
+  static function automatic void require_rows(string rows[$]);
+    foreach (rows[i]) begin
+      if (hits_of(rows[i]) == 0) tb_error($sformatf("%s was never reached", rows[i]));
     end
-    wait_idle();
-    tick(20);
-    rsp_held[buffer] = 0;
-    rsp_freed_cycle[buffer] = cycle;
-    mem_write_hold[middle] = 1;
+  endfunction
 
-    // Evict one dirty line at a time until a response stays in the middle node's input
-    while (used < lines.size() && !blocked) begin
-      issue(home, used % NUM_CORES, CMD_RD_UNIQUE, lines[used]);
-      issue(home, used % NUM_CORES, CMD_STORE, lines[used]);
-      used++;
-      for (int i = 0; i < BACKUP_QUIET && !blocked; i++) begin
-        tick();
-        blocked = rsp_held[buffer] > 0 && cycle - rsp_freed_cycle[buffer] > 100;
+  static function automatic void snoop_setup();
+    ring_log.delete();
+    ring_log_on = 1;
+    snoop_checks_on = 1;
+    node_record.delete();
+    row_hits.delete();
+    for (int slot = 0; slot < CORE_SLOTS; slot++) begin
+      skip_illegal[slot] = 1;
+      commands_skipped[slot] = 0;
+      ack_hold[slot] = 0;
+      snoops_on_upgrade[slot] = 0;
+      snoops_from_wb[slot] = 0;
+      snoop_beats_no_credit[slot] = 0;
+      snoop_hold[slot] = 0;
+      wdata_credit_hold[slot] = 0;
+    end
+    core_snoop_log.delete();
+    core_snoop_log_on = 1;
+    for (int n = 0; n < MAX_NODES; n++) begin
+      mem_read_hold[n]  = 0;
+      mem_write_hold[n] = 0;
+    end
+  endfunction
+
+  // Line that no earlier trial touched, in the sets below 40, which set_lines never uses
+  static function automatic line_addr_t fresh_line(int home);
+    line_addr_t line = make_line(
+        home, fresh_count % banks, (fresh_count / banks) % 40, 6000 + fresh_count / (banks * 40)
+    );
+    fresh_count++;
+    return line;
+  endfunction
+
+  // Lines that share one cache set of every node, with a set never used by fresh_line
+  static function automatic void set_lines(int home, int set_free, int count, int tag_base,
+                                           ref line_addr_t lines[$]);
+    lines.delete();
+    for (int k = 0; k < count; k++)
+    lines.push_back(make_line(home, 1 % banks, set_free, tag_base + k));
+  endfunction
+
+  // Index of the first event at or after a cycle, found by halving since the log is in cycle order
+  static function automatic int first_at(longint unsigned after);
+    int low = 0;
+    int high = ring_log.size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (ring_log[middle].cycle < after) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // Index of the first event after a cycle that matches a line, a type and a node
+  static function automatic int find_event(line_addr_t addr, msg_type_e kind, int node, bit at_input,
+                                           longint unsigned after);
+    for (int i = first_at(after); i < ring_log.size(); i++) begin
+      if (ring_log[i].header.addr == addr && ring_log[i].header.msg_type == kind &&
+          ring_log[i].node == node && ring_log[i].at_input == at_input)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  static function automatic int count_events(line_addr_t addr, msg_type_e kind, int node, bit at_input,
+                                             longint unsigned after);
+    int count = 0;
+    foreach (ring_log[i]) begin
+      if (ring_log[i].cycle < after) continue;
+      if (ring_log[i].header.addr == addr && ring_log[i].header.msg_type == kind &&
+          ring_log[i].node == node && ring_log[i].at_input == at_input)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Wait up to a number of cycles for a ring event, and say whether it came
+  static task automatic wait_event(line_addr_t addr, msg_type_e kind, int node, bit at_input,
+                                   longint unsigned after, int limit, output bit seen);
+    seen = find_event(addr, kind, node, at_input, after) >= 0;
+    for (int i = 0; i < limit && !seen; i++) begin
+      tick();
+      seen = find_event(addr, kind, node, at_input, after) >= 0;
+    end
+  endtask
+
+  // Node that a message between two opposite nodes passes
+  static function automatic int middle_node(int from);
+    return (from % 2 == 0) ? (from + 1) % MAX_NODES : (from + MAX_NODES - 1) % MAX_NODES;
+  endfunction
+
+  // Newest WB that left a node after a cycle for one of a list of lines, or -1
+  static function automatic int newest_wb(int node, line_addr_t lines[$], longint unsigned after);
+    for (int i = ring_log.size() - 1; i >= 0 && ring_log[i].cycle >= after; i--) begin
+      if (ring_log[i].at_input || ring_log[i].node != node || ring_log[i].header.msg_type != MSG_WB)
+        continue;
+      foreach (lines[k]) if (lines[k] == ring_log[i].header.addr) return i;
+    end
+    return -1;
+  endfunction
+
+  // Lines of a list that a node's cores were asked to invalidate after a cycle, oldest first
+  static function automatic void invalidated_since(int node, line_addr_t lines[$], longint unsigned after,
+                                                   ref line_addr_t found[$]);
+    bit listed[line_addr_t];
+    foreach (lines[k]) listed[lines[k]] = 1;
+    foreach (core_snoop_log[i]) begin
+      core_snoop_t snoop = core_snoop_log[i];
+      if (snoop.cycle < after || snoop.slot / NUM_CORES != node || snoop.op != CORE_SNP_INV) continue;
+      if (listed.exists(snoop.addr)) found.push_back(snoop.addr);
+    end
+  endfunction
+
+  static task automatic set_backoff(int node, int cycles);
+    import sp_node_regs_pkg::*;
+    apb_write(node, SP_NODE_RETRY_OFFSET,
+              (SP_NODE_RETRY_RESET & ~SP_NODE_RETRY_BACKOFF_MASK) |
+                  (32'(cycles) << SP_NODE_RETRY_BACKOFF_SHIFT));
+  endtask
+
+  // The snoop that reached a node after a cycle, and its answer, against one row of the snoop table
+  static function automatic void expect_answer(string row, line_addr_t addr, int node, msg_type_e snoop,
+                                               state_e state, bit has_data, longint unsigned since);
+    int arrived = find_event(addr, snoop, node, 1, since);
+    int answered = find_event(addr, MSG_SNP_RSP, node, 0, since);
+    if (arrived < 0) begin
+      tb_error($sformatf("%s: no %s for line %h reached node %0d", row, snoop.name(), addr, node));
+      return;
+    end
+    if (answered < 0) begin
+      tb_error($sformatf("%s: node %0d never answered the snoop for line %h", row, node, addr));
+      return;
+    end
+    if (ring_log[answered].header.state != state || ring_log[answered].header.has_data != has_data
+        ) begin
+      tb_error($sformatf(
+               "%s: node %0d answered %s for line %h with %s%s, expected %s%s",
+               row,
+               node,
+               snoop.name(),
+               addr,
+               state_name(
+                   ring_log[answered].header.state
+               ),
+               pick(
+                   ring_log[answered].header.has_data, " and data", ""
+               ),
+               state_name(
+                   state
+               ),
+               pick(
+                   has_data, " and data", ""
+               )
+               ));
+      return;
+    end
+    hit(row);
+    $display("[%0d] %s: node %0d answered %s for line %h with SnpRsp %s%s", cycle, row, node,
+             snoop.name(), addr, state_name(state), pick(has_data, " and data", ""));
+  endfunction
+
+  // Sort every snoop of a line at one node by the state of that node's request, from the ring alone
+  static function automatic void classify(line_addr_t addr, int node);
+    longint unsigned request_out = 0;
+    longint unsigned answer_in = 0;
+    longint unsigned snoop_in = 0;
+    msg_type_e answer_kind = MSG_DATA;
+    msg_type_e request_kind = MSG_RD_SHARED;
+    msg_type_e snoop_kind = MSG_SNP_INV;
+    bit request_open = 0;
+    bit backing_off = 0;
+    bit snoop_open = 0;
+    bit held_in_sent = 0;
+    bit in_backoff = 0;
+    bit copy_gone = 0;
+    foreach (ring_log[i]) begin
+      ring_event_t event_now = ring_log[i];
+      msg_hdr_t header = event_now.header;
+      if (header.addr != addr || event_now.node != node) continue;
+
+      // Request leaving the node, a resend when it follows a Retry
+      if (!event_now.at_input && (header.msg_type == MSG_RD_SHARED ||
+          header.msg_type == MSG_RD_UNIQUE || header.msg_type == MSG_UPGRADE)) begin
+        if (backing_off && copy_gone && header.msg_type == MSG_UPGRADE)
+          tb_error(
+              $sformatf(
+              "line %h: node %0d resent its Upgrade after a snoop invalidated its copy", addr, node));
+        else if (backing_off && copy_gone && request_kind == MSG_UPGRADE)
+          hit("T9 Upgrade resent as RdUnique");
+        if (snoop_open && in_backoff) in_backoff = 0;
+        request_out = event_now.cycle;
+        request_kind = header.msg_type;
+        request_open = 1;
+        backing_off = 0;
+        copy_gone = 0;
+      end
+
+      // Answer to the node's own request
+      if (event_now.at_input && !header.requester.io && (header.msg_type == MSG_DATA ||
+          header.msg_type == MSG_GRANT_E || header.msg_type == MSG_RETRY ||
+          header.msg_type == MSG_COMP)) begin
+        answer_in = event_now.cycle;
+        answer_kind = header.msg_type;
+        request_open = 0;
+        backing_off = header.msg_type == MSG_RETRY;
+      end
+
+      // Snoop arriving, sorted by the request's state at that moment
+      if (event_now.at_input && (header.msg_type == MSG_SNP_SHARED ||
+          header.msg_type == MSG_SNP_INV)) begin
+        snoop_in = event_now.cycle;
+        snoop_kind = header.msg_type;
+        snoop_open = 1;
+        held_in_sent = request_open && request_out < snoop_in;
+        in_backoff = backing_off && answer_in + 4 < snoop_in;
+      end
+
+      // Answer to the snoop
+      if (!event_now.at_input && header.msg_type == MSG_SNP_RSP && snoop_open) begin
+        snoop_open = 0;
+        if (snoop_kind == MSG_SNP_INV || header.state == STATE_I) copy_gone = 1;
+        if (held_in_sent) begin
+          if (request_open || answer_in < snoop_in)
+            tb_error($sformatf(
+                     "line %h: node %0d answered a snoop at cycle %0d while its request was in flight",
+                     addr,
+                     node,
+                     event_now.cycle
+                     ));
+          else begin
+            hit("S1 held in Sent");
+            if (answer_kind == MSG_RETRY) hit("T6 held snoop answered at Retry");
+            else hit("snoop reached requester before its fill");
+          end
+        end else if (in_backoff && backing_off) begin
+          hit("T10 snoop answered in Backoff");
+        end
+        held_in_sent = 0;
+        in_backoff   = 0;
       end
     end
-    $display("[%0d] home %0d: %0d lines used, %0d responses held at node %0d, %s", cycle, home,
-             used, rsp_held[buffer], middle, pick(blocked, "its response input is stopped",
-                                                  "its response input never stopped"));
-    if (blocked) blocked_trials++;
+  endfunction
 
-    // Read at the node, then write from the fourth node once the home has the read
-    start = cycle;
-    if (blocked) begin
-      issue(node, 0, CMD_RD_SHARED, line);
-      wait_event(line, MSG_RD_SHARED, home, 1, start, HOLD_WAIT, seen);
-      issue(writer, 3, CMD_RD_UNIQUE, line);
-      issue(writer, 3, CMD_STORE, line);
-      wait_event(line, MSG_SNP_INV, node, 1, start, 4 * HOLD_WAIT, seen);
-      $display("[%0d] node %0d: SnpInv for line %h %s, Data %s", cycle, node, line, pick(
-               seen, "arrived", "did not arrive"), pick(find_event(line, MSG_DATA, node, 1, start
-                                                        ) >= 0, "arrived", "still on the ring"));
-      tick(20);
-    end
-    mem_write_hold[middle] = 0;
-    progress_cycle = cycle;
+  static function automatic void classify_lines(line_addr_t lines[$]);
+    foreach (lines[i]) for (int n = 0; n < NODES; n++) classify(lines[i], n);
+  endfunction
+
+  static function automatic int fourth_node(int trio);
+    return 6 - trio_home[trio] - trio_node[trio] - trio_requester[trio];
+  endfunction
+
+  // Bring a fresh line into a node state at the snooped node, with its cores clean or dirty
+  static task automatic setup_line(setup_e setup, int node, int other, line_addr_t line);
+    case (setup)
+      SETUP_E_CLEAN: issue(node, 1, CMD_RD_SHARED, line);
+      SETUP_E_DIRTY: begin
+        issue(node, 1, CMD_RD_UNIQUE, line);
+        issue(node, 1, CMD_STORE, line);
+      end
+      SETUP_M_ARRAY: begin
+        issue(node, 1, CMD_RD_UNIQUE, line);
+        issue(node, 1, CMD_STORE, line);
+        issue(node, 1, CMD_WB_DIRTY, line);
+      end
+      SETUP_M_CORE: begin
+        issue(node, 1, CMD_RD_UNIQUE, line);
+        issue(node, 1, CMD_STORE, line);
+        issue(node, 1, CMD_WB_DIRTY, line);
+        wait_idle();
+        issue(node, 2, CMD_RD_UNIQUE, line);
+        issue(node, 2, CMD_STORE, line);
+      end
+      default: begin
+        issue(node, 1, CMD_RD_SHARED, line);
+        wait_idle();
+        issue(other, 5, CMD_RD_SHARED, line);
+      end
+    endcase
     wait_idle();
-    if (blocked) begin
-      classify(line, node);
-      issue(node, 0, CMD_READ, line);
-    end
-    for (int k = 0; k < used; k++) issue(home, k % NUM_CORES, CMD_READ, lines[k]);
-    wait_idle();
-  end
-  $display(
-      "[%0d] %0d trials stopped the middle node's response input, %0d snoops arrived before the fill",
-      cycle, blocked_trials, hits_of(row));
-  report_rows();
-  require_rows('{row});
-endtask
+  endtask
 
-function automatic int upgrade_core(int way);
-  case (way)
-    0: return 2;
-    1: return 3;
-    2: return 4;
-    3: return 6;
-    default: return 2;
-  endcase
-endfunction
+  static function automatic bit core_dirty(int node, line_addr_t line);
+    for (int core = 0; core < NUM_CORES; core++)
+    if (ref_model.state_of(line, slot_of(node, core)) == STATE_M) return 1;
+    return 0;
+  endfunction
 
-function automatic int upgrade_snoops(int node);
-  int total = 0;
-  for (int core = 0; core < NUM_CORES; core++) total += snoops_on_upgrade[slot_of(node, core)];
-  return total;
-endfunction
+  static function automatic string setup_row(setup_e setup, bit invalidate, bit dirty_core);
+    case (setup)
+      SETUP_E_CLEAN, SETUP_E_DIRTY:
+      return $sformatf(
+          "%s node E, core %s", pick(invalidate, "S7", "S6"), pick(dirty_core, "dirty", "clean")
+      );
+      SETUP_M_ARRAY, SETUP_M_CORE:
+      return $sformatf(
+          "%s node M, %s",
+          pick(
+              invalidate, "S9", "S8"
+          ),
+          pick(
+              setup == SETUP_M_CORE, "core dirty", "array only"
+          )
+      );
+      default: return "S5 node S";
+    endcase
+  endfunction
 
-// A back-invalidation of a victim reaches a core whose Upgrade for that line is in flight
-task automatic test_snoop_backinv_upgrade();
-  int reached = 0;
-  start_complex();
-  snoop_setup();
-  for (int trial = 0; trial < 4; trial++) begin
-    int trio = trial % 4;
-    int home = trio_home[trio];
-    int node = trio_node[trio];
-    int other = trio_requester[trio];
-    int count_before = upgrade_snoops(node);
-    line_addr_t lines[$];
-    set_lines(home, 48 + trial, WAYS + 1, 9000 + 100 * trial, lines);
-
-    // Every way of the set shared with another node, the first four held in S by cores 2, 3, 4 and 6
-    for (int k = 0; k < WAYS; k++) issue(other, k % NUM_CORES, CMD_RD_SHARED, lines[k]);
-    wait_idle();
-    for (int k = 0; k < WAYS; k++) begin
-      issue(node, upgrade_core(k), CMD_RD_SHARED, lines[k]);
-      if (k < 4) wait_idle();
-    end
-    wait_idle();
-
-    // Upgrade the oldest ways around the miss that picks one of them as its victim
-    if (trial % 2 == 1) begin
-      issue(node, 5, CMD_RD_SHARED, lines[WAYS]);
-      tick(trial);
-    end
-    for (int k = 0; k < 4; k++) begin
-      issue(node, upgrade_core(k), CMD_UPGRADE, lines[k]);
-      issue(node, upgrade_core(k), CMD_STORE, lines[k]);
-    end
-    if (trial % 2 == 0) begin
-      tick(trial / 2);
-      issue(node, 5, CMD_RD_SHARED, lines[WAYS]);
-    end
-    wait_idle();
-    if (upgrade_snoops(node) > count_before) begin
-      reached++;
-      hit("back-invalidation meets an Upgrade in flight");
-    end
-    foreach (lines[k]) issue(other, k % NUM_CORES, CMD_READ, lines[k]);
-    wait_idle();
-  end
-  $display("[%0d] %0d of 4 trials snooped a core with its Upgrade in flight", cycle, reached);
-  report_rows();
-  require_rows('{"back-invalidation meets an Upgrade in flight"});
-endtask
-
-// A core writes back a modified line after the snoop for it has reached the core, before answering
-task automatic test_snoop_core_wb_race();
-  string row = "snoop meets a core WbDirty";
-  start_complex();
-  snoop_setup();
-  for (int trial = 0; trial < RACE_TRIALS && hits_of(row) < 4; trial++) begin
-    int trio = trial % 6;
+  // One row of the snoop table: set the line up, send the request from the requester, check the answer
+  static task automatic snoop_row(int trio, setup_e setup, bit invalidate);
     int home = trio_home[trio];
     int node = trio_node[trio];
     int requester = trio_requester[trio];
-    int slot = slot_of(node, 7);
-    int from_wb_before = snoops_from_wb[slot];
-    int seen_before;
-    int comps_before;
+    int other = fourth_node(trio);
     line_addr_t line = fresh_line(home);
-    issue(node, 7, CMD_RD_UNIQUE, line);
-    issue(node, 7, CMD_STORE, line);
-    wait_idle();
-
-    // Hold the snoop at the core, send the WbDirty, then answer
-    snoop_hold[slot] = 1;
-    seen_before = snoops_seen[slot];
-    comps_before = wb_comps_done[slot];
-    issue(requester, 1, CMD_RD_UNIQUE, line);
-    for (int i = 0; i < 4 * HOLD_WAIT && snoops_seen[slot] == seen_before; i++) tick();
-    issue(node, 7, CMD_WB_DIRTY, line);
-    for (int i = 0; i < HOLD_WAIT && cmd_q[slot].size() != 0; i++) tick();
-    tick(2 + 8 * (trial % 4));
-    snoop_hold[slot] = 0;
-    wait_idle();
-    if (snoops_from_wb[slot] > from_wb_before && wb_comps_done[slot] > comps_before) begin
-      hit(row);
-      $display("[%0d] %s answered the snoop for line %h from its WbDirty, which then completed",
-               cycle, slot_name(slot), line);
-    end
-    issue(requester, 1, CMD_STORE, line);
-    issue(requester, 1, CMD_LOAD, line);
-    issue(node, 7, CMD_READ, line);
-    wait_idle();
-  end
-  report_rows();
-  require_rows('{row});
-endtask
-
-// R5: the core's write data credits are spent on writebacks while snoop data must get through
-task automatic test_snoop_wb_credits();
-  string row = "snoop data sent with no write data credit";
-  start_complex();
-  snoop_setup();
-  for (int trial = 0; trial < RACE_TRIALS && hits_of(row) < 4; trial++) begin
-    int trio = trial % 6;
-    int home = trio_home[trio];
-    int node = trio_node[trio];
-    int requester = trio_requester[trio];
-    int slot = slot_of(node, 6);
-    int count_before = snoop_beats_no_credit[slot];
-    int wb_before = snoops_from_wb[slot];
-    longint unsigned beats_before;
-    line_addr_t line = fresh_line(home);
-    line_addr_t others[$];
-    for (int k = 0; k < 2; k++) others.push_back(fresh_line(trio_node[trio]));
-    issue(node, 6, CMD_RD_UNIQUE, line);
-    issue(node, 6, CMD_STORE, line);
-    foreach (others[k]) begin
-      issue(node, 6, CMD_RD_UNIQUE, others[k]);
-      issue(node, 6, CMD_STORE, others[k]);
-    end
-    wait_idle();
-
-    // Spend every credit on two other writebacks and keep the returned ones aside
-    wdata_credit_hold[slot] = 1;
-    beats_before = wdata_beats[slot];
-    foreach (others[k]) issue(node, 6, CMD_WB_DIRTY, others[k]);
-    issue(node, 6, CMD_WB_DIRTY, line);
-    for (int i = 0; i < HOLD_WAIT; i++) begin
-      if (cmd_q[slot].size() == 0 && wdata_beats[slot] - beats_before >= 2 * BEATS_PER_LINE) break;
-      tick();
-    end
-    tick(2 * (trial % 4));
-
-    // Snoop the last line, whose WbDirty waits for data at the port
-    issue(requester, 1, CMD_RD_UNIQUE, line);
-    for (int i = 0; i < 4 * HOLD_WAIT && snoops_from_wb[slot] == wb_before; i++) tick();
-    tick(20);
-    wdata_credit_hold[slot] = 0;
-    wait_idle();
-    if (snoop_beats_no_credit[slot] > count_before) begin
-      hit(row);
-      $display("[%0d] %s sent snoop data for line %h while its WbDirty beats had no credit", cycle,
-               slot_name(slot), line);
-    end
-    if (snoops_from_wb[slot] > wb_before) hit("snoop meets a core WbDirty");
-    issue(requester, 1, CMD_STORE, line);
-    issue(requester, 1, CMD_LOAD, line);
-    issue(node, 6, CMD_READ, line);
-    foreach (others[k]) issue(node, 0, CMD_READ, others[k]);
-    wait_idle();
-  end
-  report_rows();
-  require_rows('{row, "snoop meets a core WbDirty"});
-endtask
-
-// R4: a node reads its dirty victim again while the WB waits on the ring behind held memory writes
-task automatic test_snoop_wb_overtake();
-  string row = "R4 request reaches the home before its WB";
-  start_complex();
-  snoop_setup();
-  for (int attempt = 0; attempt < BACKUP_ATTEMPTS && hits_of(row) == 0; attempt++) begin
-    int trio = 4 + attempt;
-    int home = trio_home[trio];
-    int node = trio_node[trio];
-    line_addr_t lines[$];
-    line_addr_t victim;
-    bit stuck = 0;
-    bit seen;
-    int used = WAYS;
-    int request;
-    int writeback;
     longint unsigned since;
-
-    // Fill one set with lines that the cores hold dirty
-    set_lines(home, 52 + attempt, 6 * WAYS, 9500 + 200 * attempt, lines);
-    for (int k = 0; k < WAYS; k++) begin
-      issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
-      issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
-    end
+    bit dirty;
+    string row;
+    setup_line(setup, node, other, line);
+    dirty = core_dirty(node, line) || setup == SETUP_M_ARRAY || setup == SETUP_M_CORE;
+    row   = setup_row(setup, invalidate, core_dirty(node, line));
+    since = cycle;
+    issue(requester, 3, invalidate ? CMD_RD_UNIQUE : CMD_RD_SHARED, line);
     wait_idle();
-    mem_write_hold[home] = 1;
+    expect_answer(row, line, node, invalidate ? MSG_SNP_INV : MSG_SNP_SHARED,
+                  invalidate ? STATE_I : STATE_S, dirty, since);
+    if (setup == SETUP_S) expect_answer("S5 node S", line, other, MSG_SNP_INV, STATE_I, 0, since);
 
-    // Evict one line at a time until a WB leaves the node and does not reach the home
-    while (used < lines.size() && !stuck) begin
-      int core = used % NUM_CORES;
-      int wb = -1;
+    // Read it back everywhere it may still be held
+    if (invalidate) issue(requester, 3, CMD_STORE, line);
+    issue(requester, 3, CMD_LOAD, line);
+    wait_idle();
+    issue(node, 1, CMD_READ, line);
+    issue(node, 2, CMD_READ, line);
+    wait_idle();
+  endtask
+
+  // Rows S6 and S8, a read from another node snooping an owner with SnpShared
+  static task automatic test_snoop_shared_rows();
+    start_complex();
+    snoop_setup();
+    foreach (row_trios[i]) begin
+      int trio = row_trios[i];
+      $display("[%0d] home %0d, snooped node %0d, requester %0d", cycle, trio_home[trio],
+               trio_node[trio], trio_requester[trio]);
+      snoop_row(trio, SETUP_E_CLEAN, 0);
+      snoop_row(trio, SETUP_E_DIRTY, 0);
+      snoop_row(trio, SETUP_M_ARRAY, 0);
+      snoop_row(trio, SETUP_M_CORE, 0);
+    end
+    report_rows();
+    require_rows('{"S6 node E, core clean", "S6 node E, core dirty", "S8 node M, array only",
+                 "S8 node M, core dirty"});
+  endtask
+
+  // Rows S5, S7 and S9, a RdUnique from another node invalidating every holder
+  static task automatic test_snoop_inv_rows();
+    start_complex();
+    snoop_setup();
+    foreach (row_trios[i]) begin
+      int trio = row_trios[i];
+      $display("[%0d] home %0d, snooped node %0d, requester %0d", cycle, trio_home[trio],
+               trio_node[trio], trio_requester[trio]);
+      snoop_row(trio, SETUP_S, 1);
+      snoop_row(trio, SETUP_E_CLEAN, 1);
+      snoop_row(trio, SETUP_E_DIRTY, 1);
+      snoop_row(trio, SETUP_M_ARRAY, 1);
+      snoop_row(trio, SETUP_M_CORE, 1);
+    end
+    report_rows();
+    require_rows('{"S5 node S", "S7 node E, core clean", "S7 node E, core dirty",
+                 "S9 node M, array only", "S9 node M, core dirty"});
+  endtask
+
+  // Row S2: a clean victim held by a core leaves the cache, and its address is still queued
+  static task automatic test_snoop_lost_victim();
+    start_complex();
+    snoop_setup();
+    for (int trio = 0; trio < 2; trio++) begin
+      int home = trio_home[trio];
+      int node = trio_node[trio];
+      int requester = trio_requester[trio];
+      line_addr_t lines[$];
+      line_addr_t victims[$];
+      longint unsigned since;
+
+      // Every line of one set held by a core, one more than the ways
+      set_lines(home, 40 + trio, WAYS + 1, 7000 + 100 * trio, lines);
+      foreach (lines[k]) begin
+        issue(node, k % NUM_CORES, CMD_RD_SHARED, lines[k]);
+        wait_idle();
+      end
+
+      // The victim is the line whose core was back-invalidated
+      foreach (lines[k])
+      if (ref_model.state_of(lines[k], slot_of(node, k % NUM_CORES)) == STATE_I)
+        victims.push_back(lines[k]);
+      if (victims.size() != 1) begin
+        tb_error($sformatf(
+                 "node %0d: %0d lines of a full set left the cores, expected 1", node, victims.size()
+                 ));
+        continue;
+      end
+      $display("[%0d] node %0d dropped line %h, its address waits for the next request to home %0d",
+               cycle, node, victims[0], home);
+
       since = cycle;
+      issue(requester, 6, CMD_RD_UNIQUE, victims[0]);
+      issue(requester, 6, CMD_STORE, victims[0]);
+      wait_idle();
+      expect_answer("S2 node I", victims[0], node, MSG_SNP_INV, STATE_I, 0, since);
+      issue(node, 0, CMD_READ, victims[0]);
+      wait_idle();
+    end
+    report_rows();
+    require_rows('{"S2 node I"});
+  endtask
+
+  // Evict one dirty line of a set at a time, until a miss gets no fill because its victim cannot
+  // leave, and list the lines that the cores gave up
+  static task automatic evict_until_stalled(int node, line_addr_t lines[$], ref int used,
+                                            ref line_addr_t evicted[$]);
+    bit stalled = 0;
+    while (used < lines.size() && !stalled) begin
+      int core = used % NUM_CORES;
+      int slot = slot_of(node, core);
+      int fills_before = fills_done[slot];
+      longint unsigned since = cycle;
       issue(node, core, CMD_RD_UNIQUE, lines[used]);
       issue(node, core, CMD_STORE, lines[used]);
       used++;
-      for (int i = 0; i < BACKUP_QUIET && wb < 0; i++) begin
-        tick();
-        wb = newest_wb(node, lines, since);
-      end
-      if (wb < 0) break;
-      victim = ring_log[wb].header.addr;
-      tick(100);
-      stuck = find_event(victim, MSG_WB, home, 1, since) < 0;
+      for (int i = 0; i < BACKUP_QUIET && fills_done[slot] == fills_before; i++) tick();
+      stalled = fills_done[slot] == fills_before;
+      invalidated_since(node, lines, since, evicted);
     end
-    $display("[%0d] node %0d: %0d lines used, %s", cycle, node, used, pick(
-             stuck, "the last WB waits on the ring", "no WB waits on the ring"));
+    $display("[%0d] node %0d: %0d lines used, %0d evicted, %s", cycle, node, used, evicted.size(),
+             pick(stalled, "the last miss waits for its victim", "no miss stalled"));
+  endtask
 
-    // Read the victim again from another core
-    since = cycle;
-    if (stuck) begin
-      issue(node, (used + 3) % NUM_CORES, CMD_RD_SHARED, victim);
-      wait_event(victim, MSG_RD_SHARED, home, 1, since, HOLD_WAIT, seen);
-      tick(50);
+  // Row S3: memory writes held at the home until dirty victims stay in the writeback buffer
+  static task automatic test_snoop_wb_buffer();
+    string row = "S3 writeback buffer entry not sent";
+    start_complex();
+    snoop_setup();
+    for (int attempt = 0; attempt < BACKUP_ATTEMPTS && hits_of(row) == 0; attempt++) begin
+      int trio = attempt;
+      int home = trio_home[trio];
+      int node = trio_node[trio];
+      int requester = trio_requester[trio];
+      int entries = cfg_wb_entries(SIZE);
+      line_addr_t lines[$];
+      line_addr_t evicted[$];
+      line_addr_t waiting[$];
+      int used = WAYS;
+      int takes_before;
+      longint unsigned since;
+
+      // Fill one set with lines that the cores hold dirty
+      set_lines(home, 44 + attempt, 6 * WAYS, 8000 + 200 * attempt, lines);
+      for (int k = 0; k < WAYS; k++) begin
+        issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+        issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
+      end
+      wait_idle();
+      $display("[%0d] node %0d holds a set of dirty lines, memory writes at home %0d held", cycle,
+               node, home);
+      mem_write_hold[home] = 1;
+      evict_until_stalled(node, lines, used, evicted);
+
+      // Snoop the newest victims whose WB never reached the ring, which wait in the writeback buffer
+      for (int k = evicted.size() - 1; k >= 0 && waiting.size() < entries; k--) begin
+        if (count_events(evicted[k], MSG_WB, node, 0, 0) == 0) waiting.push_back(evicted[k]);
+      end
+      $display("[%0d] %0d victims of node %0d have not left it, snooping them from node %0d", cycle,
+               waiting.size(), node, requester);
+      takes_before = unsent_takes[node];
+      since = cycle;
+      foreach (waiting[k]) begin
+        issue(requester, k, CMD_RD_UNIQUE, waiting[k]);
+        issue(requester, k, CMD_STORE, waiting[k]);
+      end
+      tick(HOLD_WAIT);
+      mem_write_hold[home] = 0;
+      progress_cycle = cycle;
+      wait_idle();
+      tick(200);
+
+      // Check that dirty data left once, and count snoop data with no WB ever sent as a take
+      foreach (waiting[k]) begin
+        int wbs = count_events(waiting[k], MSG_WB, node, 0, 0);
+        int answer = find_event(waiting[k], MSG_SNP_RSP, node, 0, since);
+        bit data = answer >= 0 && ring_log[answer].header.has_data;
+        if (wbs + int'(data) != 1)
+          tb_error($sformatf(
+                   "line %h: node %0d sent %0d WBs and %0d snoop answers with data",
+                   waiting[k],
+                   node,
+                   wbs,
+                   int'(data)
+                   ));
+        else if (data) begin
+          hit(row);
+          $display("[%0d] S3: node %0d answered for victim %h with its data and never sent the WB",
+                   cycle, node, waiting[k]);
+        end
+      end
+      $display("[%0d] the writeback buffer checker of node %0d counted %0d snoop takes", cycle, node,
+               unsent_takes[node] - takes_before);
+      if (hits_of(row) != 0 && unsent_takes[node] == takes_before)
+        tb_error("snoops answered from unsent WBs, but the writeback buffer counted no take");
+
+      // Read every line back where it went
+      foreach (waiting[k]) issue(requester, k, CMD_READ, waiting[k]);
+      for (int k = 0; k < used; k++) issue(node, k % NUM_CORES, CMD_READ, lines[k]);
+      wait_idle();
     end
-    mem_write_hold[home] = 0;
-    progress_cycle = cycle;
+    report_rows();
+    require_rows('{row});
+  endtask
+
+  // Rows S1 and T7 in Fill and T11: the requester's core holds back its fill acknowledgment
+  static task automatic held_in_fill(int trio, cmd_kind_e first, bit store, cmd_kind_e second);
+    int home = trio_home[trio];
+    int node = trio_node[trio];
+    int requester = trio_requester[trio];
+    int slot = slot_of(node, 4);
+    line_addr_t line = fresh_line(home);
+    int fills_before = fills_done[slot];
+    longint unsigned since;
+    int answered;
+    bit invalidate = second == CMD_RD_UNIQUE;
+    ack_hold[slot] = 1;
+    issue(node, 4, first, line);
+    if (store) issue(node, 4, CMD_STORE, line);
+    for (int i = 0; i < IDLE_TIMEOUT && fills_done[slot] == fills_before; i++) tick();
+    tick(10);
+    since = cycle;
+    issue(requester, 2, second, line);
+    tick(HOLD_WAIT);
+    if (find_event(line, invalidate ? MSG_SNP_INV : MSG_SNP_SHARED, node, 1, since) < 0)
+      tb_error($sformatf("line %h: no snoop reached node %0d while its fill was open", line, node));
+    if (find_event(line, MSG_SNP_RSP, node, 0, since) >= 0)
+      tb_error($sformatf(
+               "line %h: node %0d answered before its core acknowledged the fill", line, node));
+    ack_hold[slot] = 0;
+    wait_idle();
+    answered = find_event(line, MSG_SNP_RSP, node, 0, since);
+    if (answered >= 0 && ring_log[answered].cycle > last_ack_cycle[slot]) begin
+      hit("S1 and T7 held in Fill");
+      hit("T11 answered after the acknowledgment");
+      $display("[%0d] node %0d held the snoop for line %h until cycle %0d, then answered %s%s", cycle,
+               node, line, ring_log[answered].cycle, state_name(ring_log[answered].header.state),
+               pick(ring_log[answered].header.has_data, " and data", ""));
+    end else begin
+      tb_error($sformatf("line %h: node %0d did not answer after the acknowledgment", line, node));
+    end
+    if (store && answered >= 0 && !ring_log[answered].header.has_data)
+      tb_error($sformatf("line %h: node %0d answered without the stored data", line, node));
+    if (invalidate) issue(requester, 2, CMD_STORE, line);
+    issue(requester, 2, CMD_LOAD, line);
+    issue(node, 4, CMD_READ, line);
+    wait_idle();
+  endtask
+
+  static task automatic test_snoop_held_fill();
+    start_complex();
+    snoop_setup();
+    foreach (row_trios[i]) begin
+      int trio = row_trios[i];
+      held_in_fill(trio, CMD_RD_SHARED, 0, CMD_RD_UNIQUE);
+      held_in_fill(trio, CMD_RD_UNIQUE, 1, CMD_RD_UNIQUE);
+      held_in_fill(trio, CMD_RD_UNIQUE, 1, CMD_RD_SHARED);
+    end
+    report_rows();
+    require_rows('{"S1 and T7 held in Fill", "T11 answered after the acknowledgment"});
+  endtask
+
+  // First Data, GrantE or Retry that reached a node for a line after a cycle
+  static function automatic int first_answer_at(line_addr_t line, int node, longint unsigned after);
+    foreach (ring_log[i]) begin
+      if (ring_log[i].cycle < after || ring_log[i].header.addr != line || !ring_log[i].at_input ||
+          ring_log[i].node != node)
+        continue;
+      if (ring_log[i].header.msg_type inside {MSG_GRANT_E, MSG_DATA, MSG_RETRY}) return i;
+    end
+    return -1;
+  endfunction
+
+  // Two sharers upgrade one line, the second some cycles after the first
+  static task automatic upgrade_pair(int home, int first, int second, int offset, line_addr_t line,
+                                     ref int crossed);
+    longint unsigned start;
+    int first_out;
+    int second_out;
+    issue(first, 1, CMD_RD_SHARED, line);
+    wait_idle();
+    issue(second, 6, CMD_RD_SHARED, line);
+    wait_idle();
+    start = cycle;
+    issue(first, 1, CMD_UPGRADE, line);
+    issue(first, 1, CMD_STORE, line);
+    tick(offset);
+    issue(second, 6, CMD_UPGRADE, line);
+    issue(second, 6, CMD_STORE, line);
+    wait_idle();
+
+    // Both Upgrades on the ring before either was answered
+    first_out  = find_event(line, MSG_UPGRADE, first, 0, start);
+    second_out = find_event(line, MSG_UPGRADE, second, 0, start);
+    if (first_out >= 0 && second_out >= 0) begin
+      int first_answer = first_answer_at(line, first, start);
+      int second_answer = first_answer_at(line, second, start);
+      if (first_answer >= 0 && second_answer >= 0 &&
+          ring_log[first_answer].cycle > ring_log[second_out].cycle &&
+          ring_log[second_answer].cycle > ring_log[first_out].cycle) begin
+        crossed++;
+        hit("Upgrades crossing on the ring");
+      end
+    end
+    classify(line, first);
+    classify(line, second);
+    issue(6 - home - first - second, 0, CMD_READ, line);
+    wait_idle();
+  endtask
+
+  // Rows S1 in Sent, T6 and T9: Upgrades of one line from two sharers, crossing on the ring
+  static task automatic test_snoop_upgrade_cross();
+    int crossed = 0;
+    start_complex();
+    snoop_setup();
+    for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+      int trio = trial % 4;
+      int home = trio_home[trio];
+      int offset = (trial / 4) * 5;
+      line_addr_t line = fresh_line(home);
+      if (trial % 2 == 0)
+        upgrade_pair(home, trio_node[trio], trio_requester[trio], offset, line, crossed);
+      else upgrade_pair(home, trio_requester[trio], trio_node[trio], offset, line, crossed);
+    end
+    $display("[%0d] %0d of %0d pairs of Upgrades crossed on the ring", cycle, crossed,
+             2 * SWEEP_TRIALS);
+    report_rows();
+    require_rows('{"Upgrades crossing on the ring", "S1 held in Sent",
+                 "T6 held snoop answered at Retry", "T9 Upgrade resent as RdUnique"});
+  endtask
+
+  // Row T10: one sharer backs off for the longest backoff while the other sharer's Upgrade snoops it
+  static task automatic test_snoop_backoff();
+    string row = "T10 snoop answered in Backoff";
+    start_complex();
+    snoop_setup();
+    for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
+      int trio = trial % 4;
+      int home = trio_home[trio];
+      int node = trio_node[trio];
+      int sharer = trio_requester[trio];
+      int reader = fourth_node(trio);
+      line_addr_t line = fresh_line(home);
+      longint unsigned start;
+      bit retried;
+      issue(node, 1, CMD_RD_SHARED, line);
+      wait_idle();
+      issue(sharer, 6, CMD_RD_SHARED, line);
+      wait_idle();
+      set_backoff(node, SLOW_BACKOFF);
+
+      // Keep the line busy with a held memory read, so the node's Upgrade is retried
+      start = cycle;
+      mem_read_hold[home] = 1;
+      issue(reader, 3, CMD_RD_SHARED, line);
+      tick(30);
+      issue(node, 1, CMD_UPGRADE, line);
+      issue(node, 1, CMD_STORE, line);
+      wait_event(line, MSG_RETRY, node, 1, start, HOLD_WAIT, retried);
+      if (!retried) $display("[%0d] node %0d: no Retry for line %h", cycle, node, line);
+
+      // Serve the sharer's Upgrade while the node still backs off
+      issue(sharer, 6, CMD_UPGRADE, line);
+      issue(sharer, 6, CMD_STORE, line);
+      tick(10 + 5 * (trial % 4));
+      mem_read_hold[home] = 0;
+      wait_idle();
+      set_backoff(node, int'(CFG_DEFAULT.retry_backoff));
+      classify(line, node);
+      classify(line, sharer);
+      classify(line, reader);
+      issue(reader, 3, CMD_READ, line);
+      wait_idle();
+    end
+    report_rows();
+    require_rows('{row});
+  endtask
+
+  // Input buffer of a node that takes the messages of one neighbour
+  static function automatic int input_buffer(int node, int from);
+    return 2 * node + ((from + 1) % MAX_NODES == node ? 0 : 1);
+  endfunction
+
+  // A snoop overtakes its requester's Data. The home's neighbour on the way to the requester has its
+  // memory writes held, so a WB from the home stops at the head of that neighbour's response input
+  // and the Data waits behind it, while the snoop passes in its own class.
+  static task automatic test_snoop_before_fill();
+    string row = "snoop reached requester before its fill";
+    int blocked_trials = 0;
+    start_complex();
+    snoop_setup();
+    for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
+      int trio = 4 + trial % 2;
+      int home = trio_home[trio];
+      int node = trio_node[trio];
+      int middle = middle_node(home);
+      int writer = 6 - home - node - middle;
+      int buffer = input_buffer(middle, home);
+      int used = WAYS;
+      line_addr_t line = fresh_line(home);
+      line_addr_t lines[$];
+      longint unsigned start;
+      bit blocked = 0;
+      bit seen;
+
+      // Fill one set at the home with dirty lines of the middle node's memory
+      set_lines(middle, 40 + trial, 6 * WAYS, 14000 + 200 * trial, lines);
+      for (int k = 0; k < WAYS; k++) begin
+        issue(home, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+        issue(home, k % NUM_CORES, CMD_STORE, lines[k]);
+      end
+      wait_idle();
+      tick(20);
+      rsp_held[buffer] = 0;
+      rsp_freed_cycle[buffer] = cycle;
+      mem_write_hold[middle] = 1;
+
+      // Evict one dirty line at a time until a response stays in the middle node's input
+      while (used < lines.size() && !blocked) begin
+        issue(home, used % NUM_CORES, CMD_RD_UNIQUE, lines[used]);
+        issue(home, used % NUM_CORES, CMD_STORE, lines[used]);
+        used++;
+        for (int i = 0; i < BACKUP_QUIET && !blocked; i++) begin
+          tick();
+          blocked = rsp_held[buffer] > 0 && cycle - rsp_freed_cycle[buffer] > 100;
+        end
+      end
+      $display("[%0d] home %0d: %0d lines used, %0d responses held at node %0d, %s", cycle, home,
+               used, rsp_held[buffer], middle, pick(blocked, "its response input is stopped",
+                                                    "its response input never stopped"));
+      if (blocked) blocked_trials++;
+
+      // Read at the node, then write from the fourth node once the home has the read
+      start = cycle;
+      if (blocked) begin
+        issue(node, 0, CMD_RD_SHARED, line);
+        wait_event(line, MSG_RD_SHARED, home, 1, start, HOLD_WAIT, seen);
+        issue(writer, 3, CMD_RD_UNIQUE, line);
+        issue(writer, 3, CMD_STORE, line);
+        wait_event(line, MSG_SNP_INV, node, 1, start, 4 * HOLD_WAIT, seen);
+        $display("[%0d] node %0d: SnpInv for line %h %s, Data %s", cycle, node, line, pick(
+                 seen, "arrived", "did not arrive"), pick(find_event(line, MSG_DATA, node, 1, start
+                                                          ) >= 0, "arrived", "still on the ring"));
+        tick(20);
+      end
+      mem_write_hold[middle] = 0;
+      progress_cycle = cycle;
+      wait_idle();
+      if (blocked) begin
+        classify(line, node);
+        issue(node, 0, CMD_READ, line);
+      end
+      for (int k = 0; k < used; k++) issue(home, k % NUM_CORES, CMD_READ, lines[k]);
+      wait_idle();
+    end
+    $display(
+        "[%0d] %0d trials stopped the middle node's response input, %0d snoops arrived before the fill",
+        cycle, blocked_trials, hits_of(row));
+    report_rows();
+    require_rows('{row});
+  endtask
+
+  static function automatic int upgrade_core(int way);
+    case (way)
+      0: return 2;
+      1: return 3;
+      2: return 4;
+      3: return 6;
+      default: return 2;
+    endcase
+  endfunction
+
+  static function automatic int upgrade_snoops(int node);
+    int total = 0;
+    for (int core = 0; core < NUM_CORES; core++) total += snoops_on_upgrade[slot_of(node, core)];
+    return total;
+  endfunction
+
+  // A back-invalidation of a victim reaches a core whose Upgrade for that line is in flight
+  static task automatic test_snoop_backinv_upgrade();
+    int reached = 0;
+    start_complex();
+    snoop_setup();
+    for (int trial = 0; trial < 4; trial++) begin
+      int trio = trial % 4;
+      int home = trio_home[trio];
+      int node = trio_node[trio];
+      int other = trio_requester[trio];
+      int count_before = upgrade_snoops(node);
+      line_addr_t lines[$];
+      set_lines(home, 48 + trial, WAYS + 1, 9000 + 100 * trial, lines);
+
+      // Every way of the set shared with another node, the first four held in S by cores 2, 3, 4 and 6
+      for (int k = 0; k < WAYS; k++) issue(other, k % NUM_CORES, CMD_RD_SHARED, lines[k]);
+      wait_idle();
+      for (int k = 0; k < WAYS; k++) begin
+        issue(node, upgrade_core(k), CMD_RD_SHARED, lines[k]);
+        if (k < 4) wait_idle();
+      end
+      wait_idle();
+
+      // Upgrade the oldest ways around the miss that picks one of them as its victim
+      if (trial % 2 == 1) begin
+        issue(node, 5, CMD_RD_SHARED, lines[WAYS]);
+        tick(trial);
+      end
+      for (int k = 0; k < 4; k++) begin
+        issue(node, upgrade_core(k), CMD_UPGRADE, lines[k]);
+        issue(node, upgrade_core(k), CMD_STORE, lines[k]);
+      end
+      if (trial % 2 == 0) begin
+        tick(trial / 2);
+        issue(node, 5, CMD_RD_SHARED, lines[WAYS]);
+      end
+      wait_idle();
+      if (upgrade_snoops(node) > count_before) begin
+        reached++;
+        hit("back-invalidation meets an Upgrade in flight");
+      end
+      foreach (lines[k]) issue(other, k % NUM_CORES, CMD_READ, lines[k]);
+      wait_idle();
+    end
+    $display("[%0d] %0d of 4 trials snooped a core with its Upgrade in flight", cycle, reached);
+    report_rows();
+    require_rows('{"back-invalidation meets an Upgrade in flight"});
+  endtask
+
+  // A core writes back a modified line after the snoop for it has reached the core, before answering
+  static task automatic test_snoop_core_wb_race();
+    string row = "snoop meets a core WbDirty";
+    start_complex();
+    snoop_setup();
+    for (int trial = 0; trial < RACE_TRIALS && hits_of(row) < 4; trial++) begin
+      int trio = trial % 6;
+      int home = trio_home[trio];
+      int node = trio_node[trio];
+      int requester = trio_requester[trio];
+      int slot = slot_of(node, 7);
+      int from_wb_before = snoops_from_wb[slot];
+      int seen_before;
+      int comps_before;
+      line_addr_t line = fresh_line(home);
+      issue(node, 7, CMD_RD_UNIQUE, line);
+      issue(node, 7, CMD_STORE, line);
+      wait_idle();
+
+      // Hold the snoop at the core, send the WbDirty, then answer
+      snoop_hold[slot] = 1;
+      seen_before = snoops_seen[slot];
+      comps_before = wb_comps_done[slot];
+      issue(requester, 1, CMD_RD_UNIQUE, line);
+      for (int i = 0; i < 4 * HOLD_WAIT && snoops_seen[slot] == seen_before; i++) tick();
+      issue(node, 7, CMD_WB_DIRTY, line);
+      for (int i = 0; i < HOLD_WAIT && cmd_q[slot].size() != 0; i++) tick();
+      tick(2 + 8 * (trial % 4));
+      snoop_hold[slot] = 0;
+      wait_idle();
+      if (snoops_from_wb[slot] > from_wb_before && wb_comps_done[slot] > comps_before) begin
+        hit(row);
+        $display("[%0d] %s answered the snoop for line %h from its WbDirty, which then completed",
+                 cycle, slot_name(slot), line);
+      end
+      issue(requester, 1, CMD_STORE, line);
+      issue(requester, 1, CMD_LOAD, line);
+      issue(node, 7, CMD_READ, line);
+      wait_idle();
+    end
+    report_rows();
+    require_rows('{row});
+  endtask
+
+  // R5: the core's write data credits are spent on writebacks while snoop data must get through
+  static task automatic test_snoop_wb_credits();
+    string row = "snoop data sent with no write data credit";
+    start_complex();
+    snoop_setup();
+    for (int trial = 0; trial < RACE_TRIALS && hits_of(row) < 4; trial++) begin
+      int trio = trial % 6;
+      int home = trio_home[trio];
+      int node = trio_node[trio];
+      int requester = trio_requester[trio];
+      int slot = slot_of(node, 6);
+      int count_before = snoop_beats_no_credit[slot];
+      int wb_before = snoops_from_wb[slot];
+      longint unsigned beats_before;
+      line_addr_t line = fresh_line(home);
+      line_addr_t others[$];
+      for (int k = 0; k < 2; k++) others.push_back(fresh_line(trio_node[trio]));
+      issue(node, 6, CMD_RD_UNIQUE, line);
+      issue(node, 6, CMD_STORE, line);
+      foreach (others[k]) begin
+        issue(node, 6, CMD_RD_UNIQUE, others[k]);
+        issue(node, 6, CMD_STORE, others[k]);
+      end
+      wait_idle();
+
+      // Spend every credit on two other writebacks and keep the returned ones aside
+      wdata_credit_hold[slot] = 1;
+      beats_before = wdata_beats[slot];
+      foreach (others[k]) issue(node, 6, CMD_WB_DIRTY, others[k]);
+      issue(node, 6, CMD_WB_DIRTY, line);
+      for (int i = 0; i < HOLD_WAIT; i++) begin
+        if (cmd_q[slot].size() == 0 && wdata_beats[slot] - beats_before >= 2 * BEATS_PER_LINE) break;
+        tick();
+      end
+      tick(2 * (trial % 4));
+
+      // Snoop the last line, whose WbDirty waits for data at the port
+      issue(requester, 1, CMD_RD_UNIQUE, line);
+      for (int i = 0; i < 4 * HOLD_WAIT && snoops_from_wb[slot] == wb_before; i++) tick();
+      tick(20);
+      wdata_credit_hold[slot] = 0;
+      wait_idle();
+      if (snoop_beats_no_credit[slot] > count_before) begin
+        hit(row);
+        $display("[%0d] %s sent snoop data for line %h while its WbDirty beats had no credit", cycle,
+                 slot_name(slot), line);
+      end
+      if (snoops_from_wb[slot] > wb_before) hit("snoop meets a core WbDirty");
+      issue(requester, 1, CMD_STORE, line);
+      issue(requester, 1, CMD_LOAD, line);
+      issue(node, 6, CMD_READ, line);
+      foreach (others[k]) issue(node, 0, CMD_READ, others[k]);
+      wait_idle();
+    end
+    report_rows();
+    require_rows('{row, "snoop meets a core WbDirty"});
+  endtask
+
+  // R4: a node reads its dirty victim again while the WB waits on the ring behind held memory writes
+  static task automatic test_snoop_wb_overtake();
+    string row = "R4 request reaches the home before its WB";
+    start_complex();
+    snoop_setup();
+    for (int attempt = 0; attempt < BACKUP_ATTEMPTS && hits_of(row) == 0; attempt++) begin
+      int trio = 4 + attempt;
+      int home = trio_home[trio];
+      int node = trio_node[trio];
+      line_addr_t lines[$];
+      line_addr_t victim;
+      bit stuck = 0;
+      bit seen;
+      int used = WAYS;
+      int request;
+      int writeback;
+      longint unsigned since;
+
+      // Fill one set with lines that the cores hold dirty
+      set_lines(home, 52 + attempt, 6 * WAYS, 9500 + 200 * attempt, lines);
+      for (int k = 0; k < WAYS; k++) begin
+        issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+        issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
+      end
+      wait_idle();
+      mem_write_hold[home] = 1;
+
+      // Evict one line at a time until a WB leaves the node and does not reach the home
+      while (used < lines.size() && !stuck) begin
+        int core = used % NUM_CORES;
+        int wb = -1;
+        since = cycle;
+        issue(node, core, CMD_RD_UNIQUE, lines[used]);
+        issue(node, core, CMD_STORE, lines[used]);
+        used++;
+        for (int i = 0; i < BACKUP_QUIET && wb < 0; i++) begin
+          tick();
+          wb = newest_wb(node, lines, since);
+        end
+        if (wb < 0) break;
+        victim = ring_log[wb].header.addr;
+        tick(100);
+        stuck = find_event(victim, MSG_WB, home, 1, since) < 0;
+      end
+      $display("[%0d] node %0d: %0d lines used, %s", cycle, node, used, pick(
+               stuck, "the last WB waits on the ring", "no WB waits on the ring"));
+
+      // Read the victim again from another core
+      since = cycle;
+      if (stuck) begin
+        issue(node, (used + 3) % NUM_CORES, CMD_RD_SHARED, victim);
+        wait_event(victim, MSG_RD_SHARED, home, 1, since, HOLD_WAIT, seen);
+        tick(50);
+      end
+      mem_write_hold[home] = 0;
+      progress_cycle = cycle;
+      wait_idle();
+      tick(200);
+
+      // Check that the request reached the home before the WB that it waits for
+      if (stuck) begin
+        request   = find_event(victim, MSG_RD_SHARED, home, 1, since);
+        writeback = find_event(victim, MSG_WB, home, 1, 0);
+        if (request >= 0 && writeback >= 0 && ring_log[request].cycle < ring_log[writeback].cycle)
+        begin
+          hit(row);
+          $display("[%0d] R4: RdShared for line %h reached home %0d at cycle %0d, its WB at %0d",
+                   cycle, victim, home, ring_log[request].cycle, ring_log[writeback].cycle);
+        end
+      end
+      for (int k = 0; k < used; k++) issue(node, (k + 3) % NUM_CORES, CMD_READ, lines[k]);
+      wait_idle();
+    end
+    report_rows();
+    require_rows('{row});
+  endtask
+
+  // Snoops that reached a node for a list of lines after a cycle
+  static function automatic int snoops_at(int node, line_addr_t lines[$], longint unsigned since);
+    int total = 0;
+    foreach (lines[k]) begin
+      total += count_events(lines[k], MSG_SNP_INV, node, 1, since);
+      total += count_events(lines[k], MSG_SNP_SHARED, node, 1, since);
+    end
+    return total;
+  endfunction
+
+  // One set overfilled at a node in one way, then every line taken by another node
+  static task automatic evict_phase(string name, int home, int node, int requester, int set_free,
+                                    int tag_base);
+    line_addr_t lines[$];
+    line_addr_t flush[$];
+    longint unsigned since;
+    int snoops;
+    set_lines(home, set_free, WAYS + 8, tag_base, lines);
+    foreach (lines[k]) begin
+      int core = k % NUM_CORES;
+      case (name)
+        "clean": begin
+          issue(node, core, CMD_RD_SHARED, lines[k]);
+          issue(node, core, CMD_EVICT_CLEAN, lines[k]);
+        end
+        "dirty": begin
+          issue(node, core, CMD_RD_UNIQUE, lines[k]);
+          issue(node, core, CMD_STORE, lines[k]);
+          issue(node, core, CMD_WB_DIRTY, lines[k]);
+        end
+        default: issue(node, core, CMD_RD_SHARED, lines[k]);
+      endcase
+      wait_idle();
+    end
+
+    // Send queued victim addresses home with a few more requests
+    for (int k = 0; k < 3; k++) begin
+      line_addr_t extra = fresh_line(home);
+      flush.push_back(extra);
+      issue(node, 0, CMD_RD_SHARED, extra);
+      wait_idle();
+    end
+    tick(100);
+
+    since = cycle;
+    foreach (lines[k]) begin
+      issue(requester, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+      issue(requester, k % NUM_CORES, CMD_STORE, lines[k]);
+    end
+    wait_idle();
+    snoops = snoops_at(node, lines, since);
+    $display("[%0d] %s victims: node %0d held %0d of %0d lines of one set, %0d snoops reached it",
+             cycle, name, node, WAYS, lines.size(), snoops);
+    if (snoops > WAYS)
+      tb_error($sformatf(
+               "%s victims: %0d snoops reached node %0d, which holds at most %0d lines of the set",
+               name,
+               snoops,
+               node,
+               WAYS
+               ));
+    else if (snoops < WAYS)
+      tb_error($sformatf(
+               "%s victims: only %0d snoops reached node %0d, which held %0d lines of the set",
+               name,
+               snoops,
+               node,
+               WAYS
+               ));
+    else hit($sformatf("%s victims leave the filter exact", name));
+    foreach (lines[k]) issue(node, k % NUM_CORES, CMD_READ, lines[k]);
+    wait_idle();
+  endtask
+
+  // R3: evictions forced by lines of one set, with no snoop for a line the node has dropped
+  static task automatic test_snoop_set_evict();
+    start_complex();
+    snoop_setup();
+    for (int trio = 0; trio < 1; trio++) begin
+      evict_phase("clean", trio_home[trio], trio_node[trio], trio_requester[trio], 56 + 3 * trio,
+                  10000 + 300 * trio);
+      evict_phase("dirty", trio_home[trio], trio_node[trio], trio_requester[trio], 57 + 3 * trio,
+                  10100 + 300 * trio);
+      evict_phase("core-held", trio_home[trio], trio_node[trio], trio_requester[trio], 58 + 3 * trio,
+                  10200 + 300 * trio);
+    end
+    report_rows();
+    require_rows('{"clean victims leave the filter exact", "dirty victims leave the filter exact",
+                 "core-held victims leave the filter exact"});
+  endtask
+
+  // Pools with private lines and a share of lines used by every node
+  static function automatic void make_shared_pools(int private_lines, int shared_lines,
+                                                   int tag_base);
+    line_addr_t shared[$];
+    make_private_pools(private_lines, tag_base);
+    for (int k = 0; k < shared_lines; k++)
+    shared.push_back(make_line(k % NODES, k % banks, 62 - (k / banks) % 4, tag_base + 500 + k));
+    for (int slot = 0; slot < slots(); slot++) begin
+      for (int k = 0; k < shared_lines / 2; k++)
+      pool[slot].push_back(shared[(slot+3*k)%shared_lines]);
+    end
+  endfunction
+
+  static function automatic void classify_pools();
+    line_addr_t seen[line_addr_t];
+    line_addr_t lines[$];
+    for (int slot = 0; slot < slots(); slot++) foreach (pool[slot][k]) seen[pool[slot][k]] = 1;
+    foreach (seen[line]) lines.push_back(line);
+    classify_lines(lines);
+  endfunction
+
+  // Random traffic on shared and private lines under the three backpressure phases
+  static task automatic test_snoop_random();
+    start_complex();
+    snoop_setup();
+    make_shared_pools(12, 16, 11000);
+    for (int slot = 0; slot < slots(); slot++) begin
+      random_mix(slot, 30);
+      weight[slot][ACT_DROP] = 5;
+    end
+    clear_stats();
+    backpressure_phases(3000, 2000);
+    stop_random();
     wait_idle();
     tick(200);
+    report_random();
+    classify_pools();
+    report_rows();
+    if (ring_snoops() == 0) tb_error("random traffic sent no snoop on the ring");
+    if (total_fills() < 20 * slots())
+      tb_error($sformatf("random traffic made little progress, %0d fills", total_fills()));
+  endtask
 
-    // Check that the request reached the home before the WB that it waits for
-    if (stuck) begin
-      request   = find_event(victim, MSG_RD_SHARED, home, 1, since);
-      writeback = find_event(victim, MSG_WB, home, 1, 0);
-      if (request >= 0 && writeback >= 0 && ring_log[request].cycle < ring_log[writeback].cycle)
-      begin
-        hit(row);
-        $display("[%0d] R4: RdShared for line %h reached home %0d at cycle %0d, its WB at %0d",
-                 cycle, victim, home, ring_log[request].cycle, ring_log[writeback].cycle);
-      end
-    end
-    for (int k = 0; k < used; k++) issue(node, (k + 3) % NUM_CORES, CMD_READ, lines[k]);
-    wait_idle();
-  end
-  report_rows();
-  require_rows('{row});
-endtask
-
-// Snoops that reached a node for a list of lines after a cycle
-function automatic int snoops_at(int node, line_addr_t lines[$], longint unsigned since);
-  int total = 0;
-  foreach (lines[k]) begin
-    total += count_events(lines[k], MSG_SNP_INV, node, 1, since);
-    total += count_events(lines[k], MSG_SNP_SHARED, node, 1, since);
-  end
-  return total;
-endfunction
-
-// One set overfilled at a node in one way, then every line taken by another node
-task automatic evict_phase(string name, int home, int node, int requester, int set_free,
-                           int tag_base);
-  line_addr_t lines[$];
-  line_addr_t flush[$];
-  longint unsigned since;
-  int snoops;
-  set_lines(home, set_free, WAYS + 8, tag_base, lines);
-  foreach (lines[k]) begin
-    int core = k % NUM_CORES;
-    case (name)
-      "clean": begin
-        issue(node, core, CMD_RD_SHARED, lines[k]);
-        issue(node, core, CMD_EVICT_CLEAN, lines[k]);
-      end
-      "dirty": begin
-        issue(node, core, CMD_RD_UNIQUE, lines[k]);
-        issue(node, core, CMD_STORE, lines[k]);
-        issue(node, core, CMD_WB_DIRTY, lines[k]);
-      end
-      default: issue(node, core, CMD_RD_SHARED, lines[k]);
-    endcase
-    wait_idle();
-  end
-
-  // Send queued victim addresses home with a few more requests
-  for (int k = 0; k < 3; k++) begin
-    line_addr_t extra = fresh_line(home);
-    flush.push_back(extra);
-    issue(node, 0, CMD_RD_SHARED, extra);
-    wait_idle();
-  end
-  tick(100);
-
-  since = cycle;
-  foreach (lines[k]) begin
-    issue(requester, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
-    issue(requester, k % NUM_CORES, CMD_STORE, lines[k]);
-  end
-  wait_idle();
-  snoops = snoops_at(node, lines, since);
-  $display("[%0d] %s victims: node %0d held %0d of %0d lines of one set, %0d snoops reached it",
-           cycle, name, node, WAYS, lines.size(), snoops);
-  if (snoops > WAYS)
-    tb_error($sformatf(
-             "%s victims: %0d snoops reached node %0d, which holds at most %0d lines of the set",
-             name,
-             snoops,
-             node,
-             WAYS
-             ));
-  else if (snoops < WAYS)
-    tb_error($sformatf(
-             "%s victims: only %0d snoops reached node %0d, which held %0d lines of the set",
-             name,
-             snoops,
-             node,
-             WAYS
-             ));
-  else hit($sformatf("%s victims leave the filter exact", name));
-  foreach (lines[k]) issue(node, k % NUM_CORES, CMD_READ, lines[k]);
-  wait_idle();
-endtask
-
-// R3: evictions forced by lines of one set, with no snoop for a line the node has dropped
-task automatic test_snoop_set_evict();
-  start_complex();
-  snoop_setup();
-  for (int trio = 0; trio < 1; trio++) begin
-    evict_phase("clean", trio_home[trio], trio_node[trio], trio_requester[trio], 56 + 3 * trio,
-                10000 + 300 * trio);
-    evict_phase("dirty", trio_home[trio], trio_node[trio], trio_requester[trio], 57 + 3 * trio,
-                10100 + 300 * trio);
-    evict_phase("core-held", trio_home[trio], trio_node[trio], trio_requester[trio], 58 + 3 * trio,
-                10200 + 300 * trio);
-  end
-  report_rows();
-  require_rows('{"clean victims leave the filter exact", "dirty victims leave the filter exact",
-               "core-held victims leave the filter exact"});
-endtask
-
-// Pools with private lines and a share of lines used by every node
-function automatic void make_shared_pools(int private_lines, int shared_lines, int tag_base);
-  line_addr_t shared[$];
-  make_private_pools(private_lines, tag_base);
-  for (int k = 0; k < shared_lines; k++)
-  shared.push_back(make_line(k % NODES, k % banks, 62 - (k / banks) % 4, tag_base + 500 + k));
-  for (int slot = 0; slot < slots(); slot++) begin
-    for (int k = 0; k < shared_lines / 2; k++)
-    pool[slot].push_back(shared[(slot+3*k)%shared_lines]);
-  end
-endfunction
-
-function automatic void classify_pools();
-  line_addr_t seen[line_addr_t];
-  line_addr_t lines[$];
-  for (int slot = 0; slot < slots(); slot++) foreach (pool[slot][k]) seen[pool[slot][k]] = 1;
-  foreach (seen[line]) lines.push_back(line);
-  classify_lines(lines);
-endfunction
-
-// Random traffic on shared and private lines under the three backpressure phases
-task automatic test_snoop_random();
-  start_complex();
-  snoop_setup();
-  make_shared_pools(12, 16, 11000);
-  for (int slot = 0; slot < slots(); slot++) begin
-    random_mix(slot, 30);
-    weight[slot][ACT_DROP] = 5;
-  end
-  clear_stats();
-  backpressure_phases(3000, 2000);
-  stop_random();
-  wait_idle();
-  tick(200);
-  report_random();
-  classify_pools();
-  report_rows();
-  if (ring_snoops() == 0) tb_error("random traffic sent no snoop on the ring");
-  if (total_fills() < 20 * slots())
-    tb_error($sformatf("random traffic made little progress, %0d fills", total_fills()));
-endtask
-
-// Reset of every node in mid-traffic on shared lines, then a request in the first cycle it can go
-task automatic test_snoop_reset();
-  start_complex();
-  snoop_setup();
-  make_shared_pools(8, 16, 12000);
-  for (int slot = 0; slot < slots(); slot++) random_mix(slot, 40);
-  bp_phase = PHASE_RANDOM;
-  tick(2000);
-  if (ring_snoops() == 0) tb_error("no snoop on the ring before the reset");
-  $display("[%0d] resetting every node in mid-traffic, %0d snoops so far", cycle, ring_snoops());
-  watchdog_on = 0;
-  stop_random();
-  for (int slot = 0; slot < slots(); slot++) begin
-    first_credit_cycle[slot]  = 0;
-    first_request_cycle[slot] = 0;
-  end
-  reset_complex(6);
-  bp_phase = PHASE_FULL_RATE;
-  ring_log.delete();
-
-  // One read per port of a line that the other nodes also read
-  for (int n = 0; n < NODES; n++) begin
-    for (int core = 0; core < NUM_CORES; core++)
-    issue(n, core, CMD_RD_SHARED, make_line(core % NODES, core % banks, 63, 12900 + core));
-  end
-  wait_active();
-  watchdog_on = 1;
-  progress_cycle = cycle;
-  wait_idle();
-  for (int slot = 0; slot < slots(); slot++) begin
-    if (first_credit_cycle[slot] != active_rise_cycle[slot])
-      tb_error($sformatf(
-               "%s: first request credit %0d cycles after core_active rose",
-               slot_name(
-                   slot
-               ),
-               first_credit_cycle[slot] - active_rise_cycle[slot]
-               ));
-    if (first_request_cycle[slot] != first_credit_cycle[slot])
-      tb_error($sformatf("%s: first request not sent in the cycle after its credit", slot_name(slot)
-               ));
-  end
-  $display("[%0d] every port took a request in its first cycle after the credit", cycle);
-
-  // Shared traffic again after the reset
-  for (int slot = 0; slot < slots(); slot++) random_mix(slot, 40);
-  clear_stats();
-  bp_phase = PHASE_RANDOM;
-  tick(2000);
-  stop_random();
-  bp_phase = PHASE_FULL_RATE;
-  wait_idle();
-  report_random();
-  if (ring_snoops() == 0) tb_error("no snoop on the ring after the reset");
-  if (total_fills() < 10 * slots())
-    tb_error($sformatf("little progress after the reset, %0d fills", total_fills()));
-endtask
-
-// The responder answers for the cache while the tags are initialized. In the standalone build the
-// home snoops the cache for every I/O read and write, so I/O queued through a reset meets the walk.
-task automatic test_snoop_init();
-  line_addr_t written[$];
-  if (RING_EN) fatal("needs the standalone build");
-  start_complex();
-  snoop_setup();
-  for (int round = 0; round < INIT_ROUNDS; round++) begin
-    line_addr_t reads[$];
-    int reads_before = io_reads_done[0];
-    int writes_before = io_writes_done[0];
-    int early_reads = 0;
-    int early_writes = 0;
-
-    // Read what the last round wrote and write new lines, all offered as the reset ends
-    reads = written;
-    written.delete();
-    for (int k = 0; k < 4; k++)
-    written.push_back(make_line(0, k % banks, 30, 13000 + 8 * round + k));
-    if (round == 0) foreach (written[k]) reads.push_back(make_line(0, k % banks, 31, 13100 + k));
-    foreach (reads[k]) io_issue(0, IO_READ, k, reads[k], '0);
-    foreach (written[k])
-    io_issue(0, IO_WRITE, 4 + k, written[k], k % 2 == 0 ? '1 : 64'h00ff_0000_ffff_00f0);
+  // Reset of every node in mid-traffic on shared lines, then a request in the first cycle it can go
+  static task automatic test_snoop_reset();
+    start_complex();
+    snoop_setup();
+    make_shared_pools(8, 16, 12000);
+    for (int slot = 0; slot < slots(); slot++) random_mix(slot, 40);
+    bp_phase = PHASE_RANDOM;
+    tick(2000);
+    if (ring_snoops() == 0) tb_error("no snoop on the ring before the reset");
+    $display("[%0d] resetting every node in mid-traffic, %0d snoops so far", cycle, ring_snoops());
     watchdog_on = 0;
-    reset_complex(0);
+    stop_random();
+    for (int slot = 0; slot < slots(); slot++) begin
+      first_credit_cycle[slot]  = 0;
+      first_request_cycle[slot] = 0;
+    end
+    reset_complex(6);
+    bp_phase = PHASE_FULL_RATE;
+    ring_log.delete();
 
-    // Count the I/O that completes before the core ports become active
-    for (int i = 0; i < ACTIVE_TIMEOUT && !all_active(); i++) begin
-      early_reads  = io_reads_done[0] - reads_before;
-      early_writes = io_writes_done[0] - writes_before;
-      tick();
+    // One read per port of a line that the other nodes also read
+    for (int n = 0; n < NODES; n++) begin
+      for (int core = 0; core < NUM_CORES; core++)
+      issue(n, core, CMD_RD_SHARED, make_line(core % NODES, core % banks, 63, 12900 + core));
     end
     wait_active();
     watchdog_on = 1;
     progress_cycle = cycle;
     wait_idle();
-    $display(
-        "[%0d] round %0d: %0d I/O reads and %0d writes done before core_active, %0d snoops answered by the responder",
-        cycle, round, early_reads, early_writes, responder_answers[0]);
-
-    // Match every early completion to a snoop that the responder answered
-    if (responder_answers[0] < early_reads + early_writes)
-      tb_error($sformatf(
-               "%0d I/O requests completed during the tag walk, but the responder answered %0d snoops",
-               early_reads + early_writes,
-               responder_answers[0]
-               ));
-    else if (early_reads + early_writes != 0)
-      hit("snoop answered by the responder during the tag walk");
-    if (io_reads_done[0] - reads_before != reads.size() ||
-        io_writes_done[0] - writes_before != written.size())
-      tb_error($sformatf(
-               "round %0d: %0d of %0d I/O reads and %0d of %0d writes completed",
-               round,
-               io_reads_done[0] - reads_before,
-               reads.size(),
-               io_writes_done[0] - writes_before,
-               written.size()
-               ));
-
-    // Read every line that the port touched from the cores
-    foreach (written[k]) issue(0, k, CMD_READ, written[k]);
-    foreach (reads[k]) issue(0, 4 + k % 4, CMD_READ, reads[k]);
-    wait_idle();
-  end
-  report_rows();
-  require_rows('{"snoop answered by the responder during the tag walk"});
-endtask
-
-// Answers of one node's snoop handler for a line after a cycle, sorted into rows. A SnpShared
-// answered S with no data and no core snoop, at a node whose last answer for the line was S,
-// found the node in S with no owner core (S4).
-function automatic void classify_shared_reads(line_addr_t addr, longint unsigned since,
-                                              ref int answers);
-  longint unsigned snoop_cycle = 0;
-  msg_type_e snoop_kind = MSG_SNP_SHARED;
-  bit node_shared = 0;
-  bit snoop_open = 0;
-  foreach (responder_log[i]) begin
-    responder_event_t event_now = responder_log[i];
-    msg_hdr_t header = event_now.header;
-    if (header.addr != addr) continue;
-    if (!event_now.answer) begin
-      snoop_cycle = event_now.cycle;
-      snoop_kind  = header.msg_type;
-      snoop_open  = 1;
-      continue;
-    end
-    if (!snoop_open) begin
-      tb_error($sformatf("line %h: answer at cycle %0d with no snoop", addr, event_now.cycle));
-      continue;
-    end
-    snoop_open = 0;
-    if (event_now.cycle >= since && snoop_kind == MSG_SNP_SHARED && node_shared) begin
-      int core_snoops = 0;
-      foreach (core_snoop_log[k]) begin
-        if (core_snoop_log[k].addr == addr && core_snoop_log[k].slot < NUM_CORES &&
-            core_snoop_log[k].cycle >= snoop_cycle && core_snoop_log[k].cycle <= event_now.cycle)
-          core_snoops++;
-      end
-      answers++;
-      if (header.state != STATE_S || header.has_data)
+    for (int slot = 0; slot < slots(); slot++) begin
+      if (first_credit_cycle[slot] != active_rise_cycle[slot])
         tb_error($sformatf(
-                 "line %h: node in S answered SnpShared with %s%s, expected SnpRsp S and no data",
-                 addr,
-                 state_name(
-                     header.state
+                 "%s: first request credit %0d cycles after core_active rose",
+                 slot_name(
+                     slot
                  ),
-                 pick(
-                     header.has_data, " and data", ""
-                 )
+                 first_credit_cycle[slot] - active_rise_cycle[slot]
                  ));
-      else if (core_snoops != 0)
-        tb_error($sformatf("line %h: node in S snooped %0d cores for a SnpShared", addr, core_snoops
+      if (first_request_cycle[slot] != first_credit_cycle[slot])
+        tb_error($sformatf("%s: first request not sent in the cycle after its credit", slot_name(slot)
                  ));
-      else hit("S4 node S");
     end
-    node_shared = header.state == STATE_S;
-  end
-endfunction
+    $display("[%0d] every port took a request in its first cycle after the credit", cycle);
 
-// Row S4 in the standalone build, where every RdOnce snoops the cache with SnpShared. The first
-// I/O read of a line that the node owns leaves it in S, and the reads after it find S.
-task automatic test_snoop_shared_reads();
-  int answers = 0;
-  int reads = 0;
-  if (RING_EN) fatal("needs the standalone build");
-  start_complex();
-  snoop_setup();
-  responder_log.delete();
-  responder_log_on = 1;
-  for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
-    setup_e setup = setup_e'(trial % 4);
-    int core = 3 + trial % 3;
-    line_addr_t line = make_line(0, trial % banks, 20 + trial, 15000 + trial);
-    longint unsigned since;
-    int reads_before = io_reads_done[0];
-
-    // The owning core keeps S or drops the line when the first read snoops it
-    snoop_keeps_shared[slot_of(0, 1)] = trial % 2 == 1;
-    snoop_keeps_shared[slot_of(0, 2)] = trial % 2 == 1;
-    setup_line(setup, 0, 0, line);
-    io_read_line(0, trial % 16, line);
+    // Shared traffic again after the reset
+    for (int slot = 0; slot < slots(); slot++) random_mix(slot, 40);
+    clear_stats();
+    bp_phase = PHASE_RANDOM;
+    tick(2000);
+    stop_random();
+    bp_phase = PHASE_FULL_RATE;
     wait_idle();
+    report_random();
+    if (ring_snoops() == 0) tb_error("no snoop on the ring after the reset");
+    if (total_fills() < 10 * slots())
+      tb_error($sformatf("little progress after the reset, %0d fills", total_fills()));
+  endtask
 
-    // Two reads with different IDs, so one can find the line busy, then a third alone
-    since = cycle;
-    io_read_line(0, (trial + 1) % 16, line);
-    io_read_line(0, (trial + 2) % 16, line);
-    wait_idle();
-    io_read_line(0, (trial + 3) % 16, line);
-    wait_idle();
-    reads += io_reads_done[0] - reads_before;
-    classify_shared_reads(line, since, answers);
+  // The responder answers for the cache while the tags are initialized. In the standalone build the
+  // home snoops the cache for every I/O read and write, so I/O queued through a reset meets the walk.
+  static task automatic test_snoop_init();
+    line_addr_t written[$];
+    if (RING_EN) fatal("needs the standalone build");
+    start_complex();
+    snoop_setup();
+    for (int round = 0; round < INIT_ROUNDS; round++) begin
+      line_addr_t reads[$];
+      int reads_before = io_reads_done[0];
+      int writes_before = io_writes_done[0];
+      int early_reads = 0;
+      int early_writes = 0;
 
-    // Cores read it, one of them for the first time
-    issue(0, core, CMD_READ, line);
-    issue(0, 6, CMD_READ, line);
-    wait_idle();
-  end
-  responder_log_on = 0;
-  $display("[%0d] %0d I/O reads checked by the reference model, %0d SnpShared answered from S",
-           cycle, reads, answers);
-  report_rows();
-  require_rows('{"S4 node S"});
-endtask
+      // Read what the last round wrote and write new lines, all offered as the reset ends
+      reads = written;
+      written.delete();
+      for (int k = 0; k < 4; k++)
+      written.push_back(make_line(0, k % banks, 30, 13000 + 8 * round + k));
+      if (round == 0) foreach (written[k]) reads.push_back(make_line(0, k % banks, 31, 13100 + k));
+      foreach (reads[k]) io_issue(0, IO_READ, k, reads[k], '0);
+      foreach (written[k])
+      io_issue(0, IO_WRITE, 4 + k, written[k], k % 2 == 0 ? '1 : 64'h00ff_0000_ffff_00f0);
+      watchdog_on = 0;
+      reset_complex(0);
 
-task automatic run_snoop_test(string name);
-  if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
-  case (name)
-    "top_snp_shared_rows": test_snoop_shared_rows();
-    "top_snp_inv_rows": test_snoop_inv_rows();
-    "top_snp_lost_victim": test_snoop_lost_victim();
-    "top_snp_wb_buffer": test_snoop_wb_buffer();
-    "top_snp_held_fill": test_snoop_held_fill();
-    "top_snp_upgrade_cross": test_snoop_upgrade_cross();
-    "top_snp_backoff": test_snoop_backoff();
-    "top_snp_before_fill": test_snoop_before_fill();
-    "top_snp_backinv_upgrade": test_snoop_backinv_upgrade();
-    "top_snp_core_wb_race": test_snoop_core_wb_race();
-    "top_snp_wb_credits": test_snoop_wb_credits();
-    "top_snp_wb_overtake": test_snoop_wb_overtake();
-    "top_snp_set_evict": test_snoop_set_evict();
-    "top_snp_random", "top_snp_random_seed2": test_snoop_random();
-    "top_snp_reset": test_snoop_reset();
-    default: tb_error($sformatf("unknown test %s", name));
-  endcase
-endtask
+      // Count the I/O that completes before the core ports become active
+      for (int i = 0; i < ACTIVE_TIMEOUT && !all_active(); i++) begin
+        early_reads  = io_reads_done[0] - reads_before;
+        early_writes = io_writes_done[0] - writes_before;
+        tick();
+      end
+      wait_active();
+      watchdog_on = 1;
+      progress_cycle = cycle;
+      wait_idle();
+      $display(
+          "[%0d] round %0d: %0d I/O reads and %0d writes done before core_active, %0d snoops answered by the responder",
+          cycle, round, early_reads, early_writes, responder_answers[0]);
+
+      // Match every early completion to a snoop that the responder answered
+      if (responder_answers[0] < early_reads + early_writes)
+        tb_error($sformatf(
+                 "%0d I/O requests completed during the tag walk, but the responder answered %0d snoops",
+                 early_reads + early_writes,
+                 responder_answers[0]
+                 ));
+      else if (early_reads + early_writes != 0)
+        hit("snoop answered by the responder during the tag walk");
+      if (io_reads_done[0] - reads_before != reads.size() ||
+          io_writes_done[0] - writes_before != written.size())
+        tb_error($sformatf(
+                 "round %0d: %0d of %0d I/O reads and %0d of %0d writes completed",
+                 round,
+                 io_reads_done[0] - reads_before,
+                 reads.size(),
+                 io_writes_done[0] - writes_before,
+                 written.size()
+                 ));
+
+      // Read every line that the port touched from the cores
+      foreach (written[k]) issue(0, k, CMD_READ, written[k]);
+      foreach (reads[k]) issue(0, 4 + k % 4, CMD_READ, reads[k]);
+      wait_idle();
+    end
+    report_rows();
+    require_rows('{"snoop answered by the responder during the tag walk"});
+  endtask
+
+  // Answers of one node's snoop handler for a line after a cycle, sorted into rows. A SnpShared
+  // answered S with no data and no core snoop, at a node whose last answer for the line was S,
+  // found the node in S with no owner core (S4).
+  static function automatic void classify_shared_reads(line_addr_t addr, longint unsigned since,
+                                                       ref int answers);
+    longint unsigned snoop_cycle = 0;
+    msg_type_e snoop_kind = MSG_SNP_SHARED;
+    bit node_shared = 0;
+    bit snoop_open = 0;
+    foreach (responder_log[i]) begin
+      responder_event_t event_now = responder_log[i];
+      msg_hdr_t header = event_now.header;
+      if (header.addr != addr) continue;
+      if (!event_now.answer) begin
+        snoop_cycle = event_now.cycle;
+        snoop_kind  = header.msg_type;
+        snoop_open  = 1;
+        continue;
+      end
+      if (!snoop_open) begin
+        tb_error($sformatf("line %h: answer at cycle %0d with no snoop", addr, event_now.cycle));
+        continue;
+      end
+      snoop_open = 0;
+      if (event_now.cycle >= since && snoop_kind == MSG_SNP_SHARED && node_shared) begin
+        int core_snoops = 0;
+        foreach (core_snoop_log[k]) begin
+          if (core_snoop_log[k].addr == addr && core_snoop_log[k].slot < NUM_CORES &&
+              core_snoop_log[k].cycle >= snoop_cycle && core_snoop_log[k].cycle <= event_now.cycle)
+            core_snoops++;
+        end
+        answers++;
+        if (header.state != STATE_S || header.has_data)
+          tb_error($sformatf(
+                   "line %h: node in S answered SnpShared with %s%s, expected SnpRsp S and no data",
+                   addr,
+                   state_name(
+                       header.state
+                   ),
+                   pick(
+                       header.has_data, " and data", ""
+                   )
+                   ));
+        else if (core_snoops != 0)
+          tb_error($sformatf("line %h: node in S snooped %0d cores for a SnpShared", addr, core_snoops
+                   ));
+        else hit("S4 node S");
+      end
+      node_shared = header.state == STATE_S;
+    end
+  endfunction
+
+  // Row S4 in the standalone build, where every RdOnce snoops the cache with SnpShared. The first
+  // I/O read of a line that the node owns leaves it in S, and the reads after it find S.
+  static task automatic test_snoop_shared_reads();
+    int answers = 0;
+    int reads = 0;
+    if (RING_EN) fatal("needs the standalone build");
+    start_complex();
+    snoop_setup();
+    responder_log.delete();
+    responder_log_on = 1;
+    for (int trial = 0; trial < 2 * SWEEP_TRIALS; trial++) begin
+      setup_e setup = setup_e'(trial % 4);
+      int core = 3 + trial % 3;
+      line_addr_t line = make_line(0, trial % banks, 20 + trial, 15000 + trial);
+      longint unsigned since;
+      int reads_before = io_reads_done[0];
+
+      // The owning core keeps S or drops the line when the first read snoops it
+      snoop_keeps_shared[slot_of(0, 1)] = trial % 2 == 1;
+      snoop_keeps_shared[slot_of(0, 2)] = trial % 2 == 1;
+      setup_line(setup, 0, 0, line);
+      io_read_line(0, trial % 16, line);
+      wait_idle();
+
+      // Two reads with different IDs, so one can find the line busy, then a third alone
+      since = cycle;
+      io_read_line(0, (trial + 1) % 16, line);
+      io_read_line(0, (trial + 2) % 16, line);
+      wait_idle();
+      io_read_line(0, (trial + 3) % 16, line);
+      wait_idle();
+      reads += io_reads_done[0] - reads_before;
+      classify_shared_reads(line, since, answers);
+
+      // Cores read it, one of them for the first time
+      issue(0, core, CMD_READ, line);
+      issue(0, 6, CMD_READ, line);
+      wait_idle();
+    end
+    responder_log_on = 0;
+    $display("[%0d] %0d I/O reads checked by the reference model, %0d SnpShared answered from S",
+             cycle, reads, answers);
+    report_rows();
+    require_rows('{"S4 node S"});
+  endtask
+
+  static task automatic run_snoop_test(string name);
+    if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
+    case (name)
+      "top_snp_shared_rows": test_snoop_shared_rows();
+      "top_snp_inv_rows": test_snoop_inv_rows();
+      "top_snp_lost_victim": test_snoop_lost_victim();
+      "top_snp_wb_buffer": test_snoop_wb_buffer();
+      "top_snp_held_fill": test_snoop_held_fill();
+      "top_snp_upgrade_cross": test_snoop_upgrade_cross();
+      "top_snp_backoff": test_snoop_backoff();
+      "top_snp_before_fill": test_snoop_before_fill();
+      "top_snp_backinv_upgrade": test_snoop_backinv_upgrade();
+      "top_snp_core_wb_race": test_snoop_core_wb_race();
+      "top_snp_wb_credits": test_snoop_wb_credits();
+      "top_snp_wb_overtake": test_snoop_wb_overtake();
+      "top_snp_set_evict": test_snoop_set_evict();
+      "top_snp_random", "top_snp_random_seed2": test_snoop_random();
+      "top_snp_reset": test_snoop_reset();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+endclass

@@ -594,13 +594,18 @@ module sp_top_tb
     if (bp_phase == PHASE_HOLD) progress_cycle = cycle;
   end
 
+  // Test classes, each extending the one above
   `include "sp_top_tests.svh"
+  `include "sp_top_perf_tests.svh"
   `include "sp_top_regs_tests.svh"
   `include "sp_top_io_tests.svh"
   `include "sp_top_snoop_tests.svh"
+  `include "sp_top_error_tests.svh"
   `include "sp_top_power_tests.svh"
   `include "sp_top_power_ram_tests.svh"
   `include "sp_top_gate_tests.svh"
   `include "sp_top_power_write_tests.svh"
+
+  `include "sp_top_select.svh"
 
 endmodule

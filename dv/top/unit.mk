@@ -42,8 +42,7 @@ perf_sa_TOP := sp_top_tb
 perf_sa_FILES := -f rtl/sp_node_standalone.f $(TOP_TB_FILES)
 perf_sa_FLAGS := -Idv/top -GNODES=1 -GRING_EN=0 -GLAYOUT=0
 
-# The test program compiles to one very large coroutine, which takes over an hour at
-# Verilator's default -Os, so the full-size builds use the test builds' levels too
+# The full-size builds use the test builds' levels too
 perf_ring_FLAGS += $(TOP_OPT)
 perf_sa_FLAGS += $(TOP_OPT)
 
