@@ -183,11 +183,14 @@ endef
 
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_build,$(b))))
 
-# Verilator jobs of each top-level build. A compiler process of these builds takes 2 to 3.5 GB,
-# so two jobs let the four-node and standalone builds compile side by side in 24 GB. A machine
-# with more memory can raise it, because these builds are the longest chain of make test.
-TOP_JOBS ?= 2
+# Verilator jobs of each top-level build. A compiler process of the four-node build takes up to
+# 2.5 GB and one of the standalone build up to 1.1 GB, so four jobs each let the two compile side
+# by side in about 14 GB. The full-size builds have not been measured since the tests moved into
+# classes and keep two jobs.
+TOP_JOBS ?= 4
+PERF_JOBS ?= 2
 $(addsuffix _build,$(TOP_BUILDS)): VERILATOR_JOBS = $(TOP_JOBS)
+$(addsuffix _build,$(filter perf_%,$(TOP_BUILDS))): VERILATOR_JOBS = $(PERF_JOBS)
 $(addsuffix _build,$(TOP_BUILDS)): $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 $(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS) $(TOP_PERF_TESTS),$(eval $(call top_test,$(t))))
 

@@ -84,9 +84,10 @@ testbenches compile at `-O1` for the evaluation code and `-O0` for the rest,
 except the bank testbench, whose test program gcc compiles in minutes at
 `-O1` and in about one at `-O0`, so it compiles at `-O0` throughout. The bank
 and home testbenches compile file by file. The top-level testbenches compile
-at `-O0` with their functions split and two Verilator jobs each (`TOP_JOBS`),
-because their test program is large and two of their compiler processes take
-up to 3.5 GB each.
+at `-O0` with their functions split and four Verilator jobs each (`TOP_JOBS`).
+Their tests are static tasks of classes, one class per file, because Verilator
+keeps a class method as a function of its own and inlines a module task into
+every caller.
 
 The mutant table holds 33 one-line faults, each a deliberate test bug applied
 to a copy of the tree: the 30 first drawn across the units, less M027, M028
@@ -164,7 +165,7 @@ flush walker +872.8, response queue +1,312.9.
 ## Known issues
 
 Not built or not measured:
-- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which Verilator flattens into one model. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
+- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 21 minutes with Yosys at 417 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. Two bank paths fail 2222 ps and are not fixed. The data array's `request_write` is driven by one OR3 into 61 loads without a buffer (−1,859.8 ps), which placement buffering should mostly recover, but placement was not run. In the bank's error logging, 48 cells of logic run from the writeback buffer address compare through the tag pipeline's decide stage (−353.7 ps against the unit's 550 ps input budget). With two attempts at the node spent, the miss is listed here.
 - `make pnr` has to run below bank level. One bank is 162,389 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
 - The one-node figures of the results table were taken before the power manager, the flush walker, the writeback buffer reservation and the writeback buffer's RAM were merged, and have not been taken again.
@@ -188,9 +189,8 @@ Weaknesses found and not yet fixed:
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is written but not yet in `make test`, because it has not been run. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size, with `perf_sa_io_bandwidth`, the port held its address channel in 60% of cycles with 19.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold. The ring build's breakdown was not measured.
-- The top-level testbench uses a task of the error tests before the snoop tests declare its log, so slang accepts it only with `--allow-use-before-declare`.
 - The protocol model does not finish at four cache nodes with two lines and I/O within five minutes. The runs that are checked, and what each leaves out, are listed in `doc/interface/protocol.rst`.
 - The class-ordering proof is bounded at 38 cycles, pass-through and progress within a bound are not proved, the tracker proof harness sends no snoops, and `make formal` is not part of CI. Its one complete run took 546 s on a loaded machine (see `doc/formal.rst`).
-- CI misses its aim of ten minutes, after two attempts to shorten it. On a clean clone on 8 cores, with a full-size synthesis run and three four-node simulations beside it, `.ci/run` took 2,855 s: 311 s for lint and 846 s for elab, both beside the tests, 2,847 s for the tests, and the mutants, which ran beside them, were all done before the tests ended. The four-node testbench is the longest chain, about 40 minutes of verilation and compile before its first test. Before this release's changes the whole run took 3,528 s. Every mutant that is not waived was killed.
-- The top-level testbenches compile at `-O0`, so they simulate slowly. Verilator inlines every test task into one test-program function and refuses to keep a task separate when it touches module variables, so verilating the four-node testbench is the longest step of CI. Splitting the test program into separate modules or classes would shorten it.
+- CI misses its aim of ten minutes, after two attempts to shorten it. On a clean clone on 8 cores, with a full-size synthesis run and three four-node simulations beside it, `.ci/run` took 2,855 s: 311 s for lint and 846 s for elab, both beside the tests, 2,847 s for the tests, and the mutants, which ran beside them, were all done before the tests ended. The four-node testbench was the longest chain, about 40 minutes of verilation and compile before its first test. Before this release's changes the whole run took 3,528 s. Every mutant that is not waived was killed. Since then the top-level tests have moved into classes and the top-level builds compile with four jobs, the four-node build took 431 s (see the next item), and CI has not been run again.
+- The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
