@@ -477,13 +477,22 @@ alone.
 
 A sweep test repeats one race with a different delay between the two
 requests in each trial and sorts every snoop by what the ring shows of the
-snooped node's request at that moment. A snoop that arrives after the node's
-request left it and before any answer came back is held in Sent, and the test
-fails if the node answers it before the answer to its request arrives. A
-snoop that arrives more than four cycles after a Retry and before the resend
-is in Backoff. The test prints how often each row was reached and fails when
-a row it targets was never reached. After a snoop invalidated the copy of a
-node whose Upgrade was retried, the resend must be a RdUnique.
+snooped node's request at that moment. A snoop is held in Sent when it
+arrives after the node's request left the node and before the answer to that
+request (Data, GrantE, Retry or Comp) arrives. An answer that arrives in the
+same cycle as the snoop does not count, because either may reach the tracker
+first. The SnpRsp of a held snoop must leave the node after that answer
+arrives, and before any Data or GrantE of a later request for the line
+arrives. It may leave after the resend of a retried request, because the
+request and response classes are not ordered with each other inside the
+node, and the home retries such a resend while the line waits for the
+SnpRsp. A snoop that is not held is in Backoff when it arrives more than four
+cycles after a Retry and its SnpRsp leaves before the answer to the resend
+arrives. Such a snoop was answered before the resend was made. When a snoop
+that took the copy arrived after a retried Upgrade first left the node, and
+its SnpRsp left before the answer to a resend arrived, that resend must be a
+RdUnique. Every snoop must be answered. The test prints how often each row
+was reached and fails when a row it targets was never reached.
 
 The tests use five controls of their own. A core model can hold back its
 fill acknowledgments, hold back its snoop answers, and set aside the write
@@ -548,15 +557,18 @@ so a test can tell which line a miss evicted.
        sharer's Upgrade snoops it while it backs off.
      - T10 (with S5), T9
    * - ``top_snp_before_fill``
-     - The home is two hops from the node. The node between them has its
-       memory writes held, and the home evicts dirty lines of that node's
-       memory until the testbench sees a response stay in that node's input
-       buffer from the home for 100 cycles (arrivals on the link less the
-       slots returned). The node's read then reaches the home, its Data
-       waits in that buffer behind the WB, and the fourth node's RdUnique
-       sends a SnpInv that passes on the snoop class. The snoop must be held
-       until the Data and the fill acknowledgment. The test prints how many
-       trials stopped the buffer and how many snoops arrived first.
+     - The requester is the home of one set of lines that the home of the
+       test line holds dirty. Memory writes at the requester are held, and
+       the home evicts those lines until the testbench sees a response stay
+       in the requester's input buffer from the home's direction for 100
+       cycles (arrivals on the link less the slots returned). The requester
+       then reads the test line, its Data waits in that buffer behind the
+       home's WBs, and another node's RdUnique sends a SnpInv that arrives
+       on the snoop class. The memory writes are released after the snoop
+       has arrived. A snoop that arrived ahead of the Data must be answered
+       after the Data and after the core's fill acknowledgment. The test
+       prints how many trials stopped the buffer and how many snoops arrived
+       first, and fails if none did.
      - snoop before the requester's fill, S1 in Sent
    * - ``top_snp_backinv_upgrade``
      - The four oldest ways of a full set, shared with another node, are

@@ -322,86 +322,205 @@ function automatic void expect_answer(string row, line_addr_t addr, int node, ms
            snoop.name(), addr, state_name(state), pick(has_data, " and data", ""));
 endfunction
 
-// Sort every snoop of a line at one node by the state of that node's request, from the ring alone
-function automatic void classify(line_addr_t addr, int node);
-  longint unsigned request_out = 0;
-  longint unsigned answer_in = 0;
-  longint unsigned snoop_in = 0;
-  msg_type_e answer_kind = MSG_DATA;
-  msg_type_e request_kind = MSG_RD_SHARED;
-  msg_type_e snoop_kind = MSG_SNP_INV;
-  bit request_open = 0;
-  bit backing_off = 0;
-  bit snoop_open = 0;
-  bit held_in_sent = 0;
-  bit in_backoff = 0;
-  bit copy_gone = 0;
+// Requests and snoops of one line at one node, as the ring shows them
+typedef struct {
+  longint unsigned sent;
+  msg_type_e       kind;
+  bit              answered;
+  longint unsigned answer_cycle;
+  msg_type_e       answer_kind;
+} request_trace_t;
+
+typedef struct {
+  longint unsigned arrived;
+  msg_type_e       kind;
+  bit              answered;
+  longint unsigned answer_cycle;
+  bit              took_copy;
+} snoop_trace_t;
+
+request_trace_t request_trace[$];
+snoop_trace_t   snoop_trace  [$];
+
+function automatic void trace_line(line_addr_t addr, int node);
+  int open_snoops[$];
+  request_trace.delete();
+  snoop_trace.delete();
   foreach (ring_log[i]) begin
     ring_event_t event_now = ring_log[i];
     msg_hdr_t header = event_now.header;
     if (header.addr != addr || event_now.node != node) continue;
 
-    // Request leaving the node, a resend when it follows a Retry
-    if (!event_now.at_input && (header.msg_type == MSG_RD_SHARED ||
-        header.msg_type == MSG_RD_UNIQUE || header.msg_type == MSG_UPGRADE)) begin
-      if (backing_off && copy_gone && header.msg_type == MSG_UPGRADE)
-        tb_error(
-            $sformatf(
-            "line %h: node %0d resent its Upgrade after a snoop invalidated its copy", addr, node));
-      else if (backing_off && copy_gone && request_kind == MSG_UPGRADE)
-        hit("T9 Upgrade resent as RdUnique");
-      if (snoop_open && in_backoff) in_backoff = 0;
-      request_out = event_now.cycle;
-      request_kind = header.msg_type;
-      request_open = 1;
-      backing_off = 0;
-      copy_gone = 0;
+    // Request leaving the node
+    if (!event_now.at_input && header.msg_type inside {MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE})
+      request_trace.push_back(request_trace_t
+'{
+                                  sent: event_now.cycle,
+                                  kind: header.msg_type,
+                                  answered: 0,
+                                  answer_cycle: 0,
+                                  answer_kind: MSG_DATA
+                              });
+
+    // Answer to the request, which has at most one in flight per line
+    if (event_now.at_input && !header.requester.io &&
+        header.msg_type inside {MSG_DATA, MSG_GRANT_E, MSG_RETRY, MSG_COMP} &&
+        request_trace.size() != 0 && !request_trace[$].answered) begin
+      request_trace[$].answered = 1;
+      request_trace[$].answer_cycle = event_now.cycle;
+      request_trace[$].answer_kind = header.msg_type;
     end
 
-    // Answer to the node's own request
-    if (event_now.at_input && !header.requester.io && (header.msg_type == MSG_DATA ||
-        header.msg_type == MSG_GRANT_E || header.msg_type == MSG_RETRY ||
-        header.msg_type == MSG_COMP)) begin
-      answer_in = event_now.cycle;
-      answer_kind = header.msg_type;
-      request_open = 0;
-      backing_off = header.msg_type == MSG_RETRY;
+    // Snoop arriving
+    if (event_now.at_input && header.msg_type inside {MSG_SNP_SHARED, MSG_SNP_INV}) begin
+      snoop_trace.push_back(snoop_trace_t
+'{
+                                arrived: event_now.cycle,
+                                kind: header.msg_type,
+                                answered: 0,
+                                answer_cycle: 0,
+                                took_copy: 0
+                            });
+      open_snoops.push_back(snoop_trace.size() - 1);
     end
 
-    // Snoop arriving, sorted by the request's state at that moment
-    if (event_now.at_input && (header.msg_type == MSG_SNP_SHARED ||
-        header.msg_type == MSG_SNP_INV)) begin
-      snoop_in = event_now.cycle;
-      snoop_kind = header.msg_type;
-      snoop_open = 1;
-      held_in_sent = request_open && request_out < snoop_in;
-      in_backoff = backing_off && answer_in + 4 < snoop_in;
-    end
-
-    // Answer to the snoop
-    if (!event_now.at_input && header.msg_type == MSG_SNP_RSP && snoop_open) begin
-      snoop_open = 0;
-      if (snoop_kind == MSG_SNP_INV || header.state == STATE_I) copy_gone = 1;
-      if (held_in_sent) begin
-        if (request_open || answer_in < snoop_in)
-          tb_error($sformatf(
-                   "line %h: node %0d answered a snoop at cycle %0d while its request was in flight",
-                   addr,
-                   node,
-                   event_now.cycle
-                   ));
-        else begin
-          hit("S1 held in Sent");
-          if (answer_kind == MSG_RETRY) hit("T6 held snoop answered at Retry");
-          else hit("snoop reached requester before its fill");
-        end
-      end else if (in_backoff && backing_off) begin
-        hit("T10 snoop answered in Backoff");
-      end
-      held_in_sent = 0;
-      in_backoff   = 0;
+    // Answer to the oldest open snoop
+    if (!event_now.at_input && header.msg_type == MSG_SNP_RSP && open_snoops.size() != 0) begin
+      int s = open_snoops.pop_front();
+      snoop_trace[s].answered = 1;
+      snoop_trace[s].answer_cycle = event_now.cycle;
+      snoop_trace[s].took_copy = snoop_trace[s].kind == MSG_SNP_INV || header.state == STATE_I;
     end
   end
+endfunction
+
+// Request that had left the node and had no answer at the node yet in a cycle, or -1. An answer
+// that arrives in the same cycle as a snoop may reach the tracker first, so it does not count.
+function automatic int request_in_flight(longint unsigned at);
+  foreach (request_trace[r]) begin
+    if (request_trace[r].sent <= at &&
+        (!request_trace[r].answered || request_trace[r].answer_cycle > at))
+      return r;
+  end
+  return -1;
+endfunction
+
+// First Data or GrantE that reached the node for a request after the given one, or 0
+function automatic longint unsigned later_grant(int request);
+  for (int r = request + 1; r < request_trace.size(); r++) begin
+    if (request_trace[r].answered && request_trace[r].answer_kind inside {MSG_DATA, MSG_GRANT_E})
+      return request_trace[r].answer_cycle;
+  end
+  return 0;
+endfunction
+
+// A held snoop is answered after the answer to the request it waited on arrives, and before a
+// later request of the line is granted, because the home keeps the line busy until then. The
+// resend may leave the node ahead of that answer, since the two classes are not ordered inside it.
+function automatic void check_held(line_addr_t addr, int node, int s, int r);
+  snoop_trace_t snoop = snoop_trace[s];
+  request_trace_t request = request_trace[r];
+  longint unsigned grant = later_grant(r);
+  if (!snoop.answered) begin
+    tb_error($sformatf(
+             "line %h: node %0d never answered the snoop that arrived at cycle %0d",
+             addr,
+             node,
+             snoop.arrived
+             ));
+    return;
+  end
+  if (!request.answered || snoop.answer_cycle <= request.answer_cycle) begin
+    tb_error($sformatf(
+             "line %h: node %0d answered a snoop at cycle %0d while its request was in flight (sent at %0d, answer arrived %s)",
+             addr,
+             node,
+             snoop.answer_cycle,
+             request.sent,
+             request.answered ? $sformatf(
+                 "at %0d", request.answer_cycle
+             ) : "never"
+             ));
+    return;
+  end
+  if (grant != 0 && snoop.answer_cycle >= grant) begin
+    tb_error($sformatf(
+             "line %h: node %0d answered its held snoop at cycle %0d, after a later request was granted at %0d",
+             addr,
+             node,
+             snoop.answer_cycle,
+             grant
+             ));
+    return;
+  end
+  hit("S1 held in Sent");
+  if (request.answer_kind == MSG_RETRY) hit("T6 held snoop answered at Retry");
+  else if (request.answer_kind != MSG_COMP) hit("snoop reached requester before its fill");
+  if (r + 1 < request_trace.size() && request_trace[r+1].sent < snoop.answer_cycle)
+    hit("resend left ahead of the held snoop's answer");
+endfunction
+
+// A snoop that arrived in Backoff and was answered before the resend's answer arrived was not held
+// by the resend, so it was answered in Backoff
+function automatic void check_backoff(int s);
+  snoop_trace_t snoop = snoop_trace[s];
+  for (int r = request_trace.size() - 1; r >= 0; r--) begin
+    if (request_trace[r].sent > snoop.arrived) continue;
+    if (!request_trace[r].answered || request_trace[r].answer_kind != MSG_RETRY ||
+        request_trace[r].answer_cycle + 4 >= snoop.arrived)
+      return;
+    if (r + 1 == request_trace.size() || !request_trace[r+1].answered ||
+        snoop.answer_cycle < request_trace[r+1].answer_cycle)
+      hit("T10 snoop answered in Backoff");
+    return;
+  end
+endfunction
+
+// A snoop that arrived after a retried request first left and was answered before a resend's
+// answer arrived was answered before that resend was made. If it took the copy, the resend
+// asks for data.
+function automatic void check_resends(line_addr_t addr, int node);
+  int first = 0;
+  for (int r = 1; r < request_trace.size(); r++) begin
+    bit copy_taken = 0;
+    if (!request_trace[r-1].answered || request_trace[r-1].answer_kind != MSG_RETRY) begin
+      first = r;
+      continue;
+    end
+    if (!request_trace[r].answered) continue;
+    foreach (snoop_trace[s]) begin
+      if (snoop_trace[s].arrived >= request_trace[first].sent && snoop_trace[s].answered &&
+          snoop_trace[s].took_copy && snoop_trace[s].answer_cycle < request_trace[r].answer_cycle)
+        copy_taken = 1;
+    end
+    if (!copy_taken) continue;
+    if (request_trace[r].kind == MSG_UPGRADE)
+      tb_error($sformatf(
+               "line %h: node %0d resent its Upgrade at cycle %0d after a snoop invalidated its copy",
+               addr,
+               node,
+               request_trace[r].sent
+               ));
+    else if (request_trace[r-1].kind == MSG_UPGRADE) hit("T9 Upgrade resent as RdUnique");
+  end
+endfunction
+
+// Sort every snoop of a line at one node by the state of that node's request, from the ring alone
+function automatic void classify(line_addr_t addr, int node);
+  trace_line(addr, node);
+  foreach (snoop_trace[s]) begin
+    int r = request_in_flight(snoop_trace[s].arrived);
+    if (r >= 0) check_held(addr, node, s, r);
+    else if (!snoop_trace[s].answered)
+      tb_error($sformatf(
+               "line %h: node %0d never answered the snoop that arrived at cycle %0d",
+               addr,
+               node,
+               snoop_trace[s].arrived
+               ));
+    else check_backoff(s);
+  end
+  check_resends(addr, node);
 endfunction
 
 function automatic void classify_lines(line_addr_t lines[$]);
@@ -899,30 +1018,41 @@ function automatic int input_buffer(int node, int from);
   return 2 * node + ((from + 1) % MAX_NODES == node ? 0 : 1);
 endfunction
 
-// A snoop overtakes its requester's Data. The home's neighbour on the way to the requester has its
-// memory writes held, so a WB from the home stops at the head of that neighbour's response input
-// and the Data waits behind it, while the snoop passes in its own class.
+// Neighbour from which a node takes the messages of another node
+function automatic int last_hop(int from, int to);
+  if ((from + 1) % MAX_NODES == to || (to + 1) % MAX_NODES == from) return from;
+  return middle_node(from);
+endfunction
+
+// A snoop overtakes its requester's Data. The requester is the home of lines that the test line's
+// home holds dirty, and its memory writes are held, so the WBs of those lines stop in the
+// requester's own response input and the Data from the same home waits behind them, while the
+// snoop arrives in its own class.
 task automatic test_snoop_before_fill();
   string row = "snoop reached requester before its fill";
   int blocked_trials = 0;
+  int reached_trials = 0;
   start_complex();
   snoop_setup();
-  for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
-    int trio = 4 + trial % 2;
+  for (int trial = 0; trial < SWEEP_TRIALS && reached_trials < 2; trial++) begin
+    int trio = trial % 6;
     int home = trio_home[trio];
     int node = trio_node[trio];
-    int middle = middle_node(home);
-    int writer = 6 - home - node - middle;
-    int buffer = input_buffer(middle, home);
+    int writer = trio_requester[trio];
+    int buffer = input_buffer(node, last_hop(home, node));
+    int slot = slot_of(node, 0);
     int used = WAYS;
     line_addr_t line = fresh_line(home);
     line_addr_t lines[$];
     longint unsigned start;
     bit blocked = 0;
     bit seen;
+    int snoop_in;
+    int data_in;
+    int answer;
 
-    // Fill one set at the home with dirty lines of the middle node's memory
-    set_lines(middle, 40 + trial, 6 * WAYS, 14000 + 200 * trial, lines);
+    // Fill one set at the home with dirty lines of the requester's memory
+    set_lines(node, 40 + trial, 6 * WAYS, 14000 + 200 * trial, lines);
     for (int k = 0; k < WAYS; k++) begin
       issue(home, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
       issue(home, k % NUM_CORES, CMD_STORE, lines[k]);
@@ -931,9 +1061,9 @@ task automatic test_snoop_before_fill();
     tick(20);
     rsp_held[buffer] = 0;
     rsp_freed_cycle[buffer] = cycle;
-    mem_write_hold[middle] = 1;
+    mem_write_hold[node] = 1;
 
-    // Evict one dirty line at a time until a response stays in the middle node's input
+    // Evict one dirty line at a time until a WB stays in the requester's response input
     while (used < lines.size() && !blocked) begin
       issue(home, used % NUM_CORES, CMD_RD_UNIQUE, lines[used]);
       issue(home, used % NUM_CORES, CMD_STORE, lines[used]);
@@ -943,12 +1073,14 @@ task automatic test_snoop_before_fill();
         blocked = rsp_held[buffer] > 0 && cycle - rsp_freed_cycle[buffer] > 100;
       end
     end
-    $display("[%0d] home %0d: %0d lines used, %0d responses held at node %0d, %s", cycle, home,
-             used, rsp_held[buffer], middle, pick(blocked, "its response input is stopped",
-                                                  "its response input never stopped"));
+    $display(
+        "[%0d] trial %0d, home %0d, requester %0d, writer %0d: %0d lines used, %0d responses held, %s",
+        cycle, trial, home, node, writer, used, rsp_held[buffer], pick(
+        blocked, "the requester's response input is stopped",
+        "the requester's response input never stopped"));
     if (blocked) blocked_trials++;
 
-    // Read at the node, then write from the fourth node once the home has the read
+    // Read at the requester, then write from the writer once the home has the read
     start = cycle;
     if (blocked) begin
       issue(node, 0, CMD_RD_SHARED, line);
@@ -961,19 +1093,57 @@ task automatic test_snoop_before_fill();
                                                         ) >= 0, "arrived", "still on the ring"));
       tick(20);
     end
-    mem_write_hold[middle] = 0;
+    mem_write_hold[node] = 0;
     progress_cycle = cycle;
     wait_idle();
+
+    // Check that a snoop ahead of the Data waited for the Data and the fill acknowledgment
     if (blocked) begin
+      snoop_in = find_event(line, MSG_SNP_INV, node, 1, start);
+      data_in  = find_event(line, MSG_DATA, node, 1, start);
+      answer   = find_event(line, MSG_SNP_RSP, node, 0, start);
+      if (snoop_in < 0 || data_in < 0 || answer < 0)
+        tb_error($sformatf(
+                 "line %h: node %0d is missing its SnpInv, Data or SnpRsp after cycle %0d",
+                 line,
+                 node,
+                 start
+                 ));
+      else if (ring_log[snoop_in].cycle < ring_log[data_in].cycle) begin
+        reached_trials++;
+        if (ring_log[answer].cycle <= ring_log[data_in].cycle ||
+            ring_log[answer].cycle <= last_ack_cycle[slot] ||
+            last_ack_cycle[slot] < ring_log[data_in].cycle)
+          tb_error($sformatf(
+                   "line %h: node %0d answered the SnpInv at cycle %0d, its Data arrived at %0d and its core acknowledged the fill at %0d",
+                   line,
+                   node,
+                   ring_log[answer].cycle,
+                   ring_log[data_in].cycle,
+                   last_ack_cycle[slot]
+                   ));
+        else
+          $display(
+              "[%0d] node %0d: SnpInv at cycle %0d, Data at %0d, acknowledgment at %0d, SnpRsp at %0d",
+              cycle,
+              node,
+              ring_log[snoop_in].cycle,
+              ring_log[data_in].cycle,
+              last_ack_cycle[slot],
+              ring_log[answer].cycle
+          );
+      end
       classify(line, node);
       issue(node, 0, CMD_READ, line);
     end
+
+    // Read every line back where it went
     for (int k = 0; k < used; k++) issue(home, k % NUM_CORES, CMD_READ, lines[k]);
     wait_idle();
   end
   $display(
-      "[%0d] %0d trials stopped the middle node's response input, %0d snoops arrived before the fill",
-      cycle, blocked_trials, hits_of(row));
+      "[%0d] %0d of the trials stopped the requester's response input, %0d snoops arrived before the fill",
+      cycle, blocked_trials, reached_trials);
   report_rows();
   require_rows('{row});
 endtask
