@@ -78,6 +78,8 @@ TOP_SA_TESTS += top_sa_snp_shared_reads
 
 # Writes of several AXI IDs racing on one line and its neighbours
 TOP_SA_TESTS += top_sa_io_id_race
+TOP_RING_TESTS += top_io_id_race
+top_io_id_race_TIMEOUT := 2400
 
 # Power manager, way shutdown and clock gate tests
 TOP_POWER_TESTS := power_regs power_handshake power_arbiter way_shutdown way_shutdown_victim \
