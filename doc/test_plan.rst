@@ -565,10 +565,12 @@ so a test can tell which line a miss evicted.
        then reads the test line, its Data waits in that buffer behind the
        home's WBs, and another node's RdUnique sends a SnpInv that arrives
        on the snoop class. The memory writes are released after the snoop
-       has arrived. A snoop that arrived ahead of the Data must be answered
-       after the Data and after the core's fill acknowledgment. The test
-       prints how many trials stopped the buffer and how many snoops arrived
-       first, and fails if none did.
+       has arrived. The Data crosses the link into the stopped buffer, so
+       the snoop is compared with the core's fill. A snoop that reached the
+       requester before the fill must be answered after the Data arrived
+       and after the core's fill acknowledgment. The test prints how many
+       trials stopped the buffer and how many snoops arrived first, and
+       fails if none did.
      - snoop before the requester's fill, S1 in Sent
    * - ``top_snp_backinv_upgrade``
      - The four oldest ways of a full set, shared with another node, are
@@ -763,9 +765,7 @@ exactly that value for every line, with no write left unordered. Every line
 is then read by its port, another port and a core. The test prints how many
 lines two or more IDs wrote in one round and fails if there is none. Writes
 of different ports to one line are not raced, because their order is free.
-The four-node form has not been run yet, so only ``top_sa_io_id_race`` is in
-``make test``, and ``top_io_id_race`` runs on the ``top_ring`` binary with
-``+test=top_io_id_race``.
+Both forms are in ``make test``.
 
 The agent row I5 (an answer that the I/O agent does not expect) cannot be
 produced from the ports of a correct complex and is left to the I/O port's

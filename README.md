@@ -172,7 +172,7 @@ Not built or not measured:
 - Each gated entry has a free-running idle counter of four flops, which the gating figure does not count. The figure also leaves out the home agent's 21,485 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.8%.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
-- `top_snp_before_fill`: the stimulus now stops the middle node's response input with writebacks to its home while that node's memory writes are held. In its eight trials on the four-node build the requester's Data still arrived before the snoop, so the directed case is not reached. `top_snp_random` reaches it.
+- `top_snp_before_fill`: the requester is the home of lines that the test line's home evicts dirty, and its memory writes are held, so its own response input stops in every trial. The Data still crosses the link into that buffer before the SnpInv arrives. The test now compares the snoop's arrival with the core's fill instead, and that version has not been run on the four-node build. `top_snp_random` reaches the case.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
 
@@ -180,13 +180,13 @@ Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
 - Row S4 cannot be reached from the ports in the ring build. In the standalone build `top_sa_snp_shared_reads` reaches it 48 times.
 - Each bank handles snoops that must snoop cores one at a time.
-- A resend after a Retry leaves the bank only after the SnpRsp of every snoop bound to its tracker, which `bank_snoop_resend` checks at the bank's outputs. The request and response classes are not ordered with each other in the cache agent, router and ring stop, so the home can still receive the resend before the SnpRsp, and it retries the resend because the line is busy. The four-node snoop tests have not yet been run on this change.
+- A resend after a Retry leaves the bank only after the SnpRsp of every snoop bound to its tracker, which `bank_snoop_resend` checks at the bank's outputs. The request and response classes are not ordered with each other in the cache agent, router and ring stop, so the home can still receive the resend before the SnpRsp, and it retries the resend because the line is busy. Every four-node snoop test, `top_io_id_race` and `top_random` pass on this change except `top_snp_before_fill`, and `top_snp_random` on seeds 1 and 2 reaches a resend that leaves the node ahead of the held snoop's SnpRsp.
 - The writeback buffer sends at most one line every other cycle since its lines moved into a RAM with one read port, and a bank's snoop that meets an unsent writeback while another bank holds the buffer's take slot is looked up again. The round-robin take slot bounds that to seven lookups. The bank testbench exercises the lookup again but never a take hit, which only `top_snp_wb_buffer` covers.
 - The core ports report one illegal opcode a cycle, the always-on responder logs nothing, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The answer queue slot kept for a bank's snoop worker, half of the fix for held Data answers, has no test of its own. `bank_wb_full` covers the writeback buffer reservation. A miss with a dirty victim now sends its request one cycle later.
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
-- Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is written but not yet in `make test`, because it has not been run. I/O agent row I5 is reached only in the port's own testbench.
+- Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size, with `perf_sa_io_bandwidth`, the port held its address channel in 60% of cycles with 19.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold. The ring build's breakdown was not measured.
 - The top-level testbench uses a task of the error tests before the snoop tests declare its log, so slang accepts it only with `--allow-use-before-declare`.
 - The protocol model does not finish at four cache nodes with two lines and I/O within five minutes. The runs that are checked, and what each leaves out, are listed in `doc/interface/protocol.rst`.
