@@ -350,6 +350,7 @@ module sp_top_core_bfm
       line_data[addr] = data;
       line_poisoned[addr] = poison != '0;
       fills_done[SLOT]++;
+      last_fill_cycle[SLOT] = cycle;
     end else begin
       if (state_of(addr) != STATE_S)
         bfm_error($sformatf(

@@ -1097,7 +1097,9 @@ task automatic test_snoop_before_fill();
     progress_cycle = cycle;
     wait_idle();
 
-    // Check that a snoop ahead of the Data waited for the Data and the fill acknowledgment
+    // Check that a snoop ahead of the fill waited for the Data and the fill acknowledgment. The
+    // Data enters the requester's input buffer behind the stuck WB, so it is seen on the link before
+    // the snoop, and the core's fill tells whether the snoop got in first.
     if (blocked) begin
       snoop_in = find_event(line, MSG_SNP_INV, node, 1, start);
       data_in  = find_event(line, MSG_DATA, node, 1, start);
@@ -1109,7 +1111,7 @@ task automatic test_snoop_before_fill();
                  node,
                  start
                  ));
-      else if (ring_log[snoop_in].cycle < ring_log[data_in].cycle) begin
+      else if (ring_log[snoop_in].cycle < last_fill_cycle[slot]) begin
         reached_trials++;
         if (ring_log[answer].cycle <= ring_log[data_in].cycle ||
             ring_log[answer].cycle <= last_ack_cycle[slot] ||
@@ -1122,16 +1124,13 @@ task automatic test_snoop_before_fill();
                    ring_log[data_in].cycle,
                    last_ack_cycle[slot]
                    ));
-        else
+        else begin
+          hit(row);
           $display(
-              "[%0d] node %0d: SnpInv at cycle %0d, Data at %0d, acknowledgment at %0d, SnpRsp at %0d",
-              cycle,
-              node,
-              ring_log[snoop_in].cycle,
-              ring_log[data_in].cycle,
-              last_ack_cycle[slot],
-              ring_log[answer].cycle
-          );
+              "[%0d] node %0d: SnpInv at cycle %0d, Data at %0d, fill at %0d, acknowledgment at %0d, SnpRsp at %0d",
+              cycle, node, ring_log[snoop_in].cycle, ring_log[data_in].cycle,
+              last_fill_cycle[slot], last_ack_cycle[slot], ring_log[answer].cycle);
+        end
       end
       classify(line, node);
       issue(node, 0, CMD_READ, line);

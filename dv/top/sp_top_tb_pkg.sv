@@ -264,6 +264,7 @@ package sp_top_tb_pkg;
   // Snoop test controls and counters, indexed by core slot or node
   bit ack_hold[CORE_SLOTS];
   longint unsigned last_ack_cycle[CORE_SLOTS];
+  longint unsigned last_fill_cycle[CORE_SLOTS];
   int snoops_on_upgrade[CORE_SLOTS];
   int snoops_from_wb[CORE_SLOTS];
   int snoop_beats_no_credit[CORE_SLOTS];
