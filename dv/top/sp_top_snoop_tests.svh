@@ -257,8 +257,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
   endfunction
 
   // Index of the first event after a cycle that matches a line, a type and a node
-  static function automatic int find_event(line_addr_t addr, msg_type_e kind, int node, bit at_input,
-                                           longint unsigned after);
+  static function automatic int find_event(line_addr_t addr, msg_type_e kind, int node,
+                                           bit at_input, longint unsigned after);
     for (int i = first_at(after); i < ring_log.size(); i++) begin
       if (ring_log[i].header.addr == addr && ring_log[i].header.msg_type == kind &&
           ring_log[i].node == node && ring_log[i].at_input == at_input)
@@ -267,8 +267,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     return -1;
   endfunction
 
-  static function automatic int count_events(line_addr_t addr, msg_type_e kind, int node, bit at_input,
-                                             longint unsigned after);
+  static function automatic int count_events(line_addr_t addr, msg_type_e kind, int node,
+                                             bit at_input, longint unsigned after);
     int count = 0;
     foreach (ring_log[i]) begin
       if (ring_log[i].cycle < after) continue;
@@ -305,13 +305,14 @@ class sp_top_snoop_tests extends sp_top_io_tests;
   endfunction
 
   // Lines of a list that a node's cores were asked to invalidate after a cycle, oldest first
-  static function automatic void invalidated_since(int node, line_addr_t lines[$], longint unsigned after,
-                                                   ref line_addr_t found[$]);
+  static function automatic void invalidated_since(
+      int node, line_addr_t lines[$], longint unsigned after, ref line_addr_t found[$]);
     bit listed[line_addr_t];
     foreach (lines[k]) listed[lines[k]] = 1;
     foreach (core_snoop_log[i]) begin
       core_snoop_t snoop = core_snoop_log[i];
-      if (snoop.cycle < after || snoop.slot / NUM_CORES != node || snoop.op != CORE_SNP_INV) continue;
+      if (snoop.cycle < after || snoop.slot / NUM_CORES != node || snoop.op != CORE_SNP_INV)
+        continue;
       if (listed.exists(snoop.addr)) found.push_back(snoop.addr);
     end
   endfunction
@@ -324,8 +325,9 @@ class sp_top_snoop_tests extends sp_top_io_tests;
   endtask
 
   // The snoop that reached a node after a cycle, and its answer, against one row of the snoop table
-  static function automatic void expect_answer(string row, line_addr_t addr, int node, msg_type_e snoop,
-                                               state_e state, bit has_data, longint unsigned since);
+  static function automatic void expect_answer(string row, line_addr_t addr, int node,
+                                               msg_type_e snoop, state_e state, bit has_data,
+                                               longint unsigned since);
     int arrived = find_event(addr, snoop, node, 1, since);
     int answered = find_event(addr, MSG_SNP_RSP, node, 0, since);
     if (arrived < 0) begin
@@ -364,86 +366,205 @@ class sp_top_snoop_tests extends sp_top_io_tests;
              snoop.name(), addr, state_name(state), pick(has_data, " and data", ""));
   endfunction
 
-  // Sort every snoop of a line at one node by the state of that node's request, from the ring alone
-  static function automatic void classify(line_addr_t addr, int node);
-    longint unsigned request_out = 0;
-    longint unsigned answer_in = 0;
-    longint unsigned snoop_in = 0;
-    msg_type_e answer_kind = MSG_DATA;
-    msg_type_e request_kind = MSG_RD_SHARED;
-    msg_type_e snoop_kind = MSG_SNP_INV;
-    bit request_open = 0;
-    bit backing_off = 0;
-    bit snoop_open = 0;
-    bit held_in_sent = 0;
-    bit in_backoff = 0;
-    bit copy_gone = 0;
+  // Requests and snoops of one line at one node, as the ring shows them
+  typedef struct {
+    longint unsigned sent;
+    msg_type_e       kind;
+    bit              answered;
+    longint unsigned answer_cycle;
+    msg_type_e       answer_kind;
+  } request_trace_t;
+
+  typedef struct {
+    longint unsigned arrived;
+    msg_type_e       kind;
+    bit              answered;
+    longint unsigned answer_cycle;
+    bit              took_copy;
+  } snoop_trace_t;
+
+  static request_trace_t request_trace[$];
+  static snoop_trace_t   snoop_trace  [$];
+
+  static function automatic void trace_line(line_addr_t addr, int node);
+    int open_snoops[$];
+    request_trace.delete();
+    snoop_trace.delete();
     foreach (ring_log[i]) begin
       ring_event_t event_now = ring_log[i];
       msg_hdr_t header = event_now.header;
       if (header.addr != addr || event_now.node != node) continue;
 
-      // Request leaving the node, a resend when it follows a Retry
-      if (!event_now.at_input && (header.msg_type == MSG_RD_SHARED ||
-          header.msg_type == MSG_RD_UNIQUE || header.msg_type == MSG_UPGRADE)) begin
-        if (backing_off && copy_gone && header.msg_type == MSG_UPGRADE)
-          tb_error(
-              $sformatf(
-              "line %h: node %0d resent its Upgrade after a snoop invalidated its copy", addr, node));
-        else if (backing_off && copy_gone && request_kind == MSG_UPGRADE)
-          hit("T9 Upgrade resent as RdUnique");
-        if (snoop_open && in_backoff) in_backoff = 0;
-        request_out = event_now.cycle;
-        request_kind = header.msg_type;
-        request_open = 1;
-        backing_off = 0;
-        copy_gone = 0;
+      // Request leaving the node
+      if (!event_now.at_input && header.msg_type inside {MSG_RD_SHARED, MSG_RD_UNIQUE, MSG_UPGRADE})
+        request_trace.push_back(request_trace_t
+'{
+                                    sent: event_now.cycle,
+                                    kind: header.msg_type,
+                                    answered: 0,
+                                    answer_cycle: 0,
+                                    answer_kind: MSG_DATA
+                                });
+
+      // Answer to the request, which has at most one in flight per line
+      if (event_now.at_input && !header.requester.io &&
+          header.msg_type inside {MSG_DATA, MSG_GRANT_E, MSG_RETRY, MSG_COMP} &&
+          request_trace.size() != 0 && !request_trace[$].answered) begin
+        request_trace[$].answered = 1;
+        request_trace[$].answer_cycle = event_now.cycle;
+        request_trace[$].answer_kind = header.msg_type;
       end
 
-      // Answer to the node's own request
-      if (event_now.at_input && !header.requester.io && (header.msg_type == MSG_DATA ||
-          header.msg_type == MSG_GRANT_E || header.msg_type == MSG_RETRY ||
-          header.msg_type == MSG_COMP)) begin
-        answer_in = event_now.cycle;
-        answer_kind = header.msg_type;
-        request_open = 0;
-        backing_off = header.msg_type == MSG_RETRY;
+      // Snoop arriving
+      if (event_now.at_input && header.msg_type inside {MSG_SNP_SHARED, MSG_SNP_INV}) begin
+        snoop_trace.push_back(snoop_trace_t
+'{
+                                  arrived: event_now.cycle,
+                                  kind: header.msg_type,
+                                  answered: 0,
+                                  answer_cycle: 0,
+                                  took_copy: 0
+                              });
+        open_snoops.push_back(snoop_trace.size() - 1);
       end
 
-      // Snoop arriving, sorted by the request's state at that moment
-      if (event_now.at_input && (header.msg_type == MSG_SNP_SHARED ||
-          header.msg_type == MSG_SNP_INV)) begin
-        snoop_in = event_now.cycle;
-        snoop_kind = header.msg_type;
-        snoop_open = 1;
-        held_in_sent = request_open && request_out < snoop_in;
-        in_backoff = backing_off && answer_in + 4 < snoop_in;
-      end
-
-      // Answer to the snoop
-      if (!event_now.at_input && header.msg_type == MSG_SNP_RSP && snoop_open) begin
-        snoop_open = 0;
-        if (snoop_kind == MSG_SNP_INV || header.state == STATE_I) copy_gone = 1;
-        if (held_in_sent) begin
-          if (request_open || answer_in < snoop_in)
-            tb_error($sformatf(
-                     "line %h: node %0d answered a snoop at cycle %0d while its request was in flight",
-                     addr,
-                     node,
-                     event_now.cycle
-                     ));
-          else begin
-            hit("S1 held in Sent");
-            if (answer_kind == MSG_RETRY) hit("T6 held snoop answered at Retry");
-            else hit("snoop reached requester before its fill");
-          end
-        end else if (in_backoff && backing_off) begin
-          hit("T10 snoop answered in Backoff");
-        end
-        held_in_sent = 0;
-        in_backoff   = 0;
+      // Answer to the oldest open snoop
+      if (!event_now.at_input && header.msg_type == MSG_SNP_RSP && open_snoops.size() != 0) begin
+        int s = open_snoops.pop_front();
+        snoop_trace[s].answered = 1;
+        snoop_trace[s].answer_cycle = event_now.cycle;
+        snoop_trace[s].took_copy = snoop_trace[s].kind == MSG_SNP_INV || header.state == STATE_I;
       end
     end
+  endfunction
+
+  // Request that had left the node and had no answer at the node yet in a cycle, or -1. An answer
+  // that arrives in the same cycle as a snoop may reach the tracker first, so it does not count.
+  static function automatic int request_in_flight(longint unsigned at);
+    foreach (request_trace[r]) begin
+      if (request_trace[r].sent <= at &&
+          (!request_trace[r].answered || request_trace[r].answer_cycle > at))
+        return r;
+    end
+    return -1;
+  endfunction
+
+  // First Data or GrantE that reached the node for a request after the given one, or 0
+  static function automatic longint unsigned later_grant(int request);
+    for (int r = request + 1; r < request_trace.size(); r++) begin
+      if (request_trace[r].answered && request_trace[r].answer_kind inside {MSG_DATA, MSG_GRANT_E})
+        return request_trace[r].answer_cycle;
+    end
+    return 0;
+  endfunction
+
+  // A held snoop is answered after the answer to the request it waited on arrives, and before a
+  // later request of the line is granted, because the home keeps the line busy until then. The
+  // resend may leave the node ahead of that answer, since the two classes are not ordered inside it.
+  static function automatic void check_held(line_addr_t addr, int node, int s, int r);
+    snoop_trace_t snoop = snoop_trace[s];
+    request_trace_t request = request_trace[r];
+    longint unsigned grant = later_grant(r);
+    if (!snoop.answered) begin
+      tb_error($sformatf(
+               "line %h: node %0d never answered the snoop that arrived at cycle %0d",
+               addr,
+               node,
+               snoop.arrived
+               ));
+      return;
+    end
+    if (!request.answered || snoop.answer_cycle <= request.answer_cycle) begin
+      tb_error($sformatf(
+               "line %h: node %0d answered a snoop at cycle %0d while its request was in flight (sent at %0d, answer arrived %s)",
+               addr,
+               node,
+               snoop.answer_cycle,
+               request.sent,
+               request.answered ? $sformatf(
+                   "at %0d", request.answer_cycle
+               ) : "never"
+               ));
+      return;
+    end
+    if (grant != 0 && snoop.answer_cycle >= grant) begin
+      tb_error($sformatf(
+               "line %h: node %0d answered its held snoop at cycle %0d, after a later request was granted at %0d",
+               addr,
+               node,
+               snoop.answer_cycle,
+               grant
+               ));
+      return;
+    end
+    hit("S1 held in Sent");
+    if (request.answer_kind == MSG_RETRY) hit("T6 held snoop answered at Retry");
+    else if (request.answer_kind != MSG_COMP) hit("snoop reached requester before its fill");
+    if (r + 1 < request_trace.size() && request_trace[r+1].sent < snoop.answer_cycle)
+      hit("resend left ahead of the held snoop's answer");
+  endfunction
+
+  // A snoop that arrived in Backoff and was answered before the resend's answer arrived was not held
+  // by the resend, so it was answered in Backoff
+  static function automatic void check_backoff(int s);
+    snoop_trace_t snoop = snoop_trace[s];
+    for (int r = request_trace.size() - 1; r >= 0; r--) begin
+      if (request_trace[r].sent > snoop.arrived) continue;
+      if (!request_trace[r].answered || request_trace[r].answer_kind != MSG_RETRY ||
+          request_trace[r].answer_cycle + 4 >= snoop.arrived)
+        return;
+      if (r + 1 == request_trace.size() || !request_trace[r+1].answered ||
+          snoop.answer_cycle < request_trace[r+1].answer_cycle)
+        hit("T10 snoop answered in Backoff");
+      return;
+    end
+  endfunction
+
+  // A snoop that arrived after a retried request first left and was answered before a resend's
+  // answer arrived was answered before that resend was made. If it took the copy, the resend
+  // asks for data.
+  static function automatic void check_resends(line_addr_t addr, int node);
+    int first = 0;
+    for (int r = 1; r < request_trace.size(); r++) begin
+      bit copy_taken = 0;
+      if (!request_trace[r-1].answered || request_trace[r-1].answer_kind != MSG_RETRY) begin
+        first = r;
+        continue;
+      end
+      if (!request_trace[r].answered) continue;
+      foreach (snoop_trace[s]) begin
+        if (snoop_trace[s].arrived >= request_trace[first].sent && snoop_trace[s].answered &&
+            snoop_trace[s].took_copy && snoop_trace[s].answer_cycle < request_trace[r].answer_cycle)
+          copy_taken = 1;
+      end
+      if (!copy_taken) continue;
+      if (request_trace[r].kind == MSG_UPGRADE)
+        tb_error($sformatf(
+                 "line %h: node %0d resent its Upgrade at cycle %0d after a snoop invalidated its copy",
+                 addr,
+                 node,
+                 request_trace[r].sent
+                 ));
+      else if (request_trace[r-1].kind == MSG_UPGRADE) hit("T9 Upgrade resent as RdUnique");
+    end
+  endfunction
+
+  // Sort every snoop of a line at one node by the state of that node's request, from the ring alone
+  static function automatic void classify(line_addr_t addr, int node);
+    trace_line(addr, node);
+    foreach (snoop_trace[s]) begin
+      int r = request_in_flight(snoop_trace[s].arrived);
+      if (r >= 0) check_held(addr, node, s, r);
+      else if (!snoop_trace[s].answered)
+        tb_error($sformatf(
+                 "line %h: node %0d never answered the snoop that arrived at cycle %0d",
+                 addr,
+                 node,
+                 snoop_trace[s].arrived
+                 ));
+      else check_backoff(s);
+    end
+    check_resends(addr, node);
   endfunction
 
   static function automatic void classify_lines(line_addr_t lines[$]);
@@ -600,9 +721,9 @@ class sp_top_snoop_tests extends sp_top_io_tests;
       if (ref_model.state_of(lines[k], slot_of(node, k % NUM_CORES)) == STATE_I)
         victims.push_back(lines[k]);
       if (victims.size() != 1) begin
-        tb_error($sformatf(
-                 "node %0d: %0d lines of a full set left the cores, expected 1", node, victims.size()
-                 ));
+        tb_error(
+            $sformatf(
+            "node %0d: %0d lines of a full set left the cores, expected 1", node, victims.size()));
         continue;
       end
       $display("[%0d] node %0d dropped line %h, its address waits for the next request to home %0d",
@@ -675,8 +796,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
       for (int k = evicted.size() - 1; k >= 0 && waiting.size() < entries; k--) begin
         if (count_events(evicted[k], MSG_WB, node, 0, 0) == 0) waiting.push_back(evicted[k]);
       end
-      $display("[%0d] %0d victims of node %0d have not left it, snooping them from node %0d", cycle,
-               waiting.size(), node, requester);
+      $display("[%0d] %0d victims of node %0d have not left it, snooping them from node %0d",
+               cycle, waiting.size(), node, requester);
       takes_before = unsent_takes[node];
       since = cycle;
       foreach (waiting[k]) begin
@@ -708,8 +829,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
                    cycle, node, waiting[k]);
         end
       end
-      $display("[%0d] the writeback buffer checker of node %0d counted %0d snoop takes", cycle, node,
-               unsent_takes[node] - takes_before);
+      $display("[%0d] the writeback buffer checker of node %0d counted %0d snoop takes", cycle,
+               node, unsent_takes[node] - takes_before);
       if (hits_of(row) != 0 && unsent_takes[node] == takes_before)
         tb_error("snoops answered from unsent WBs, but the writeback buffer counted no take");
 
@@ -752,9 +873,10 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     if (answered >= 0 && ring_log[answered].cycle > last_ack_cycle[slot]) begin
       hit("S1 and T7 held in Fill");
       hit("T11 answered after the acknowledgment");
-      $display("[%0d] node %0d held the snoop for line %h until cycle %0d, then answered %s%s", cycle,
-               node, line, ring_log[answered].cycle, state_name(ring_log[answered].header.state),
-               pick(ring_log[answered].header.has_data, " and data", ""));
+      $display("[%0d] node %0d held the snoop for line %h until cycle %0d, then answered %s%s",
+               cycle, node, line, ring_log[answered].cycle, state_name(
+               ring_log[answered].header.state), pick(ring_log[answered].header.has_data,
+                                                      " and data", ""));
     end else begin
       tb_error($sformatf("line %h: node %0d did not answer after the acknowledgment", line, node));
     end
@@ -900,30 +1022,41 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     return 2 * node + ((from + 1) % MAX_NODES == node ? 0 : 1);
   endfunction
 
-  // A snoop overtakes its requester's Data. The home's neighbour on the way to the requester has its
-  // memory writes held, so a WB from the home stops at the head of that neighbour's response input
-  // and the Data waits behind it, while the snoop passes in its own class.
+  // Neighbour from which a node takes the messages of another node
+  static function automatic int last_hop(int from, int to);
+    if ((from + 1) % MAX_NODES == to || (to + 1) % MAX_NODES == from) return from;
+    return middle_node(from);
+  endfunction
+
+  // A snoop overtakes its requester's Data. The requester is the home of lines that the test line's
+  // home holds dirty, and its memory writes are held, so the WBs of those lines stop in the
+  // requester's own response input and the Data from the same home waits behind them, while the
+  // snoop arrives in its own class.
   static task automatic test_snoop_before_fill();
     string row = "snoop reached requester before its fill";
     int blocked_trials = 0;
+    int reached_trials = 0;
     start_complex();
     snoop_setup();
-    for (int trial = 0; trial < SWEEP_TRIALS && hits_of(row) < 2; trial++) begin
-      int trio = 4 + trial % 2;
+    for (int trial = 0; trial < SWEEP_TRIALS && reached_trials < 2; trial++) begin
+      int trio = trial % 6;
       int home = trio_home[trio];
       int node = trio_node[trio];
-      int middle = middle_node(home);
-      int writer = 6 - home - node - middle;
-      int buffer = input_buffer(middle, home);
+      int writer = trio_requester[trio];
+      int buffer = input_buffer(node, last_hop(home, node));
+      int slot = slot_of(node, 0);
       int used = WAYS;
       line_addr_t line = fresh_line(home);
       line_addr_t lines[$];
       longint unsigned start;
       bit blocked = 0;
       bit seen;
+      int snoop_in;
+      int data_in;
+      int answer;
 
-      // Fill one set at the home with dirty lines of the middle node's memory
-      set_lines(middle, 40 + trial, 6 * WAYS, 14000 + 200 * trial, lines);
+      // Fill one set at the home with dirty lines of the requester's memory
+      set_lines(node, 40 + trial, 6 * WAYS, 14000 + 200 * trial, lines);
       for (int k = 0; k < WAYS; k++) begin
         issue(home, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
         issue(home, k % NUM_CORES, CMD_STORE, lines[k]);
@@ -932,9 +1065,9 @@ class sp_top_snoop_tests extends sp_top_io_tests;
       tick(20);
       rsp_held[buffer] = 0;
       rsp_freed_cycle[buffer] = cycle;
-      mem_write_hold[middle] = 1;
+      mem_write_hold[node] = 1;
 
-      // Evict one dirty line at a time until a response stays in the middle node's input
+      // Evict one dirty line at a time until a WB stays in the requester's response input
       while (used < lines.size() && !blocked) begin
         issue(home, used % NUM_CORES, CMD_RD_UNIQUE, lines[used]);
         issue(home, used % NUM_CORES, CMD_STORE, lines[used]);
@@ -944,12 +1077,14 @@ class sp_top_snoop_tests extends sp_top_io_tests;
           blocked = rsp_held[buffer] > 0 && cycle - rsp_freed_cycle[buffer] > 100;
         end
       end
-      $display("[%0d] home %0d: %0d lines used, %0d responses held at node %0d, %s", cycle, home,
-               used, rsp_held[buffer], middle, pick(blocked, "its response input is stopped",
-                                                    "its response input never stopped"));
+      $display(
+          "[%0d] trial %0d, home %0d, requester %0d, writer %0d: %0d lines used, %0d responses held, %s",
+          cycle, trial, home, node, writer, used, rsp_held[buffer], pick(
+          blocked, "the requester's response input is stopped",
+          "the requester's response input never stopped"));
       if (blocked) blocked_trials++;
 
-      // Read at the node, then write from the fourth node once the home has the read
+      // Read at the requester, then write from the writer once the home has the read
       start = cycle;
       if (blocked) begin
         issue(node, 0, CMD_RD_SHARED, line);
@@ -962,19 +1097,56 @@ class sp_top_snoop_tests extends sp_top_io_tests;
                                                           ) >= 0, "arrived", "still on the ring"));
         tick(20);
       end
-      mem_write_hold[middle] = 0;
+      mem_write_hold[node] = 0;
       progress_cycle = cycle;
       wait_idle();
+
+      // Check that a snoop ahead of the fill waited for the Data and the fill acknowledgment. The
+      // Data enters the requester's input buffer behind the stuck WB, so it is seen on the link before
+      // the snoop, and the core's fill tells whether the snoop got in first.
       if (blocked) begin
+        snoop_in = find_event(line, MSG_SNP_INV, node, 1, start);
+        data_in  = find_event(line, MSG_DATA, node, 1, start);
+        answer   = find_event(line, MSG_SNP_RSP, node, 0, start);
+        if (snoop_in < 0 || data_in < 0 || answer < 0)
+          tb_error($sformatf(
+                   "line %h: node %0d is missing its SnpInv, Data or SnpRsp after cycle %0d",
+                   line,
+                   node,
+                   start
+                   ));
+        else if (ring_log[snoop_in].cycle < last_fill_cycle[slot]) begin
+          reached_trials++;
+          if (ring_log[answer].cycle <= ring_log[data_in].cycle ||
+            ring_log[answer].cycle <= last_ack_cycle[slot] ||
+            last_ack_cycle[slot] < ring_log[data_in].cycle)
+            tb_error($sformatf(
+                     "line %h: node %0d answered the SnpInv at cycle %0d, its Data arrived at %0d and its core acknowledged the fill at %0d",
+                     line,
+                     node,
+                     ring_log[answer].cycle,
+                     ring_log[data_in].cycle,
+                     last_ack_cycle[slot]
+                     ));
+          else begin
+            hit(row);
+            $display(
+                "[%0d] node %0d: SnpInv at cycle %0d, Data at %0d, fill at %0d, acknowledgment at %0d, SnpRsp at %0d",
+                cycle, node, ring_log[snoop_in].cycle, ring_log[data_in].cycle,
+                last_fill_cycle[slot], last_ack_cycle[slot], ring_log[answer].cycle);
+          end
+        end
         classify(line, node);
         issue(node, 0, CMD_READ, line);
       end
+
+      // Read every line back where it went
       for (int k = 0; k < used; k++) issue(home, k % NUM_CORES, CMD_READ, lines[k]);
       wait_idle();
     end
     $display(
-        "[%0d] %0d trials stopped the middle node's response input, %0d snoops arrived before the fill",
-        cycle, blocked_trials, hits_of(row));
+        "[%0d] %0d of the trials stopped the requester's response input, %0d snoops arrived before the fill",
+        cycle, blocked_trials, reached_trials);
     report_rows();
     require_rows('{row});
   endtask
@@ -1119,7 +1291,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
       foreach (others[k]) issue(node, 6, CMD_WB_DIRTY, others[k]);
       issue(node, 6, CMD_WB_DIRTY, line);
       for (int i = 0; i < HOLD_WAIT; i++) begin
-        if (cmd_q[slot].size() == 0 && wdata_beats[slot] - beats_before >= 2 * BEATS_PER_LINE) break;
+        if (cmd_q[slot].size() == 0 && wdata_beats[slot] - beats_before >= 2 * BEATS_PER_LINE)
+          break;
         tick();
       end
       tick(2 * (trial % 4));
@@ -1132,8 +1305,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
       wait_idle();
       if (snoop_beats_no_credit[slot] > count_before) begin
         hit(row);
-        $display("[%0d] %s sent snoop data for line %h while its WbDirty beats had no credit", cycle,
-                 slot_name(slot), line);
+        $display("[%0d] %s sent snoop data for line %h while its WbDirty beats had no credit",
+                 cycle, slot_name(slot), line);
       end
       if (snoops_from_wb[slot] > wb_before) hit("snoop meets a core WbDirty");
       issue(requester, 1, CMD_STORE, line);
@@ -1306,8 +1479,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
                   10000 + 300 * trio);
       evict_phase("dirty", trio_home[trio], trio_node[trio], trio_requester[trio], 57 + 3 * trio,
                   10100 + 300 * trio);
-      evict_phase("core-held", trio_home[trio], trio_node[trio], trio_requester[trio], 58 + 3 * trio,
-                  10200 + 300 * trio);
+      evict_phase("core-held", trio_home[trio], trio_node[trio], trio_requester[trio],
+                  58 + 3 * trio, 10200 + 300 * trio);
     end
     report_rows();
     require_rows('{"clean victims leave the filter exact", "dirty victims leave the filter exact",
@@ -1396,8 +1569,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
                  first_credit_cycle[slot] - active_rise_cycle[slot]
                  ));
       if (first_request_cycle[slot] != first_credit_cycle[slot])
-        tb_error($sformatf("%s: first request not sent in the cycle after its credit", slot_name(slot)
-                 ));
+        tb_error($sformatf(
+                 "%s: first request not sent in the cycle after its credit", slot_name(slot)));
     end
     $display("[%0d] every port took a request in its first cycle after the credit", cycle);
 
@@ -1528,8 +1701,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
                    )
                    ));
         else if (core_snoops != 0)
-          tb_error($sformatf("line %h: node in S snooped %0d cores for a SnpShared", addr, core_snoops
-                   ));
+          tb_error($sformatf(
+                   "line %h: node in S snooped %0d cores for a SnpShared", addr, core_snoops));
         else hit("S4 node S");
       end
       node_shared = header.state == STATE_S;
