@@ -1034,6 +1034,19 @@ fill, load and memory write as in every other test.
        home logs it, and the ring and home serve traffic from every node
        afterwards.
      - errors table, H21
+   * - ``top_err_snoop_off``
+     - Node 0 holds one line of node 1 alone and shares another with node 2,
+       and its cache is then turned off through ``POWER_CTRL``. The link model
+       puts a RdShared header and then a header of the undefined type 0x1F in
+       the snoop class on the link into node 0 and takes back the snoop credit
+       that node 0 returns. Each is taken by the responder with no answer and
+       no message for its line on the ring, and is counted in the protocol
+       category and logged as ``ERR_PROTOCOL`` under source 12 with its line,
+       with the interrupt raised. A SnpShared and a SnpInv to node 0 are then
+       answered SnpRsp I without data, and the other nodes store to and read
+       lines of node 0's memory. The cache is turned on again and read
+       through.
+     - errors table, Reset and cache off
 
 ``top_err_tag_ue`` needs the flush walker, which writes back and invalidates
 the other lines of the failed way. ``top_err_same_cycle`` and
@@ -1059,8 +1072,3 @@ Tests not written yet
    * - ``top_stream_stores`` as a separate target
      - reported today beside ``perf_stream``
      - R10
-   * - a snoop-class message other than a snoop, put on the link into a node
-       whose cache is off, in ``top_err_protocol``
-     - a cache-off step in the error test. The message must be consumed
-       unanswered and logged under source 12 with its line
-     - errors table

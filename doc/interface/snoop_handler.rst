@@ -374,6 +374,10 @@ Verification
        reservations, victims and writebacks
    * - ``top_reset``
      - A reset of the complex in mid-traffic with snoops in flight
+   * - ``top_err_snoop_off``
+     - A node with its cache off takes a RdShared and an undefined type in
+       the snoop class without an answer and logs each under source 12,
+       then answers a SnpShared and a SnpInv with SnpRsp I
 
 The bank testbench refuses a quarter of the take requests, so snoops that are
 looked up again for want of an allowance run in every bank test. Its model of
@@ -386,6 +390,6 @@ the filter is cleared by the same reset and a node enters it only through its
 own requests.
 
 A message other than a snoop reaches the responder only from a home that
-breaks the protocol, so only ``snoop_responder_unit`` sends one. No top-level
-test puts such a message on the ring while a node's cache is off or its tags
-are initialized.
+breaks the protocol. ``snoop_responder_unit`` sends one in every state, and
+``top_err_snoop_off`` puts two on the ring into a node whose cache is off. No
+top-level test sends one while a node's tags are initialized.

@@ -311,6 +311,10 @@ initial begin
     test_matched = 1'b1;
     all_tests::test_error_protocol();
   end
+  if (test_name == "top_err_snoop_off") begin
+    test_matched = 1'b1;
+    all_tests::test_error_snoop_off();
+  end
   if (test_name == "top_sa_snp_init") begin
     test_matched = 1'b1;
     all_tests::test_snoop_init();

@@ -101,6 +101,9 @@ TOP_RING_TESTS += top_err_poison top_err_data_ue top_err_dir_ue top_err_filter_u
 	top_err_corrected top_err_mem_write top_err_same_cycle top_err_protocol
 TOP_SA_TESTS += top_sa_err_poison top_sa_err_data_ue top_sa_err_dir_ue top_sa_err_tag_ue \
 	top_sa_err_corrected top_sa_err_mem_write top_sa_err_same_cycle top_sa_err_protocol
+# Snoop-class messages that are not snoops, at a node whose cache is off
+TOP_RING_TESTS += top_err_snoop_off
+top_err_snoop_off_TIMEOUT := 2400
 # RAM shutdown while the cache is off
 TOP_RING_TESTS += top_cache_off_rams
 TOP_SA_TESTS += top_sa_cache_off_rams
