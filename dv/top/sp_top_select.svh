@@ -2,7 +2,7 @@
 
 // Call every test through the last class of the chain. Verilator keeps a class method as a
 // function of its own, where it would inline a module task into every caller.
-typedef sp_top_power_write_tests all_tests;
+typedef sp_top_snoop_off_tests all_tests;
 
 int seed;
 

@@ -122,17 +122,18 @@ says otherwise. Each was measured by the make target named beside it.
 | Bank and tracker flops behind a closed gate within 32 idle cycles | at least 90% | 99.6%, every gate closed, see the note below | `make perf_gating` |
 | Cycles that waking a closed bank gate adds to the next hit | at most 2 | 0 | `make perf_gating` |
 | Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, see the known issues | `make perf_ring_messages` |
-| The same at layout size, 49% of core accesses stores | at most 2.5 | 2.90 (request 1.00, Data 0.99, writebacks 0.59, snoops 0.12 with 0.12 answers, retries 0.04 with 0.04 resends, grants 0.01), links 39% busy on average and 45% in the busiest direction | `make perf_ring_messages_layout` |
+| The same at layout size, 49% of core accesses stores | at most 2.5 | 2.90 (request 1.00, Data 0.99, writebacks 0.59, snoops 0.12 with 0.12 answers, retries 0.04 with 0.04 resends, grants 0.01), links 39% busy on average and 44% in the busiest direction | `make perf_ring_messages_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, see the known issues | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers a node | reported | clean victims 6.0 bytes per cycle at a 148-cycle miss, 15.7 of 16 miss trackers busy, each held 166 cycles; dirty victims 9.0 at a 151-cycle miss, 15.7 busy, held 112 cycles | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
-The one-node figures of both builds were taken at full size on the tree of
-this release. The layout-size four-node figures were taken on a tree that
-differs from this release only in a miss tracker change that was taken out
-again (see the known issues). `make perf` has not been run to its end on the
-tree of this release.
+The one-node figures of both builds were taken at full size on this release's
+tree before its last changes to the snoop resend, the data array request, the
+snoop responder and the top-level testbench. The layout-size four-node figures
+were taken on the tree of this release from the `top_ring` binary, with the
+same results as before. `make perf` has not been run to its end on the tree
+of this release.
 
 The ring-message figure follows the architecture's estimate: an unshared
 miss costs two messages and a dirty victim, whose home is remote three times
@@ -201,7 +202,7 @@ Not built or not measured:
 - `make perf_gating` has not been run on a build that carries this tree's flop counts. Its figure in the results table follows from a run with the earlier counts, as the note under the table explains.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
-- `top_snp_before_fill`: the requester is the home of lines that the test line's home evicts dirty, and its memory writes are held, so its own response input stops in every trial. The Data still crosses the link into that buffer before the SnpInv arrives. The test now compares the snoop's arrival with the core's fill instead, and that version has not been run on the four-node build. `top_snp_random` reaches the case.
+- `top_err_protocol`: its step that puts an unexpected SnpRsp on the link from node 0 to its home waits 2,000 cycles and the testbench's link model never sends it. It fails the same way with the RTL of the previous release built with the current testbench, so the fault is in the testbench since its tests became static class tasks. `top_err_snoop_off` sends through the same link hook and passes. The step's check of the home's protocol error is therefore not run.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
 
@@ -209,7 +210,6 @@ Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
-- The always-on snoop responder logs a message other than a snoop as a protocol error, but only `snoop_responder_unit` sends it one. No top-level test puts such a message on the ring while a node's cache is off.
 - The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench and none at the top level: `bank_wb_full` covers the writeback buffer reservation and `bank_worker_slot` the answer queue slot kept for the snoop worker.
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
