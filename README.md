@@ -219,7 +219,7 @@ Weaknesses found and not yet fixed:
 - The class-ordering proof is bounded at 38 cycles, pass-through and progress within a bound are not proved, the tracker proof harness sends no snoops, and `make formal` is not part of CI. Its one complete run took 546 s on a loaded machine (see `doc/formal.rst`).
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
-- CI misses its aim of ten minutes. The four-node testbench is the longest chain, about 40 minutes of verilation and compile before its first test. On a clean clone on 8 cores, with a full-size synthesis run and three four-node simulations beside it, `.ci/run` took 2,855 s: 311 s for lint and 846 s for elab, both beside the tests, and 2,847 s for the tests. A later run on this machine, while other builds kept its load near 30, showed two more faults. No unit test had a result 46 minutes in, because make queued every unit build ahead of the unit tests, and both equivalence proofs ran into their limit of 1,800 s at the mutants' priority, which would have failed the two waived rows. The test queue and the proofs have been changed since (see Running and `.ci/run`), but `.ci/run` has not been run in full after the change. The steps that stand beside the four-node chain were then measured on the same 8-core machine, each with its own make target, at the load average given.
+- CI misses its aim of ten minutes. The last whole run of `.ci/run`, on a clean clone on 8 cores with a second four-node build beside it at the lowest priority for its second half, took 2,200 s. Its steps ran side by side: lint 464 s, tests 1,830 s (185 passed and the one listed failure), elab 1,868 s, the mutants 2,193 s and the equivalence proofs 1,801 s. The four-node testbench now builds in 759 s (279 s of verilation and 431 s of compile, against about 40 minutes before its tests became static class tasks), and the full-size elaboration of the ring build is now the longest step. That run failed, because M006's equivalence proof ran into its limit of 1,800 s at a lower priority, while every other mutant was killed or waived with its proof passing. CI now runs the proofs at the tests' priority with an hour each. `make equiv-M006` then passed in 8 minutes on a lightly loaded machine, and `.ci/run` has not been run in full since that change. The steps that stand beside the four-node chain were measured before on the same 8-core machine, each with its own make target, at the load average given.
 
 | Step | Make target | Wall time | Jobs | Load average |
 |---|---|---|---|---|
