@@ -10,7 +10,10 @@ module sp_top_link_model
     output link_bundle_t downstream
 );
 
-  link_bundle_t stage[MAX_LINK_DELAY];
+  // Start the stages empty, because the simulator's random reset would otherwise put flits on the
+  // link before the stops leave reset, and a stray one that is not last would leave the fault
+  // hook below waiting for the end of a message that never comes
+  link_bundle_t stage[MAX_LINK_DELAY] = '{default: '0};
 
   // Shift the whole bundle, so every signal sees the same delay
   always_ff @(posedge clk) begin
@@ -23,7 +26,7 @@ module sp_top_link_model
   bit wake_forced;
   bit flit_forced;
   bit credit_masked;
-  bit in_message;
+  bit in_message = 1'b0;
 
   initial name = $sformatf("%m");
 

@@ -202,7 +202,6 @@ Not built or not measured:
 - `make perf_gating` has not been run on a build that carries this tree's flop counts. Its figure in the results table follows from a run with the earlier counts, as the note under the table explains.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
-- `top_err_protocol`: its step that puts an unexpected SnpRsp on the link from node 0 to its home waits 2,000 cycles and the testbench's link model never sends it. It fails the same way with the RTL of the previous release built with the current testbench, so the fault is in the testbench since its tests became static class tasks. `top_err_snoop_off` sends through the same link hook and passes. The step's check of the home's protocol error is therefore not run.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
 
