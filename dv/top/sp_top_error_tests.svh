@@ -683,6 +683,107 @@ class sp_top_error_tests extends sp_top_snoop_tests;
   endtask
 
   // ---------------------------------------------------------------------
+  // Directory double-bit error on a line that the node shares with another die (protocol
+  // counterexample C4)
+
+  // Take a line E at one node, share it with a sharer through a SnpShared, then break its
+  // directory word at the node with the bits that the snoop changed
+  static task automatic share_then_break(int node, int sharer, line_addr_t line);
+    probe_word_t row_bits;
+    probe_word_t earlier_row;
+    int way;
+    issue(node, 0, CMD_RD_SHARED, line);
+    wait_idle();
+    find_way(node, line, way, row_bits);
+    dir_change(node, line, way, earlier_row);
+    issue(sharer, 1, CMD_RD_SHARED, line);
+    wait_idle();
+    if (ref_model.state_of(line, slot_of(node, 0)) != STATE_S ||
+        ref_model.state_of(line, slot_of(sharer, 1)) != STATE_S)
+      tb_error($sformatf("line %h is not shared by node %0d and node %0d after the SnpShared", line,
+                         node, sharer));
+    flip_dir(node, line, way, earlier_row, 2);
+    $display("[%0d] line %h shared by nodes %0d and %0d, directory word of node %0d broken", cycle,
+             line, node, sharer, node);
+  endtask
+
+  // After a request of the node, its WB left ahead of the request and was not written, and the
+  // sharer was invalidated before the node's grant. After a SnpInv, the node answered. Either way
+  // no other core of the node holds the line.
+  static function automatic void check_collected(int node, int home, int sharer, line_addr_t line,
+                                                 longint unsigned start, bit own_request);
+    if (own_request) begin
+      int wb_index = find_event(line, MSG_WB, node, 0, start);
+      int invalidate = find_event(line, MSG_SNP_INV, sharer, 1, start);
+      int request = find_event(line, MSG_RD_UNIQUE, node, 0, start);
+      int grant = find_event(line, MSG_DATA, node, 1, start);
+      if (request < 0) request = find_event(line, MSG_UPGRADE, node, 0, start);
+      if (grant < 0) grant = find_event(line, MSG_GRANT_E, node, 1, start);
+      if (wb_index < 0) tb_error($sformatf("no WB of line %h after its directory error", line));
+      else if (request >= 0 && ring_log[request].cycle < ring_log[wb_index].cycle)
+        tb_error($sformatf("the request for line %h left ahead of the WB of its directory error",
+                           line));
+      if (mem_written(home, line))
+        tb_error($sformatf("home %0d wrote the WB of line %h from node %0d, which is not the owner",
+                           home, line, node));
+      if (invalidate < 0)
+        tb_error($sformatf("node %0d was never invalidated for line %h", sharer, line));
+      else if (grant >= 0 && ring_log[grant].cycle < ring_log[invalidate].cycle)
+        tb_error($sformatf("node %0d was granted line %h before node %0d was invalidated", node,
+                           line, sharer));
+    end else if (find_event(line, MSG_SNP_RSP, node, 0, start) < 0) begin
+      tb_error($sformatf("node %0d never answered the SnpInv for line %h", node, line));
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (own_request && core == 0) continue;
+      if (ref_model.state_of(line, slot_of(node, core)) != STATE_I)
+        tb_error($sformatf("%s still holds line %h after its directory error",
+                           slot_name(slot_of(node, core)), line));
+    end
+  endfunction
+
+  static task automatic test_dir_error_shared();
+    int node = 0;
+    int home = 1;
+    int sharer = 3;
+    line_addr_t written = make_line(home, 0, QUIET_SET_FIRST - 1, 3700);
+    line_addr_t snooped = make_line(home, banks - 1, QUIET_SET_FIRST - 1, 3700);
+    longint unsigned start;
+    if (!ring_on()) fatal("needs the four-node ring");
+    start_complex();
+    snoop_setup();
+    error_setup();
+    enable_interrupts();
+    snoop_keeps_shared[slot_of(node, 0)] = 1;
+
+    // The sharing core upgrades, which the node must not grant itself
+    share_then_break(node, sharer, written);
+    start = cycle;
+    mem_write_log[home].delete();
+    issue(node, 0, CMD_UPGRADE, written);
+    issue(node, 0, CMD_STORE, written);
+    wait_idle();
+    check_collected(node, home, sharer, written, start, 1);
+    issue(sharer, 1, CMD_READ, written);
+    wait_idle();
+    expect_error(node, ERR_DIR_UE, bank_source(written), written);
+    check_errors("directory error on a line shared with another die, then an Upgrade");
+
+    // The other die writes instead, so the node meets the error in a SnpInv
+    share_then_break(node, sharer, snooped);
+    start = cycle;
+    mem_write_log[home].delete();
+    issue(sharer, 1, CMD_RD_UNIQUE, snooped);
+    issue(sharer, 1, CMD_STORE, snooped);
+    wait_idle();
+    check_collected(node, home, sharer, snooped, start, 0);
+    issue(node, 5, CMD_READ, snooped);
+    wait_idle();
+    expect_error(node, ERR_DIR_UE, bank_source(snooped), snooped);
+    check_errors("directory error on a line shared with another die, then a SnpInv");
+  endtask
+
+  // ---------------------------------------------------------------------
   // Double-bit filter error at the home (design review R6)
 
   static task automatic flip_filter(int home, line_addr_t line, probe_word_t earlier_row,

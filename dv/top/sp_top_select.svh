@@ -203,7 +203,7 @@ initial begin
     test_matched = 1'b1;
     all_tests::test_gating();
   end
-  if (test_name == "top_snp_shared_rows" || test_name == "top_snp_inv_rows" || test_name == "top_snp_lost_victim" || test_name == "top_snp_wb_buffer" || test_name == "top_snp_held_fill" || test_name == "top_snp_upgrade_cross" || test_name == "top_snp_backoff" || test_name == "top_snp_before_fill" || test_name == "top_snp_backinv_upgrade" || test_name == "top_snp_core_wb_race" || test_name == "top_snp_wb_credits" || test_name == "top_snp_wb_overtake" || test_name == "top_snp_set_evict" || test_name == "top_snp_random" || test_name == "top_snp_random_seed2" || test_name == "top_snp_reset") begin
+  if (test_name == "top_snp_shared_rows" || test_name == "top_snp_inv_rows" || test_name == "top_snp_lost_victim" || test_name == "top_snp_wb_buffer" || test_name == "top_snp_held_fill" || test_name == "top_snp_upgrade_cross" || test_name == "top_snp_backoff" || test_name == "top_snp_before_fill" || test_name == "top_snp_backinv_upgrade" || test_name == "top_snp_core_wb_race" || test_name == "top_snp_wb_credits" || test_name == "top_snp_wb_overtake" || test_name == "top_snp_set_evict" || test_name == "top_snp_random" || test_name == "top_snp_random_seed2" || test_name == "top_snp_reset" || test_name == "top_retry_starvation" || test_name == "top_random_footprint" || test_name == "top_snp_wb_full" || test_name == "top_snp_worker_slot") begin
     test_matched = 1'b1;
     all_tests::run_snoop_test(test_name);
   end
@@ -310,6 +310,10 @@ initial begin
   if (test_name == "top_err_protocol" || test_name == "top_sa_err_protocol") begin
     test_matched = 1'b1;
     all_tests::test_error_protocol();
+  end
+  if (test_name == "top_dir_error_shared") begin
+    test_matched = 1'b1;
+    all_tests::test_dir_error_shared();
   end
   if (test_name == "top_err_snoop_off") begin
     test_matched = 1'b1;

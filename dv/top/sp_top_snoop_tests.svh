@@ -7,6 +7,9 @@ localparam int SLOW_BACKOFF = 255;
 localparam int RACE_TRIALS = 12;
 localparam int BACKUP_ATTEMPTS = 2;
 localparam int INIT_ROUNDS = 3;
+localparam int SNOOP_ANSWER_SLOTS = 4;
+localparam int STARVE_CYCLES = 4000;
+localparam int FOOTPRINT_TIMES = 4;
 
 // Ring events, each message seen once leaving its source and once arriving at its destination
 typedef struct {
@@ -135,6 +138,84 @@ for (genvar n = 0; n < NODES; n++) begin : checker_counts
   assign unsent_takes[n] = nodes[n].dut.u_wb_buffer.u_sp_wb_buffer_checker.unsent_takes;
   assign responder_answers[n] =
       nodes[n].dut.u_snoop_responder.u_sp_snoop_responder_checker.own_answers;
+end
+
+// Writeback buffer fill and filter evictions, from the bound checkers
+int wb_held[NODES];
+int filter_evictions[NODES];
+
+for (genvar n = 0; n < NODES; n++) begin : fill_probe
+  assign wb_held[n] = int'(nodes[n].dut.u_wb_buffer.u_sp_wb_buffer_checker.held_count);
+
+  if (RING_EN) begin : filter
+    always @(posedge clk) begin
+      if (node_rst[n]) filter_evictions[n] = 0;
+      else if (nodes[n].dut.u_home.u_sp_home_agent_checker.evict_valid === 1'b1)
+        filter_evictions[n]++;
+    end
+  end
+end
+
+// Snoop answers inside one watched bank, taken from the bank checker. A decide-stage answer joins
+// the list, an answer taken on the bank's output leaves it. Answers that enter any other way are
+// not listed, so the list never holds more than the bank does.
+int answer_watch_node = -1;
+int answer_watch_bank;
+line_addr_t answer_watch_line;
+line_addr_t answers_inside[$];
+bit watch_working;
+bit watch_active;
+bit watch_finished;
+bit watch_left;
+bit watch_reached;
+int watch_most_others;
+
+function automatic void watch_answers(bit worker, bit lookup, bit answer, bit work,
+                                      line_addr_t decide_addr, bit out_valid, bit out_ready,
+                                      line_addr_t out_addr);
+  int others = 0;
+  if (lookup && work && decide_addr == answer_watch_line) watch_working = 1;
+  if (watch_working && worker) watch_active = 1;
+  if (watch_active && !worker) watch_finished = 1;
+
+  // Count the other answers held beside the worker's, while the output is blocked
+  foreach (answers_inside[i]) if (answers_inside[i] != answer_watch_line) others++;
+  if (watch_finished && !watch_left && out_valid && !out_ready) begin
+    if (others > watch_most_others) watch_most_others = others;
+    if (others >= SNOOP_ANSWER_SLOTS - 1) watch_reached = 1;
+  end
+
+  if (lookup && answer) answers_inside.push_back(decide_addr);
+  if (out_valid && out_ready) begin
+    if (watch_finished && out_addr == answer_watch_line) watch_left = 1;
+    foreach (answers_inside[i]) begin
+      if (answers_inside[i] == out_addr) begin
+        answers_inside.delete(i);
+        break;
+      end
+    end
+  end
+endfunction
+
+for (genvar n = 0; n < NODES; n++) begin : answer_probe
+  for (genvar b = 0; b < MAX_BANKS; b++) begin : bank
+    if (b < cfg_banks(SIZE)) begin : used
+      always @(posedge clk) begin
+        if (answer_watch_node == n && answer_watch_bank == b && !node_rst[n])
+          watch_answers(
+              nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.snoop_worker_active === 1'b1,
+              nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.snoop_lookup === 1'b1,
+              nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.snoop_outcome ==
+                  sp_bank_pkg::SNOOP_ANSWER,
+              nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.snoop_outcome ==
+                  sp_bank_pkg::SNOOP_WORK,
+              nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.snoop_decide_addr,
+              nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.snoop_rsp_valid === 1'b1,
+              nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.snoop_rsp_ready === 1'b1,
+              nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.snoop_rsp_addr);
+      end
+    end
+  end
 end
 
 // Node trios for directed rows: home, snooped node and requester, with the fourth node left over
@@ -1755,6 +1836,417 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     require_rows('{"S4 node S"});
   endtask
 
+  // ---------------------------------------------------------------------
+  // Reserved requests granted within their bound (design review R2)
+
+  // Follow every reservation of a line from the answers that left its home. The specification
+  // bounds the wait in transactions on the line, eight at most, and gives no cycle figure, so the
+  // cycles are reported and the transactions are checked.
+  static function automatic void check_reservations(line_addr_t line, int home, ref int taken,
+                                                    ref int granted, ref longint unsigned worst,
+                                                    ref int most_passed);
+    bit open[NUM_AGENTS];
+    txn_t txn[NUM_AGENTS];
+    longint unsigned start[NUM_AGENTS];
+    int passed[NUM_AGENTS];
+    longint unsigned total = 0;
+    foreach (open[a]) open[a] = 0;
+    foreach (ring_log[i]) begin
+      msg_hdr_t header = ring_log[i].header;
+      int agent = int'(header.requester);
+      if (ring_log[i].at_input || ring_log[i].node != home || header.addr != line) continue;
+      if (!(header.msg_type inside {MSG_DATA, MSG_GRANT_E, MSG_RETRY, MSG_COMP})) continue;
+
+      // Open a reservation at its first reserved Retry
+      if (header.msg_type == MSG_RETRY) begin
+        if (header.reserved && !open[agent]) begin
+          open[agent] = 1;
+          txn[agent] = header.txn;
+          start[agent] = ring_log[i].cycle;
+          passed[agent] = 0;
+          taken++;
+        end
+        continue;
+      end
+
+      // Close it at its grant, and count every other grant of the line against the open ones
+      for (int a = 0; a < NUM_AGENTS; a++) begin
+        if (!open[a]) continue;
+        if (a == agent && header.txn == txn[a]) begin
+          longint unsigned waited = ring_log[i].cycle - start[a];
+          open[a] = 0;
+          granted++;
+          total += waited;
+          if (waited > worst) worst = waited;
+          if (passed[a] > most_passed) most_passed = passed[a];
+          if (verbose)
+            $display("[%0d] agent %0d granted %0d cycles after its reservation, %0d passed it",
+                     ring_log[i].cycle, a, waited, passed[a]);
+        end else begin
+          passed[a]++;
+          if (passed[a] == NUM_AGENTS + 1)
+            tb_error($sformatf(
+                     "line %h: the reservation of agent %0d taken at cycle %0d was passed over by %0d grants",
+                     line,
+                     a,
+                     start[a],
+                     passed[a]
+                     ));
+        end
+      end
+    end
+    foreach (open[a])
+    if (open[a])
+      tb_error($sformatf(
+               "line %h: the reservation of agent %0d taken at cycle %0d was never granted",
+               line,
+               a,
+               start[a]
+               ));
+    if (granted != 0)
+      $display("[%0d] %0d reservations granted, on average %0d cycles after they were taken",
+               cycle, granted, int'(total / longint'(granted)));
+  endfunction
+
+  static function automatic int retries_on_ring();
+    int total = 0;
+    for (int link = 0; link < 2 * MAX_NODES; link++) total += link_retries[link];
+    return total;
+  endfunction
+
+  // Cores and I/O ports of three nodes on one line of node 0, while node 2 also misses elsewhere
+  static task automatic test_retry_starvation();
+    import sp_node_regs_pkg::*;
+    int home = 0;
+    line_addr_t hot = make_line(home, 0, 35, 16000);
+    int taken = 0;
+    int granted = 0;
+    longint unsigned worst = 0;
+    int most_passed = 0;
+    start_complex();
+    snoop_setup();
+    apb_expect(home, SP_NODE_RETRY_OFFSET, SP_NODE_RETRY_RESET, "RETRY after reset");
+
+    // Start the cores, with half of node 2's cores also on lines of every home
+    for (int n = 1; n < NODES; n++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int slot = slot_of(n, core);
+        pool[slot].delete();
+        pool[slot].push_back(hot);
+        if (n == 2 && core >= NUM_CORES / 2)
+          for (int k = 0; k < 8; k++)
+          pool[slot].push_back(make_line(k % NODES, k % banks, 36, 16100 + 8 * core + k));
+        random_mix(slot, 25);
+        weight[slot][ACT_DROP] = 5;
+      end
+    end
+    clear_stats();
+
+    // Feed the I/O ports a read or a write of the line every 200 cycles
+    for (int step = 0; step < STARVE_CYCLES / 200; step++) begin
+      for (int n = 1; n < NODES; n++) begin
+        if ((step + n) % 3 == 0) io_write_line(n, step % 16, hot, step % 2 == 0 ? io_partial_mask() : '1);
+        else io_read_line(n, (step + n) % 16, hot);
+      end
+      tick(200);
+      if (step % 5 == 4)
+        $display("[%0d] %0d fills, %0d Retries on the ring so far", cycle, total_fills(),
+                 retries_on_ring());
+    end
+    stop_random();
+    wait_idle();
+    tick(200);
+
+    // Measure every reservation from its first reserved Retry to its grant
+    check_reservations(hot, home, taken, granted, worst, most_passed);
+    $display("[%0d] %0d Retries, %0d reservations taken, %0d granted, longest wait %0d cycles, at most %0d grants passed one (bound %0d)",
+             cycle, retries_on_ring(), taken, granted, worst, most_passed, NUM_AGENTS);
+    if (taken == 0) tb_error("no request was retried to the limit, so no reservation was taken");
+    else hit("reservation taken and granted");
+
+    // Read the line everywhere and check its snoops
+    for (int n = 0; n < NODES; n++) issue(n, 7, CMD_READ, hot);
+    wait_idle();
+    classify_lines('{hot});
+    report_rows();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Filter sets past their ways (design review R3, R11 and R19)
+
+  // Lines of two sets of every home in bank 0, which all index filter bank 0. A tenth of each
+  // core's lines are shared with the cores of the same number on the other nodes.
+  static function automatic void make_filter_pools(int sets, int lines_per_core, int tag_base,
+                                                   ref line_addr_t shared[$]);
+    int shared_lines = lines_per_core / 10;
+    int places = MAX_NODES * sets;
+    bit listed[line_addr_t];
+    shared.delete();
+    for (int slot = 0; slot < slots(); slot++) begin
+      pool[slot].delete();
+      for (int k = 0; k < lines_per_core - shared_lines; k++) begin
+        int place = k % places;
+        pool[slot].push_back(make_line(place % MAX_NODES, 0, 2 * (place / MAX_NODES),
+                                       tag_base + (k / places) * (CORE_SLOTS + 1) + slot));
+      end
+      for (int k = 0; k < shared_lines; k++) begin
+        int index = (slot % NUM_CORES) * shared_lines + k;
+        int place = index % places;
+        line_addr_t line = make_line(place % MAX_NODES, 0, 2 * (place / MAX_NODES),
+                                     tag_base + (index / places) * (CORE_SLOTS + 1) + CORE_SLOTS);
+        pool[slot].push_back(line);
+        if (!listed.exists(line)) shared.push_back(line);
+        listed[line] = 1;
+      end
+    end
+  endfunction
+
+  static function automatic int evictions_total();
+    int total = 0;
+    for (int n = 0; n < NODES; n++) total += filter_evictions[n];
+    return total;
+  endfunction
+
+  // Count one phase of random traffic and print messages, snoops and evictions per remote miss
+  static task automatic footprint_phase(string name, int span, ref int evictions);
+    int evictions_before = evictions_total();
+    longint unsigned misses;
+    clear_stats();
+    clear_ring_counts();
+    ring_count_on = 1;
+    for (int step = 0; step < span / 1000; step++) begin
+      tick(1000);
+      $display("[%0d] %s: %0d remote misses, %0d snoops, %0d filter evictions so far", cycle, name,
+               ring_kind_count[RING_REQUEST], ring_kind_count[RING_SNOOP],
+               evictions_total() - evictions_before);
+    end
+    ring_count_on = 0;
+    misses = ring_kind_count[RING_REQUEST];
+    evictions = evictions_total() - evictions_before;
+    $display("[%0d] %s: %0d remote misses, %0.2f ring messages, %0.3f snoops and %0.3f filter evictions per remote miss",
+             cycle, name, misses, per_miss(ring_messages_counted(), misses),
+             per_miss(ring_kind_count[RING_SNOOP], misses), per_miss(longint'(evictions), misses));
+    for (int n = 0; n < NODES; n++)
+    $display("  node %0d out: clockwise %0d%%, counter-clockwise %0d%% of %0d cycles", n,
+             int'(ring_flits[2*n] * 100 / longint'(span)),
+             int'(ring_flits[2*n+1] * 100 / longint'(span)), span);
+    if (misses == 0) tb_error($sformatf("%s: no remote miss", name));
+  endtask
+
+  // Random traffic on four times as many lines as the sets in use hold, first with the usual
+  // memory, then with slow memory writes, which keep filter entries waiting on WBs for longer
+  static task automatic test_random_footprint();
+    int sets = 2;
+    int lines_per_core = FOOTPRINT_TIMES * WAYS * MAX_NODES * sets / NUM_CORES;
+    int fast_evictions;
+    int slow_evictions;
+    line_addr_t shared[$];
+    start_complex();
+    snoop_setup();
+    make_filter_pools(sets, lines_per_core, 20000, shared);
+    $display("[%0d] %0d lines per core over %0d lines of cache in the sets in use at each node, %0d shared",
+             cycle, lines_per_core, WAYS * MAX_NODES * sets, shared.size());
+    for (int slot = 0; slot < slots(); slot++) footprint_mix(slot, 30);
+
+    // Warm the sets until they evict, then count
+    tick(2000);
+    footprint_phase("usual memory", 3000, fast_evictions);
+    mem_latency_min = 100;
+    mem_latency_max = 300;
+    footprint_phase("slow memory", 3000, slow_evictions);
+    mem_latency_min = 8;
+    mem_latency_max = 60;
+
+    // Drain, then read every shared line on every node
+    stop_random();
+    wait_idle();
+    for (int n = 0; n < NODES; n++) foreach (shared[k]) issue(n, k % NUM_CORES, CMD_READ, shared[k]);
+    wait_idle();
+    tick(200);
+    classify_lines(shared);
+    report_rows();
+    $display("[%0d] %0d filter evictions in all, %0d with the usual memory and %0d with slow memory",
+             cycle, evictions_total(), fast_evictions, slow_evictions);
+    if (evictions_total() == 0) tb_error("no filter set overflowed into an eviction");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Held Data answers (design review R21)
+
+  // Fill a set of a node's last bank with lines its cores hold dirty, hold memory writes at their
+  // home, and miss in that set until a miss waits for its victim
+  static task automatic stall_on_victims(int home, int node, int set_free, int tag_base,
+                                         ref line_addr_t lines[$], ref int used, output bit stalled);
+    line_addr_t evicted[$];
+    set_lines(home, set_free, 6 * WAYS, tag_base, lines);
+    for (int k = 0; k < WAYS; k++) begin
+      issue(node, k % NUM_CORES, CMD_RD_UNIQUE, lines[k]);
+      issue(node, k % NUM_CORES, CMD_STORE, lines[k]);
+    end
+    wait_idle();
+    $display("[%0d] node %0d holds a set of dirty lines, memory writes at home %0d held", cycle,
+             node, home);
+    mem_write_hold[home] = 1;
+    used = WAYS;
+    evict_until_stalled(node, lines, used, evicted);
+    stalled = outstanding[slot_of(node, (used - 1) % NUM_CORES)] != 0;
+    $display("[%0d] node %0d: %0d of %0d writeback buffer entries held", cycle, node, wb_held[node],
+             cfg_wb_entries(SIZE));
+  endtask
+
+  static function automatic int requests_sent_for(line_addr_t line, int node, longint unsigned since);
+    return count_events(line, MSG_RD_SHARED, node, 0, since) +
+        count_events(line, MSG_RD_UNIQUE, node, 0, since) +
+        count_events(line, MSG_UPGRADE, node, 0, since);
+  endfunction
+
+  // A miss whose victim may be dirty, while every writeback buffer entry is held
+  static task automatic test_snoop_wb_full();
+    string row = "R21 miss held back under a full writeback buffer";
+    int home = 0;
+    int node = 1;
+    int reader = 3;
+    line_addr_t lines[$];
+    line_addr_t clean_line = make_line(home, 0, 37, 16500);
+    line_addr_t read_line = make_line(home, 0, 37, 16501);
+    line_addr_t waiting;
+    int used;
+    bit stalled;
+    bit seen;
+    longint unsigned since;
+    start_complex();
+    snoop_setup();
+    stall_on_victims(home, node, 50, 16400, lines, used, stalled);
+    waiting = lines[used-1];
+    since = cycle;
+
+    // The waiting miss has sent no request while the buffer is full
+    if (!stalled) tb_error("no miss waited for its dirty victim");
+    else if (wb_held[node] != cfg_wb_entries(SIZE))
+      tb_error($sformatf("a miss waits with %0d of %0d writeback buffer entries held",
+                         wb_held[node], cfg_wb_entries(SIZE)));
+    else if (requests_sent_for(waiting, node, 0) != 0)
+      $display("[%0d] the request for line %h left node %0d before the buffer filled", cycle,
+               waiting, node);
+    else begin
+      hit(row);
+      $display("[%0d] R21: the miss on line %h waits with every writeback buffer entry held and its request not sent",
+               cycle, waiting);
+    end
+
+    // A miss with no victim in the other bank and a read by another node still complete
+    issue(node, (used + 1) % NUM_CORES, CMD_RD_SHARED, clean_line);
+    issue(reader, 2, CMD_RD_SHARED, read_line);
+    wait_event(clean_line, MSG_DATA, node, 1, since, HOLD_WAIT, seen);
+    for (int i = 0; i < HOLD_WAIT && fills_done[slot_of(reader, 2)] == 0; i++) tick();
+    tick(50);
+    if (outstanding[slot_of(node, (used + 1) % NUM_CORES)] != 0)
+      tb_error($sformatf("node %0d: a miss with no victim waited behind the full writeback buffer",
+                         node));
+    if (outstanding[slot_of(reader, 2)] != 0)
+      tb_error($sformatf("node %0d: a read of home %0d waited while node %0d's WBs were held", reader,
+                         home, node));
+    if (requests_sent_for(waiting, node, since) != 0 && wb_held[node] == cfg_wb_entries(SIZE))
+      tb_error($sformatf("the miss on line %h sent its request while the buffer stayed full",
+                         waiting));
+
+    // Let the WBs drain, then read every line from another node
+    mem_write_hold[home] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+    tick(200);
+    for (int k = 0; k < used; k++) issue(reader, k % NUM_CORES, CMD_READ, lines[k]);
+    issue(reader, 7, CMD_READ, clean_line);
+    wait_idle();
+    report_rows();
+    require_rows('{row});
+  endtask
+
+  // The snoop worker answers while other snoop answers fill the bank's answer queue
+  static task automatic test_snoop_worker_slot();
+    string row = "R21 worker answer in the slot kept for it";
+    int home = 0;
+    int node = 1;
+    int requester = 3;
+    int owner_slot = slot_of(node, 3);
+    line_addr_t worked = make_line(home, 0, 38, 16600);
+    line_addr_t others[$];
+    line_addr_t lines[$];
+    int used;
+    int seen_before;
+    int answer;
+    bit stalled;
+    longint unsigned since;
+    start_complex();
+    snoop_setup();
+
+    // Lines of bank 0 dirty in the array, and one that a core holds dirty
+    for (int k = 0; k < 10; k++) others.push_back(make_line(home, 0, 39, 16610 + k));
+    foreach (others[k]) begin
+      int core = (k % 7 < 3) ? k % 7 : k % 7 + 1;
+      issue(node, core, CMD_RD_UNIQUE, others[k]);
+      issue(node, core, CMD_STORE, others[k]);
+      issue(node, core, CMD_WB_DIRTY, others[k]);
+    end
+    issue(node, 3, CMD_RD_UNIQUE, worked);
+    issue(node, 3, CMD_STORE, worked);
+    wait_idle();
+
+    // Block the node's response class with WBs that the home cannot write
+    stall_on_victims(home, node, 51, 16700, lines, used, stalled);
+    if (!stalled) $display("[%0d] no miss waited for its victim", cycle);
+
+    // Watch bank 0, and hold the owner core's answer so the worker stays busy
+    answers_inside.delete();
+    answer_watch_line = worked;
+    answer_watch_bank = 0;
+    watch_working = 0;
+    watch_active = 0;
+    watch_finished = 0;
+    watch_left = 0;
+    watch_reached = 0;
+    watch_most_others = 0;
+    answer_watch_node = node;
+    snoop_hold[owner_slot] = 1;
+    seen_before = snoops_seen[owner_slot];
+    since = cycle;
+    issue(requester, 0, CMD_RD_SHARED, worked);
+    for (int i = 0; i < 4 * HOLD_WAIT && snoops_seen[owner_slot] == seen_before; i++) tick();
+    if (snoops_seen[owner_slot] == seen_before)
+      tb_error($sformatf("%s never received the snoop for line %h", slot_name(owner_slot), worked));
+
+    // Snoop the array lines, whose answers fill the queue, then let the worker finish
+    foreach (others[k]) issue(requester, 1 + k % 7, CMD_RD_SHARED, others[k]);
+    tick(HOLD_WAIT);
+    $display("[%0d] %0d other answers listed in bank 0 of node %0d while its worker waits", cycle,
+             answers_inside.size(), node);
+    snoop_hold[owner_slot] = 0;
+    tick(HOLD_WAIT);
+    $display("[%0d] worker %s, its answer %s, at most %0d other answers beside it with the output blocked",
+             cycle, pick(watch_finished, "finished", "not finished"), pick(
+             watch_left, "left the bank", "still in the bank"), watch_most_others);
+
+    // Drain, check the worker's answer carried the core's data, and read every line
+    mem_write_hold[home] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+    tick(200);
+    answer_watch_node = -1;
+    if (watch_reached) hit(row);
+    answer = find_event(worked, MSG_SNP_RSP, node, 0, since);
+    if (answer < 0) tb_error($sformatf("node %0d never answered the snoop for line %h", node, worked));
+    else if (!ring_log[answer].header.has_data)
+      tb_error($sformatf("node %0d answered for its dirty line %h without data", node, worked));
+    issue(requester, 0, CMD_LOAD, worked);
+    for (int k = 0; k < used; k++) issue(2, k % NUM_CORES, CMD_READ, lines[k]);
+    foreach (others[k]) issue(2, k % NUM_CORES, CMD_READ, others[k]);
+    issue(2, 7, CMD_READ, worked);
+    wait_idle();
+    classify_lines('{worked});
+    report_rows();
+    require_rows('{row});
+  endtask
+
   static task automatic run_snoop_test(string name);
     if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
     case (name)
@@ -1773,6 +2265,10 @@ class sp_top_snoop_tests extends sp_top_io_tests;
       "top_snp_set_evict": test_snoop_set_evict();
       "top_snp_random", "top_snp_random_seed2": test_snoop_random();
       "top_snp_reset": test_snoop_reset();
+      "top_retry_starvation": test_retry_starvation();
+      "top_random_footprint": test_random_footprint();
+      "top_snp_wb_full": test_snoop_wb_full();
+      "top_snp_worker_slot": test_snoop_worker_slot();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

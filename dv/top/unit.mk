@@ -56,7 +56,8 @@ TOP_RING_TESTS := top_remote_read top_local_read top_read_hit top_read_unique to
 TOP_SNOOP_TESTS := top_snp_shared_rows top_snp_inv_rows top_snp_lost_victim top_snp_wb_buffer \
 	top_snp_held_fill top_snp_upgrade_cross top_snp_backoff top_snp_before_fill \
 	top_snp_backinv_upgrade top_snp_core_wb_race top_snp_wb_credits top_snp_wb_overtake \
-	top_snp_set_evict top_snp_random top_snp_random_seed2 top_snp_reset
+	top_snp_set_evict top_snp_random top_snp_random_seed2 top_snp_reset top_retry_starvation \
+	top_random_footprint top_snp_wb_full top_snp_worker_slot
 TOP_RING_TESTS += $(TOP_SNOOP_TESTS)
 $(foreach t,$(TOP_SNOOP_TESTS),$(eval $(t)_TIMEOUT := 2400))
 
@@ -103,6 +104,8 @@ TOP_SA_TESTS += top_sa_err_poison top_sa_err_data_ue top_sa_err_dir_ue top_sa_er
 	top_sa_err_corrected top_sa_err_mem_write top_sa_err_same_cycle top_sa_err_protocol
 # Snoop-class messages that are not snoops, at a node whose cache is off
 TOP_RING_TESTS += top_err_snoop_off
+# Directory error on a line shared with another die
+TOP_RING_TESTS += top_dir_error_shared
 top_err_snoop_off_TIMEOUT := 2400
 # RAM shutdown while the cache is off
 TOP_RING_TESTS += top_cache_off_rams
