@@ -39,8 +39,10 @@ known issues.
        reservation per requester agent and grants the reservations of a line
        in the order taken.
      - ``make model`` (reservation order assertion), ``home_reserve`` with the
-       home agent's reservation bound checker. ``top_retry_starvation`` is not
-       written yet
+       home agent's reservation bound checker. ``top_retry_starvation``
+       (three nodes and their I/O ports on one line, every reservation
+       granted with at most eight other answers of the line passing it, and
+       the cycles from reservation to grant printed)
    * - R3
      - Clean lines leave silently, so warm caches fill every filter set with
        stale entries and nearly every miss evicts one with SnpInv, about four
@@ -54,7 +56,9 @@ known issues.
        counted). ``top_snp_set_evict`` (no snoop reaches a node for a line it
        dropped clean or dirty). ``perf_ring_messages``, written but not run
        yet, reports ring messages and snoops per remote miss with caches that
-       evict. Filter evictions are not counted at the top level
+       evict. ``top_random_footprint`` counts filter evictions and snoops per
+       remote miss at layout size, with four times as many lines as the sets
+       in use hold
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -138,7 +142,8 @@ known issues.
      - ``ring_util`` reports link utilization at the ring stop.
        ``perf_ring_messages`` reports the load of every link direction
        under the four-node random workload. It is written but has not run,
-       because its four-node full-size build has not completed here
+       because its four-node full-size build has not completed here.
+       ``top_random_footprint`` prints the link load at layout size
    * - R12
      - A tracker held past the miss latency covers less than 27 bytes per
        cycle.
@@ -218,7 +223,7 @@ known issues.
        for new entries whose set is full. Eviction happens only when it is
        full.
      - ``home_filter`` (overflow and eviction phase). ``top_random_footprint``
-       is not written yet
+       (sets of one filter bank past their ways, filter evictions counted)
    * - R20
      - After a directory double-bit error the node marks the line M with every
        core bit and the owner flag, so a later RdUnique from a core is granted
@@ -231,7 +236,7 @@ known issues.
        request, the home waits for the writeback count whenever the
        requester's presence bit is set, not only for the owner.
      - ``make model`` (counterexamples C4 and C5), ``home_counterexamples``
-       (C5), ``top_err_dir_ue``
+       (C5), ``top_err_dir_ue``, ``top_dir_error_shared`` (C4)
    * - R21
      - Ring build, found by reading the RTL. Node 0 holds Data for a miss
        whose dirty victim waits for a writeback buffer entry, and its oldest
@@ -246,4 +251,7 @@ known issues.
        kept for its finish pass.
      - ``bank_worker_slot`` (the worker's answer enters a held answer queue),
        ``bank_wb_full`` (every home answer taken within 200 cycles while no WB
-       leaves), ``wb_buffer_basic`` (reservations)
+       leaves), ``wb_buffer_basic`` (reservations). At the top level,
+       ``top_snp_wb_full`` (a miss held back while every writeback buffer
+       entry is held) and ``top_snp_worker_slot`` (the worker's answer beside
+       three others with the bank's output blocked)

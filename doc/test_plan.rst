@@ -619,6 +619,48 @@ so a test can tell which line a miss evicted.
        nodes read, which must leave in the first cycle it can, and random
        shared traffic again.
      - reset in mid-traffic with snoops in flight
+   * - ``top_retry_starvation``
+     - Every core of nodes 1, 2 and 3 runs random traffic on one line of
+       node 0, half of node 2's cores also on eight lines of every home,
+       and the I/O ports of those nodes read or write the line every 200
+       cycles, for 4,000 cycles. ``RETRY`` must read its reset value (limit
+       4). Every reservation is followed from its first reserved Retry to the
+       Data, GrantE or Comp of the same agent and ``txn``. No more than eight
+       other answers of the line may pass it, and it must be granted. The
+       test prints the cycles from reservation to grant and fails if no
+       reservation was taken.
+     - R2, third invariant
+   * - ``top_random_footprint``
+     - Random traffic with drops and evictions on two sets of every home in
+       bank 0, all of them in filter bank 0, with four times as many lines
+       per node as those sets hold and a tenth of each core's lines shared
+       with the other nodes. After 2,000 cycles of warm-up, three phases are
+       counted: 3,000 cycles with the usual memory, 3,000 with memory
+       latencies of 100 to 300 cycles, and 2,000 with memory writes held at
+       node 0, which keeps the filter entries of dirty victims homed there
+       waiting on their WBs. Each phase prints ring messages, snoops and
+       filter evictions per remote miss and the link load, with evictions
+       counted from the home checker's eviction strobe. Every shared line is
+       read on every node at the end. The test fails if no eviction happened.
+     - R3, R11, R19
+   * - ``top_snp_wb_full``
+     - Memory writes are held at node 0 while node 1 fills one set of bank 1
+       with lines its cores hold dirty and misses in it until a miss gets no
+       fill. The writeback buffer checker must then show every entry held,
+       and the waiting miss must have sent no request. A miss in bank 0 with
+       no victim and a read by node 3 must still complete, and every line is
+       read back after the writes are released. The test fails if the miss
+       was not held back under a full buffer.
+     - R21, writeback buffer reservation
+   * - ``top_snp_worker_slot``
+     - Node 1 holds ten lines of bank 0 dirty in the array and one in core 3.
+       Its response class is blocked as in ``top_snp_wb_full``. Core 3 holds
+       back its answer to the SnpShared of node 3's read, so the bank's worker
+       stays busy while node 3 reads the ten other lines. The worker's answer
+       must carry the core's data. A probe on the bank checker lists the
+       answers that the decide stage puts in, and the test fails unless three
+       other answers sat beside the worker's with the bank's output blocked.
+     - R21, answer slot kept for the worker
 
 Row S4 (node S, SnpShared) is not reached from the ports of the ring build.
 A home sends SnpShared only to an owner, and a node in S is never the owner,
@@ -1001,6 +1043,16 @@ fill, load and memory write as in every other test.
        invalidated before the store. A dirty line with the same error reaches
        memory.
      - R6, R20
+   * - ``top_dir_error_shared``
+     - Protocol counterexample C4. Node 0 holds a line of node 1 in E, node
+       3 reads it, and the SnpShared leaves both in S. Two of the directory
+       bits that the snoop changed are then flipped back, which leaves a
+       double-bit error. An Upgrade and store by
+       node 0's core must send the WB ahead of the request, the home must not
+       write it, and node 3 must be invalidated before node 0's grant. On a
+       second line, node 3 writes instead, and node 0 must answer the SnpInv
+       with every core invalidated. Both errors are logged.
+     - C4, R6, R20
    * - ``top_err_filter_ue``
      - A filter double-bit error on a line owned dirty by another node. The
        next request snoops every node but the requester and gets the dirty
@@ -1062,13 +1114,6 @@ Tests not written yet
    * - Test
      - Needs
      - Serves
-   * - ``top_retry_starvation``
-     - the remote snoop handler, with a bound on the reserved request
-     - R2
-   * - ``top_random_footprint``
-     - the remote snoop handler, shared lines and a footprint above the cache size,
-       reporting ring messages per remote miss and filter evictions
-     - R3, R11, R19
    * - ``top_stream_stores`` as a separate target
      - reported today beside ``perf_stream``
      - R10

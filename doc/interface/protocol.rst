@@ -1205,7 +1205,7 @@ found by the model in the protocol as first written.
        grants S to B, so A can write X while B holds it.
      - The line is written back and invalidated (``FIX_DIR_ERROR``,
        ``cx_dir_error``)
-     - ``top_dir_error_shared`` (not written yet)
+     - ``top_dir_error_shared``
    * - C5
      - Nodes A and B hold X in S. A directory error makes A write X back and
        drop it, and A then misses on X. Its RdShared overtakes the WB, and the

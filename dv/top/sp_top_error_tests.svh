@@ -773,14 +773,17 @@ class sp_top_error_tests extends sp_top_snoop_tests;
     share_then_break(node, sharer, snooped);
     start = cycle;
     mem_write_log[home].delete();
-    issue(sharer, 1, CMD_RD_UNIQUE, snooped);
-    issue(sharer, 1, CMD_STORE, snooped);
+    issue(sharer, 2, CMD_RD_UNIQUE, snooped);
+    issue(sharer, 2, CMD_STORE, snooped);
     wait_idle();
     check_collected(node, home, sharer, snooped, start, 0);
     issue(node, 5, CMD_READ, snooped);
     wait_idle();
     expect_error(node, ERR_DIR_UE, bank_source(snooped), snooped);
     check_errors("directory error on a line shared with another die, then a SnpInv");
+    for (int slot = 0; slot < slots(); slot++)
+    if (commands_skipped[slot] != 0)
+      tb_error($sformatf("%s skipped %0d directed commands", slot_name(slot), commands_skipped[slot]));
   endtask
 
   // ---------------------------------------------------------------------

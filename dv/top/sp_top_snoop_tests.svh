@@ -2034,12 +2034,14 @@ class sp_top_snoop_tests extends sp_top_io_tests;
   endtask
 
   // Random traffic on four times as many lines as the sets in use hold, first with the usual
-  // memory, then with slow memory writes, which keep filter entries waiting on WBs for longer
+  // memory, then with slow memory, then with memory writes held at node 0, which keeps the filter
+  // entries of dirty victims homed there waiting on their WBs
   static task automatic test_random_footprint();
     int sets = 2;
     int lines_per_core = FOOTPRINT_TIMES * WAYS * MAX_NODES * sets / NUM_CORES;
     int fast_evictions;
     int slow_evictions;
+    int held_evictions;
     line_addr_t shared[$];
     start_complex();
     snoop_setup();
@@ -2056,6 +2058,10 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     footprint_phase("slow memory", 3000, slow_evictions);
     mem_latency_min = 8;
     mem_latency_max = 60;
+    mem_write_hold[0] = 1;
+    footprint_phase("writes held at node 0", 2000, held_evictions);
+    mem_write_hold[0] = 0;
+    progress_cycle = cycle;
 
     // Drain, then read every shared line on every node
     stop_random();
@@ -2065,8 +2071,8 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     tick(200);
     classify_lines(shared);
     report_rows();
-    $display("[%0d] %0d filter evictions in all, %0d with the usual memory and %0d with slow memory",
-             cycle, evictions_total(), fast_evictions, slow_evictions);
+    $display("[%0d] %0d filter evictions in all: %0d with the usual memory, %0d with slow memory and %0d with writes held",
+             cycle, evictions_total(), fast_evictions, slow_evictions, held_evictions);
     if (evictions_total() == 0) tb_error("no filter set overflowed into an eviction");
   endtask
 

@@ -209,7 +209,8 @@ Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
-- The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench and none at the top level: `bank_wb_full` covers the writeback buffer reservation and `bank_worker_slot` the answer queue slot kept for the snoop worker.
+- The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench (`bank_wb_full` for the writeback buffer reservation, `bank_worker_slot` for the answer queue slot kept for the snoop worker) and one at the top level that reaches the case through the node's ports (`top_snp_wb_full`, `top_snp_worker_slot`).
+- The specification bounds the wait of a reserved request in transactions on its line (at most eight others), as the home agent's bound checker does, and gives no bound in cycles. `top_retry_starvation` therefore checks the transaction count and only prints the cycles from reservation to grant (at most 371 in its run, 209 on average over 63 reservations).
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
