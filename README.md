@@ -203,6 +203,7 @@ Not built or not measured:
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
+- `top_random_footprint` saw no filter eviction in its one run of two phases, and its third phase, with memory writes held at node 0, has not run yet. `top_dir_error_shared` failed in its one run through a fault of the test in its SnpInv half, which is corrected and has not run since. Its Upgrade half passed.
 - `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
 
 Weaknesses found and not yet fixed:
