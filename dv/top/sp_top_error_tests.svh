@@ -756,7 +756,7 @@ class sp_top_error_tests extends sp_top_snoop_tests;
     enable_interrupts();
     snoop_keeps_shared[slot_of(node, 0)] = 1;
 
-    // The sharing core upgrades, which the node must not grant itself
+    // Upgrade from the sharing core, which the node must not grant itself
     share_then_break(node, sharer, written);
     start = cycle;
     mem_write_log[home].delete();
@@ -769,7 +769,7 @@ class sp_top_error_tests extends sp_top_snoop_tests;
     expect_error(node, ERR_DIR_UE, bank_source(written), written);
     check_errors("directory error on a line shared with another die, then an Upgrade");
 
-    // The other die writes instead, so the node meets the error in a SnpInv
+    // Write from the other die instead, so the node meets the error in a SnpInv
     share_then_break(node, sharer, snooped);
     start = cycle;
     mem_write_log[home].delete();

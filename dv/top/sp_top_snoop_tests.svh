@@ -2050,7 +2050,7 @@ class sp_top_snoop_tests extends sp_top_io_tests;
              cycle, lines_per_core, WAYS * MAX_NODES * sets, shared.size());
     for (int slot = 0; slot < slots(); slot++) footprint_mix(slot, 30);
 
-    // Warm the sets until they evict, then count
+    // Warm the sets until they evict, then count each phase
     tick(2000);
     footprint_phase("usual memory", 3000, fast_evictions);
     mem_latency_min = 100;
@@ -2126,7 +2126,7 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     waiting = lines[used-1];
     since = cycle;
 
-    // The waiting miss has sent no request while the buffer is full
+    // Check that the waiting miss has sent no request while the buffer is full
     if (!stalled) tb_error("no miss waited for its dirty victim");
     else if (wb_held[node] != cfg_wb_entries(SIZE))
       tb_error($sformatf("a miss waits with %0d of %0d writeback buffer entries held",
@@ -2140,7 +2140,7 @@ class sp_top_snoop_tests extends sp_top_io_tests;
                cycle, waiting);
     end
 
-    // A miss with no victim in the other bank and a read by another node still complete
+    // Check that a miss with no victim in the other bank and a read by another node complete
     issue(node, (used + 1) % NUM_CORES, CMD_RD_SHARED, clean_line);
     issue(reader, 2, CMD_RD_SHARED, read_line);
     wait_event(clean_line, MSG_DATA, node, 1, since, HOLD_WAIT, seen);
@@ -2156,7 +2156,7 @@ class sp_top_snoop_tests extends sp_top_io_tests;
       tb_error($sformatf("the miss on line %h sent its request while the buffer stayed full",
                          waiting));
 
-    // Let the WBs drain, then read every line from another node
+    // Drain the WBs, then read every line from another node
     mem_write_hold[home] = 0;
     progress_cycle = cycle;
     wait_idle();
@@ -2186,7 +2186,7 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     start_complex();
     snoop_setup();
 
-    // Lines of bank 0 dirty in the array, and one that a core holds dirty
+    // Make ten lines of bank 0 dirty in the array and one dirty in core 3
     for (int k = 0; k < 10; k++) others.push_back(make_line(home, 0, 39, 16610 + k));
     foreach (others[k]) begin
       int core = (k % 7 < 3) ? k % 7 : k % 7 + 1;
