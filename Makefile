@@ -49,7 +49,7 @@ MODEL_TARGETS ?= $(shell sed -n 's/^\(model-[A-Za-z0-9_-]*\):.*/\1/p' model/mode
 # Mutants with an equivalence proof in formal/equiv
 EQUIV_MUTANTS := $(sort $(patsubst formal/equiv/%.eqy,%,$(wildcard formal/equiv/M*.eqy)))
 
-.PHONY: help lint elab test perf model mutants equiv synth pnr clean \
+.PHONY: help lint elab elab-full test perf model mutants equiv synth pnr clean \
 	$(addprefix equiv-,$(EQUIV_MUTANTS)) \
 	$(addprefix lint-,$(COMBINATIONS) lib) $(addprefix elab-,$(COMBINATIONS) lib) \
 	$(foreach t,$(LINT_TOOLS),$(addsuffix -$(t),$(addprefix lint-,$(COMBINATIONS))))
@@ -57,7 +57,8 @@ EQUIV_MUTANTS := $(sort $(patsubst formal/equiv/%.eqy,%,$(wildcard formal/equiv/
 help:
 	@echo "Targets:"
 	@echo "  lint     Verilator -Wall and slang on both builds at both sizes"
-	@echo "  elab     Yosys elaboration of the synthesis view, structural checks"
+	@echo "  elab     Yosys elaboration of the synthesis view at layout size, structural checks"
+	@echo "  elab-full  the same at full size"
 	@echo "  test     unit and top-level tests, closing with 'N passed, N failed'"
 	@echo "  perf     performance measurements"
 	@echo "  model    Murphi models checked with rumur"
@@ -98,10 +99,20 @@ $(foreach t,$(LINT_TOOLS),$(addsuffix -$(t),$(addprefix lint-,$(COMBINATIONS))))
 lint-lib:
 	@scripts/lint.sh lib
 
+# The layout sizes run in CI. The full sizes read the same source and take most of an hour on
+# two cores, so they have a target of their own, and make synth reads the full size too.
+ELAB_CI := lib $(filter-out %-full,$(COMBINATIONS))
+ELAB_FULL := $(filter %-full,$(COMBINATIONS))
+
 elab:
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix elab-,$(CHECK_ORDER)) || status=1; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix elab-,$(ELAB_CI)) || status=1; \
 	$(call step_time,elab); exit $$status
+
+elab-full:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix elab-,$(ELAB_FULL)) || status=1; \
+	$(call step_time,elab-full); exit $$status
 
 $(addprefix elab-,$(COMBINATIONS)): elab-%:
 	@scripts/elab.sh $(subst -, ,$*)
