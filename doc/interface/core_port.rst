@@ -66,6 +66,9 @@ Write data channel, core to node:
    * - ``core_wdata_data``
      - ``beat_data_t``
      - Beat data
+   * - ``core_wdata_poison``
+     - logic
+     - This beat's data is poisoned
    * - ``core_wdata_credit``
      - logic, out
      - One write data credit (one beat) returned

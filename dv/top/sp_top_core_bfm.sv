@@ -22,6 +22,7 @@ module sp_top_core_bfm
     output core_txn_t        wdata_txn,
     output logic             wdata_beat,
     output beat_data_t       wdata_data,
+    output logic             wdata_poison,
     input  logic             wdata_credit,
 
     output logic         rsp_valid,
@@ -127,6 +128,9 @@ module sp_top_core_bfm
   logic req_valid_q;
   logic wdata_valid_q;
   logic rsp_valid_q;
+
+  // Send every beat clean for now
+  always_comb wdata_poison = 1'b0;
 
   // No transfer leaves while the port is inactive
   assign req_valid   = req_valid_q && active;

@@ -24,6 +24,7 @@ module sp_node
     input  core_txn_t        [NUM_CORES-1:0] core_wdata_txn,
     input  logic             [NUM_CORES-1:0] core_wdata_beat,
     input  beat_data_t       [NUM_CORES-1:0] core_wdata_data,
+    input  logic             [NUM_CORES-1:0] core_wdata_poison,
     output logic             [NUM_CORES-1:0] core_wdata_credit,
 
     // Core response channel
