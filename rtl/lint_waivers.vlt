@@ -9,6 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*"
 
 // The writeback buffer's take channel answers snoops, and the snoop handler that reads it is not wired in yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sp_wb_if.sv" -match "*take_*"
-
-// The write data poison port has no reader until the core ports take it
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sp_node.sv" -match "*core_wdata_poison*"

@@ -142,6 +142,7 @@ module sp_bank
   logic       [NUM_CORES-1:0] hint_pop;
   wb_slot_t                   slot_read;
   line_data_t                 slot_data;
+  poison_t                    slot_poison;
   logic                       slot_free;
   wb_slot_t                   slot_free_index;
   logic                       input_busy;
@@ -159,6 +160,7 @@ module sp_bank
       .hint_pop       (hint_pop),
       .slot_read      (slot_read),
       .slot_data      (slot_data),
+      .slot_poison    (slot_poison),
       .slot_free      (slot_free),
       .slot_free_index(slot_free_index),
       .busy           (input_busy)
@@ -293,6 +295,7 @@ module sp_bank
   tracker_mask_t                           victim_done;
   logic                                    victim_dirty;
   line_data_t                              done_data;
+  poison_t                                 done_poison;
   logic                                    done_consume;
   logic                                    engine_busy;
 
@@ -373,35 +376,38 @@ module sp_bank
   logic             engine_victim_valid;
   line_addr_t       engine_victim_addr;
   line_data_t       engine_victim_data;
+  poison_t          engine_victim_poison;
   logic       [1:0] victim_hold_valid;
   line_addr_t [1:0] victim_hold_addr;
 
   sp_bank_engine_port u_engine_port (
-      .clk              (gated_clk),
-      .rst              (rst),
-      .trackers         (trackers),
-      .fills_clear      (fills_clear),
-      .snoop_request    (worker_engine_request),
-      .snoop_op         (worker_engine_op),
-      .snoop_addr       (worker_engine_addr),
-      .snoop_cores      (worker_engine_cores),
-      .snoop_sent       (worker_engine_sent),
-      .snoop_done       (worker_engine_done),
-      .engine           (engine),
-      .engine_sent      (engine_sent),
-      .victim_sent      (victim_sent),
-      .engine_hold      (engine_hold),
-      .engine_done      (engine_done),
-      .engine_shared    (engine_shared),
-      .engine_dirty     (engine_dirty),
-      .victim_done      (victim_done),
-      .victim_dirty     (victim_dirty),
-      .done_data        (done_data),
-      .done_consume     (done_consume),
-      .victim_free      (engine_victim_free),
-      .victim_load_valid(engine_victim_valid),
-      .victim_load_addr (engine_victim_addr),
-      .victim_load_data (engine_victim_data),
+      .clk               (gated_clk),
+      .rst               (rst),
+      .trackers          (trackers),
+      .fills_clear       (fills_clear),
+      .snoop_request     (worker_engine_request),
+      .snoop_op          (worker_engine_op),
+      .snoop_addr        (worker_engine_addr),
+      .snoop_cores       (worker_engine_cores),
+      .snoop_sent        (worker_engine_sent),
+      .snoop_done        (worker_engine_done),
+      .engine            (engine),
+      .engine_sent       (engine_sent),
+      .victim_sent       (victim_sent),
+      .engine_hold       (engine_hold),
+      .engine_done       (engine_done),
+      .engine_shared     (engine_shared),
+      .engine_dirty      (engine_dirty),
+      .victim_done       (victim_done),
+      .victim_dirty      (victim_dirty),
+      .done_data         (done_data),
+      .done_poison       (done_poison),
+      .done_consume      (done_consume),
+      .victim_free       (engine_victim_free),
+      .victim_load_valid (engine_victim_valid),
+      .victim_load_addr  (engine_victim_addr),
+      .victim_load_data  (engine_victim_data),
+      .victim_load_poison(engine_victim_poison),
       .wb_allow         (wb_allow),
       .wb_reserve       (engine_wb_reserve),
       .busy             (engine_busy)
@@ -411,28 +417,29 @@ module sp_bank
   assign tracker_wb_allow = wb_allow && !engine_wb_reserve;
 
   sp_bank_victim u_victim (
-      .clk              (gated_clk),
-      .rst              (rst),
-      .reserve          (victim_reserve),
-      .pipe_load_valid  (pipe_victim_valid),
-      .pipe_load_addr   (pipe_victim_addr),
-      .pipe_load_data   (pipe_victim_data),
-      .pipe_load_poison (pipe_victim_poison),
-      .pipe_free        (victim_free),
-      .engine_load_valid(engine_victim_valid),
-      .engine_load_addr (engine_victim_addr),
-      .engine_load_data (engine_victim_data),
-      .engine_free      (engine_victim_free),
-      .wb_allow         (wb_allow),
-      .wb_reserve       (engine_wb_reserve || tracker_wb_reserve),
-      .wb_release       (tracker_wb_release),
-      .take_request     (take_request),
-      .take_valid       (take_valid),
-      .take_addr        (take_addr),
-      .wb               (wb),
-      .hold_valid       (victim_hold_valid),
-      .hold_addr        (victim_hold_addr),
-      .busy             (victim_busy)
+      .clk               (gated_clk),
+      .rst               (rst),
+      .reserve           (victim_reserve),
+      .pipe_load_valid   (pipe_victim_valid),
+      .pipe_load_addr    (pipe_victim_addr),
+      .pipe_load_data    (pipe_victim_data),
+      .pipe_load_poison  (pipe_victim_poison),
+      .pipe_free         (victim_free),
+      .engine_load_valid (engine_victim_valid),
+      .engine_load_addr  (engine_victim_addr),
+      .engine_load_data  (engine_victim_data),
+      .engine_load_poison(engine_victim_poison),
+      .engine_free       (engine_victim_free),
+      .wb_allow          (wb_allow),
+      .wb_reserve        (engine_wb_reserve || tracker_wb_reserve),
+      .wb_release        (tracker_wb_release),
+      .take_request      (take_request),
+      .take_valid        (take_valid),
+      .take_addr         (take_addr),
+      .wb                (wb),
+      .hold_valid        (victim_hold_valid),
+      .hold_addr         (victim_hold_addr),
+      .busy              (victim_busy)
   );
 
   // ---------------------------------------------------------------------
@@ -561,6 +568,7 @@ module sp_bank
       .hint_pop              (hint_pop),
       .slot_read             (slot_read),
       .slot_data             (slot_data),
+      .slot_poison           (slot_poison),
       .slot_free             (slot_free),
       .slot_free_index       (slot_free_index),
       .finish_request        (finish_request),
@@ -661,6 +669,7 @@ module sp_bank
       .home_error            (home_rsp.hdr.error),
       .home_consume          (home_consume),
       .done_data             (done_data),
+      .done_poison           (done_poison),
       .done_consume          (done_consume),
       .wb_entry_valid        (wb.entry_valid),
       .wb_entry_addr         (wb.entry_addr),

@@ -34,6 +34,7 @@ module sp_bank_engine_port
 
     // Dirty data of a request snoop, written by the install pass
     output line_data_t done_data,
+    output poison_t    done_poison,
     input  logic       done_consume,
 
     // Dirty victim data into the victim register
@@ -41,6 +42,7 @@ module sp_bank_engine_port
     output logic       victim_load_valid,
     output line_addr_t victim_load_addr,
     output line_data_t victim_load_data,
+    output poison_t    victim_load_poison,
 
     // Writeback buffer entry for dirty data of a victim that held none
     input  logic       wb_allow,
@@ -60,6 +62,7 @@ module sp_bank_engine_port
     core_mask_t  shared;
     logic        dirty;
     line_data_t  data;
+    poison_t     poison;
   } done_t;
 
   // Request register
@@ -195,6 +198,7 @@ module sp_bank_engine_port
     done_in.shared = engine.done_shared;
     done_in.dirty  = engine.done_dirty;
     done_in.data   = engine.done_data;
+    done_in.poison = engine.done_poison;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -272,7 +276,9 @@ module sp_bank_engine_port
     end
   end
 
-  assign done_data = done_head.data;
-  assign busy      = request_valid || done_valid || (outstanding != '0);
+  assign done_data          = done_head.data;
+  assign done_poison        = done_head.poison;
+  assign victim_load_poison = done_head.poison;
+  assign busy               = request_valid || done_valid || (outstanding != '0);
 
 endmodule

@@ -23,6 +23,7 @@ module sp_bank_input
     // Writeback data slots
     input  wb_slot_t   slot_read,
     output line_data_t slot_data,
+    output poison_t    slot_poison,
     input  logic       slot_free,
     input  wb_slot_t   slot_free_index,
 
@@ -39,6 +40,7 @@ module sp_bank_input
   // Writeback data slots, given out in core order within a cycle
   logic       [ WB_SLOTS-1:0] slot_busy;
   line_data_t                 slot_store   [WB_SLOTS];
+  poison_t                    slot_marks   [WB_SLOTS];
   logic       [NUM_CORES-1:0] slot_granted;
   wb_slot_t   [NUM_CORES-1:0] slot_given;
 
@@ -180,11 +182,13 @@ module sp_bank_input
     for (int c = 0; c < NUM_CORES; c++) begin
       if (push_request[c] && is_writeback[c]) begin
         slot_store[slot_given[c]] <= req.data[c];
+        slot_marks[slot_given[c]] <= req.poison[c];
       end
     end
   end
 
-  assign slot_data = slot_store[slot_read];
+  assign slot_data   = slot_store[slot_read];
+  assign slot_poison = slot_marks[slot_read];
 
   always_comb begin
     busy = (|head_valid) || (|slot_busy);

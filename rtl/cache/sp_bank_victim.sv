@@ -19,6 +19,7 @@ module sp_bank_victim
     input  logic       engine_load_valid,
     input  line_addr_t engine_load_addr,
     input  line_data_t engine_load_data,
+    input  poison_t    engine_load_poison,
     output logic       engine_free,
 
     // Writeback buffer reservations, passed to the buffer
@@ -81,7 +82,7 @@ module sp_bank_victim
     end else if (engine_load_valid) begin
       addr   <= engine_load_addr;
       data   <= engine_load_data;
-      poison <= '0;
+      poison <= engine_load_poison;
     end
     if (push_fire) begin
       pushed_addr <= addr;

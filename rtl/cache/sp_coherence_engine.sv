@@ -46,6 +46,7 @@ module sp_coherence_engine
   core_mask_t   [  BANKS-1:0] done_shared;
   logic         [  BANKS-1:0] done_dirty;
   line_data_t   [  BANKS-1:0] done_data;
+  poison_t      [  BANKS-1:0] done_poison;
 
   // Table
   logic         [ENTRIES-1:0] entry_alloc;
@@ -58,6 +59,7 @@ module sp_coherence_engine
   core_mask_t   [ENTRIES-1:0] entry_shared;
   logic         [ENTRIES-1:0] entry_dirty;
   line_data_t   [ENTRIES-1:0] entry_data;
+  poison_t      [ENTRIES-1:0] entry_poison;
   logic         [ENTRIES-1:0] entry_complete;
   logic         [ENTRIES-1:0] entry_gate;
   core_mask_t   [ENTRIES-1:0] entry_sent;
@@ -86,6 +88,7 @@ module sp_coherence_engine
     assign bank_engine[b].done_shared   = done_shared[b];
     assign bank_engine[b].done_dirty    = done_dirty[b];
     assign bank_engine[b].done_data     = done_data[b];
+    assign bank_engine[b].done_poison   = done_poison[b];
 
     // Take a request into the lowest free entry of the bank. A request for
     // a line that an entry still holds waits for that entry's done.
@@ -121,12 +124,14 @@ module sp_coherence_engine
       done_shared[b] = '0;
       done_dirty[b]  = 1'b0;
       done_data[b]   = '0;
+      done_poison[b] = '0;
       for (int k = 0; k < ENTRIES_PER_BANK; k++) begin
         if (done_grant[k]) begin
           done_tag[b]    = done_tag[b] | entry_tag[FIRST+k];
           done_shared[b] = done_shared[b] | entry_shared[FIRST+k];
           done_dirty[b]  = done_dirty[b] | entry_dirty[FIRST+k];
           done_data[b]   = done_data[b] | entry_data[FIRST+k];
+          done_poison[b] = done_poison[b] | entry_poison[FIRST+k];
         end
       end
     end
@@ -168,6 +173,7 @@ module sp_coherence_engine
   logic                         data_taken;
   core_snp_id_t                 granted_id;
   line_data_t                   granted_data;
+  poison_t                      granted_poison;
 
   assign data_request = snoop.response_valid & snoop.response_has_data;
   assign data_taken   = |data_request;
@@ -191,12 +197,14 @@ module sp_coherence_engine
   assign response_taken = snoop.response_valid & snoop.response_ready;
 
   always_comb begin
-    granted_id   = '0;
-    granted_data = '0;
+    granted_id     = '0;
+    granted_data   = '0;
+    granted_poison = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (data_grant[c]) begin
-        granted_id   = granted_id | snoop.response_id[c];
-        granted_data = granted_data | snoop.response_data[c];
+        granted_id     = granted_id | snoop.response_id[c];
+        granted_data   = granted_data | snoop.response_data[c];
+        granted_poison = granted_poison | snoop.response_poison[c];
       end
     end
   end
@@ -208,6 +216,7 @@ module sp_coherence_engine
   logic                         answer_data_valid;
   core_snp_id_t                 answer_data_id;
   line_data_t                   answer_data;
+  poison_t                      answer_poison;
   logic                         answer_data_clk;
 
   always_ff @(posedge clk) begin
@@ -241,7 +250,8 @@ module sp_coherence_engine
   );
 
   always_ff @(posedge answer_data_clk) begin
-    answer_data <= granted_data;
+    answer_data   <= granted_data;
+    answer_poison <= granted_poison;
   end
 
   // Entry events
@@ -276,6 +286,7 @@ module sp_coherence_engine
         .answered_shared(answer_shared),
         .data_valid     (entry_data_valid[e]),
         .data_in        (answer_data),
+        .poison_in      (answer_poison),
         .release_entry  (entry_release[e]),
         .valid          (entry_valid[e]),
         .tag            (entry_tag[e]),
@@ -285,6 +296,7 @@ module sp_coherence_engine
         .shared         (entry_shared[e]),
         .dirty          (entry_dirty[e]),
         .data           (entry_data[e]),
+        .poison         (entry_poison[e]),
         .complete       (entry_complete[e]),
         .gate_enable    (entry_gate[e])
     );

@@ -24,6 +24,7 @@ module sp_core_ports
     input  core_txn_t        [NUM_CORES-1:0] core_wdata_txn,
     input  logic             [NUM_CORES-1:0] core_wdata_beat,
     input  beat_data_t       [NUM_CORES-1:0] core_wdata_data,
+    input  logic             [NUM_CORES-1:0] core_wdata_poison,
     output logic             [NUM_CORES-1:0] core_wdata_credit,
 
     // Core response channel
@@ -72,6 +73,7 @@ module sp_core_ports
   core_txn_t       [NUM_CORES-1:0]                bank_txn;
   line_addr_t      [NUM_CORES-1:0]                bank_addr;
   line_data_t      [NUM_CORES-1:0]                bank_data;
+  poison_t         [NUM_CORES-1:0]                bank_poison;
   core_txn_t       [NUM_CORES-1:0]                bank_fill_ack_txn;
 
   // Crossbar to the return buffers
@@ -107,6 +109,7 @@ module sp_core_ports
         .core_wdata_txn     (core_wdata_txn[c]),
         .core_wdata_beat    (core_wdata_beat[c]),
         .core_wdata_data    (core_wdata_data[c]),
+        .core_wdata_poison  (core_wdata_poison[c]),
         .core_wdata_credit  (core_wdata_credit[c]),
         .core_rsp_valid     (core_rsp_valid[c]),
         .core_rsp_op        (core_rsp_op[c]),
@@ -135,6 +138,7 @@ module sp_core_ports
         .bank_txn           (bank_txn[c]),
         .bank_addr          (bank_addr[c]),
         .bank_data          (bank_data[c]),
+        .bank_poison        (bank_poison[c]),
         .bank_fill_ack_valid(bank_fill_ack_valid[c]),
         .bank_fill_ack_txn  (bank_fill_ack_txn[c]),
         .take_valid         (take_valid[c]),
@@ -156,6 +160,7 @@ module sp_core_ports
         .response_state     (snoop.response_state[c]),
         .response_has_data  (snoop.response_has_data[c]),
         .response_data      (snoop.response_data[c]),
+        .response_poison    (snoop.response_poison[c]),
         .err_valid          (err_valid[c]),
         .err_grant          (err_grant[c]),
         .err_addr           (err_addr[c])
@@ -184,6 +189,7 @@ module sp_core_ports
     assign bank_req[b].txn            = bank_txn;
     assign bank_req[b].addr           = bank_addr;
     assign bank_req[b].data           = bank_data;
+    assign bank_req[b].poison         = bank_poison;
     assign bank_req[b].fill_ack_txn   = bank_fill_ack_txn;
   end
 

@@ -24,6 +24,7 @@ module sp_core_request
     input logic       wb_valid,
     input logic       wb_beat,
     input beat_data_t wb_data,
+    input logic       wb_poison,
 
     // Requests to the banks
     output logic       [NUM_BANKS-1:0] bank_valid,
@@ -33,6 +34,7 @@ module sp_core_request
     output core_txn_t                  bank_txn,
     output line_addr_t                 bank_addr,
     output line_data_t                 bank_data,
+    output poison_t                    bank_poison,
 
     // Illegal opcode completed locally
     output logic       local_valid,
@@ -102,6 +104,7 @@ module sp_core_request
 
   // Writeback lines, filled beat by beat in request order
   line_data_t                      wb_lines      [WB_LINES];
+  poison_t                         wb_poisons    [WB_LINES];
   logic       [   WB_PTR_BITS-1:0] wb_write_line;
   logic       [   WB_PTR_BITS-1:0] wb_read_line;
   logic       [WB_FILLED_BITS-1:0] wb_complete;
@@ -129,6 +132,7 @@ module sp_core_request
   always_ff @(posedge clk) begin
     if (wb_valid && active) begin
       wb_lines[wb_write_line][wb_beat*BEAT_BITS+:BEAT_BITS] <= wb_data;
+      wb_poisons[wb_write_line][wb_beat] <= wb_poison;
     end
   end
 
@@ -167,6 +171,7 @@ module sp_core_request
   assign bank_txn = head.txn;
   assign bank_addr = head.addr;
   assign bank_data = wb_lines[wb_read_line];
+  assign bank_poison = wb_poisons[wb_read_line];
 
   assign local_valid = forward_enable && !head_legal;
   assign local_txn = head.txn;

@@ -25,6 +25,7 @@ module sp_core_snoop
     output state_e       answer_state,
     output logic         answer_has_data,
     output line_data_t   answer_data,
+    output poison_t      answer_poison,
 
     // Transaction table, for holding snoops behind unacknowledged fills
     input line_addr_t [TXNS-1:0] txn_addr,
@@ -49,7 +50,8 @@ module sp_core_snoop
     input logic         data_valid,
     input core_snp_id_t data_id,
     input logic         data_beat,
-    input beat_data_t   data_beat_data
+    input beat_data_t   data_beat_data,
+    input logic         data_beat_poison
 );
 
   localparam int CREDIT_BITS = $clog2(CREDIT_MAX + 1);
@@ -70,6 +72,7 @@ module sp_core_snoop
   state_e     [      SLOTS-1:0]                     answer_states;
   snoop_t                                           snoops        [SLOTS];
   line_data_t                                       lines         [SLOTS];
+  poison_t                                          line_poison   [SLOTS];
   logic       [CREDIT_BITS-1:0]                     credits;
 
   // Allocate the lowest free slot
@@ -176,6 +179,7 @@ module sp_core_snoop
       end
       if (data_valid && active && data_id == core_snp_id_t'(s)) begin
         lines[s][data_beat*BEAT_BITS+:BEAT_BITS] <= data_beat_data;
+        line_poison[s][data_beat] <= data_beat_poison;
       end
     end
   end
@@ -231,12 +235,14 @@ module sp_core_snoop
     answer_state    = STATE_I;
     answer_has_data = 1'b0;
     answer_data     = '0;
+    answer_poison   = '0;
     for (int s = 0; s < SLOTS; s++) begin
       if (answer_slot[s]) begin
         answer_id       = snoops[s].id;
         answer_state    = answer_states[s];
         answer_has_data = has_data[s];
         answer_data     = lines[s];
+        answer_poison   = line_poison[s];
       end
     end
   end

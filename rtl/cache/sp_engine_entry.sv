@@ -23,6 +23,7 @@ module sp_engine_entry
     input logic       [NUM_CORES-1:0] answered_shared,
     input logic                       data_valid,
     input line_data_t                 data_in,
+    input poison_t                    poison_in,
 
     // Done taken by the bank
     input logic release_entry,
@@ -35,6 +36,7 @@ module sp_engine_entry
     output logic         [NUM_CORES-1:0] shared,
     output logic                         dirty,
     output line_data_t                   data,
+    output poison_t                      poison,
     output logic                         complete,
     output logic                         gate_enable
 );
@@ -113,7 +115,8 @@ module sp_engine_entry
   );
 
   always_ff @(posedge data_clk) begin
-    data <= data_in;
+    data   <= data_in;
+    poison <= poison_in;
   end
 
   assign valid    = entry.valid;

@@ -32,6 +32,7 @@ module sp_tag_pipe
     output logic       [NUM_CORES-1:0] hint_pop,
     output wb_slot_t                   slot_read,
     input  line_data_t                 slot_data,
+    input  poison_t                    slot_poison,
     output logic                       slot_free,
     output wb_slot_t                   slot_free_index,
 
@@ -140,6 +141,7 @@ module sp_tag_pipe
     input  logic       home_error,
     output logic       home_consume,
     input  line_data_t done_data,
+    input  poison_t    done_poison,
     output logic       done_consume,
 
     // Writeback conflicts and the victim register
@@ -854,7 +856,8 @@ module sp_tag_pipe
       end else if (decide_data_write) begin
         data.request_valid = 1'b1;
         data.request_write = 1'b1;
-        data.request_data  = slot_data;
+        data.request_data   = slot_data;
+        data.request_poison = slot_poison;
       end
     end else if (is_install) begin
       // The fill answers its first requester in the same pass, with the data
@@ -874,9 +877,10 @@ module sp_tag_pipe
         data.request_data   = home_data;
         data.request_poison = home_poison;
       end else if (op_d.data_from_engine) begin
-        data.request_valid = 1'b1;
-        data.request_write = 1'b1;
-        data.request_data  = done_data;
+        data.request_valid  = 1'b1;
+        data.request_write  = 1'b1;
+        data.request_data   = done_data;
+        data.request_poison = done_poison;
       end else if (reply_sent && (install_kind[op_d.tracker] == CORE_FILL_DATA)) begin
         data.request_valid = 1'b1;
         stage_d.read       = 1'b1;
@@ -892,6 +896,7 @@ module sp_tag_pipe
       data.request_valid             = snoop_read || snoop_data_write;
       data.request_write             = snoop_data_write;
       data.request_data              = done_data;
+      data.request_poison            = done_poison;
       stage_d.valid                  = 1'b1;
       stage_d.to_snoop               = 1'b1;
       stage_d.read                   = snoop_read;
@@ -962,7 +967,8 @@ module sp_tag_pipe
         snoop_push_data       = take_data;
       end
     end else if (stage_e2.from_engine) begin
-      snoop_push_data = done_data;
+      snoop_push_hdr.poison = done_poison;
+      snoop_push_data       = done_data;
     end else if (stage_e2.read) begin
       snoop_push_hdr.poison = data.read_poison;
       snoop_push_data       = data.read_data;
@@ -982,7 +988,8 @@ module sp_tag_pipe
       rsp_push_item.poison = home_poison;
       rsp_push_item.data   = home_data;
     end else if (stage_e2.from_engine) begin
-      rsp_push_item.data = done_data;
+      rsp_push_item.poison = done_poison;
+      rsp_push_item.data   = done_data;
     end else if (stage_e2.read) begin
       rsp_push_item.poison = data.read_poison;
       rsp_push_item.data   = data.read_data;

@@ -10,6 +10,7 @@ interface sp_bank_req_if;
   core_txn_t  [NUM_CORES-1:0] txn;
   line_addr_t [NUM_CORES-1:0] addr;
   line_data_t [NUM_CORES-1:0] data;
+  poison_t    [NUM_CORES-1:0] poison;
 
   // Early wake from the classification stage
   logic       [NUM_CORES-1:0] wake;
@@ -24,6 +25,7 @@ interface sp_bank_req_if;
       output txn,
       output addr,
       output data,
+      output poison,
       output wake,
       output fill_ack_valid,
       output fill_ack_txn,
@@ -36,6 +38,7 @@ interface sp_bank_req_if;
       input txn,
       input addr,
       input data,
+      input poison,
       input wake,
       input fill_ack_valid,
       input fill_ack_txn,

@@ -17,6 +17,7 @@ interface sp_core_snoop_if;
   state_e       [NUM_CORES-1:0] response_state;
   logic         [NUM_CORES-1:0] response_has_data;
   line_data_t   [NUM_CORES-1:0] response_data;
+  poison_t      [NUM_CORES-1:0] response_poison;
 
   modport engine(
       output snoop_valid,
@@ -29,6 +30,7 @@ interface sp_core_snoop_if;
       input response_state,
       input response_has_data,
       input response_data,
+      input response_poison,
       output response_ready
   );
 
@@ -43,6 +45,7 @@ interface sp_core_snoop_if;
       output response_state,
       output response_has_data,
       output response_data,
+      output response_poison,
       input response_ready
   );
 endinterface

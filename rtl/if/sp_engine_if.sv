@@ -19,6 +19,7 @@ interface sp_engine_if;
   logic [NUM_CORES-1:0] done_shared;
   logic                 done_dirty;
   line_data_t           done_data;
+  poison_t              done_poison;
 
   modport bank(
       output request_valid,
@@ -31,7 +32,8 @@ interface sp_engine_if;
       input done_tag,
       input done_shared,
       input done_dirty,
-      input done_data
+      input done_data,
+      input done_poison
   );
 
   modport engine(
@@ -45,6 +47,7 @@ interface sp_engine_if;
       output done_tag,
       output done_shared,
       output done_dirty,
-      output done_data
+      output done_data,
+      output done_poison
   );
 endinterface

@@ -259,6 +259,7 @@ module sp_node
       .core_wdata_txn   (core_wdata_txn),
       .core_wdata_beat  (core_wdata_beat),
       .core_wdata_data  (core_wdata_data),
+      .core_wdata_poison(core_wdata_poison),
       .core_wdata_credit(port_wdata_credit),
       .core_rsp_valid   (core_rsp_valid),
       .core_rsp_op      (core_rsp_op),
