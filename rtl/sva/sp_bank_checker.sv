@@ -10,6 +10,15 @@ module sp_bank_checker
 
     input logic [NUM_CORES-1:0] req_ready,
 
+    // WbDirty data into the writeback data slots and the data array
+    input logic     [NUM_CORES-1:0] req_valid,
+    input core_op_e [NUM_CORES-1:0] req_op,
+    input poison_t  [NUM_CORES-1:0] req_poison,
+    input wb_slot_t [NUM_CORES-1:0] slot_given,
+    input logic                     wb_data_write,
+    input wb_slot_t                 wb_data_slot,
+    input poison_t                  wb_data_poison,
+
     input logic      rsp_valid,
     input logic      rsp_ready,
     input rsp_item_t rsp_item,
@@ -73,6 +82,23 @@ module sp_bank_checker
 );
 
   localparam logic [1:0] ENTRY_WAIT = 2'd0;
+
+  // A WbDirty written to the array carries the poison its core sent
+  poison_t slot_poison[WB_SLOTS];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (req_valid[c] && req_ready[c] && req_op[c] == CORE_WB_DIRTY) begin
+        slot_poison[slot_given[c]] <= req_poison[c];
+      end
+    end
+  end
+
+  wb_data_poison_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      wb_data_write |-> wb_data_poison == slot_poison[wb_data_slot])
+  else $error("WbDirty written with poison %b, its core sent %b", wb_data_poison,
+              slot_poison[wb_data_slot]);
   localparam logic [2:0] SNOOP_FREE = 3'd0;
 
   // Outputs hold until taken
@@ -247,6 +273,13 @@ bind sp_bank sp_bank_checker u_sp_bank_checker (
     .rst               (rst),
     .init_done         (init_done),
     .req_ready         (req.ready),
+    .req_valid         (req.valid),
+    .req_op            (req.op),
+    .req_poison        (req.poison),
+    .slot_given        (u_input.slot_given),
+    .wb_data_write     (u_pipe.is_lookup && u_pipe.decide_data_write),
+    .wb_data_slot      (u_pipe.slot_read),
+    .wb_data_poison    (data_if.request_poison),
     .rsp_valid         (rsp.valid),
     .rsp_ready         (rsp.ready),
     .rsp_item          ({rsp.core, rsp.txn, rsp.kind, rsp.state, rsp.error, rsp.poison, rsp.data}),

@@ -25,6 +25,8 @@ module sp_cache_agent_checker
     input logic                                         rsp_out_ready,
     input msg_hdr_t                                     rsp_out_hdr,
     input line_data_t                                   rsp_out_data,
+    input logic                                         stream_push,
+    input poison_t                                      stream_in_poison,
     input logic       [          1:0]                   stream_count,
     input logic       [NUM_NODES-1:0][VICTIM_DEPTH-1:0] queue_slot_valid,
     input logic       [          1:0]                   request_fifo_count,
@@ -96,6 +98,32 @@ module sp_cache_agent_checker
     else $error("victim queue %0d has a hole: %b", h, queue_slot_valid[h]);
   end
 
+  // WBs and snoop answers leave the stream with the poison they came in with
+  poison_t stream_poison[$];
+
+  always @(posedge clk) begin
+    if (rst_always_on) begin
+      stream_poison.delete();
+    end else begin
+      if (rsp_out_valid && rsp_out_ready && stream_poison.size() != 0) begin
+        stream_poison_kept :
+        assert (rsp_out_hdr.poison == stream_poison[0])
+        else
+          $error(
+              "%s of %h left with poison %b, came in with %b",
+              rsp_out_hdr.msg_type.name(),
+              rsp_out_hdr.addr,
+              rsp_out_hdr.poison,
+              stream_poison[0]
+          );
+        void'(stream_poison.pop_front());
+      end
+      if (stream_push) begin
+        stream_poison.push_back(stream_in_poison);
+      end
+    end
+  end
+
   // A WB never leads an unanswered request to its home by 128 or more
   localparam wb_count_t WINDOW_LIMIT = wb_count_t'((1 << (WB_COUNT_BITS - 1)) - 1);
 
@@ -163,6 +191,8 @@ bind sp_cache_agent sp_cache_agent_checker #(
     .rsp_out_ready     (rsp_out.ready),
     .rsp_out_hdr       (rsp_out.hdr),
     .rsp_out_data      (rsp_out.data),
+    .stream_push       (stream_push),
+    .stream_in_poison  (stream_in.hdr.poison),
     .stream_count      (stream_count),
     .queue_slot_valid  (queue_slot_valid),
     .request_fifo_count(request_fifo_count),

@@ -22,6 +22,7 @@ module sp_coherence_engine_checker
     input logic         [BANKS-1:0][ TAG_BITS-1:0] done_tag,
     input logic         [BANKS-1:0][NUM_CORES-1:0] done_shared,
     input logic         [BANKS-1:0]                done_dirty,
+    input poison_t      [BANKS-1:0]                done_poison,
 
     // Core side
     input logic         [NUM_CORES-1:0] snoop_valid,
@@ -34,6 +35,7 @@ module sp_coherence_engine_checker
     input core_snp_id_t [NUM_CORES-1:0] response_id,
     input state_e       [NUM_CORES-1:0] response_state,
     input logic         [NUM_CORES-1:0] response_has_data,
+    input poison_t      [NUM_CORES-1:0] response_poison,
 
     // Table
     input logic       [ENTRIES-1:0] entry_valid,
@@ -56,6 +58,7 @@ module sp_coherence_engine_checker
     core_mask_t   answered;
     core_mask_t   shared;
     logic         dirty;
+    poison_t      poison;
   } request_t;
 
   // Snoops outstanding at each core, by id
@@ -188,7 +191,8 @@ module sp_coherence_engine_checker
           requests[answer_snoop[c].bank][answer_snoop[c].tag].shared[c] <=
               (response_state[c] == STATE_S);
           if (response_has_data[c]) begin
-            requests[answer_snoop[c].bank][answer_snoop[c].tag].dirty <= 1'b1;
+            requests[answer_snoop[c].bank][answer_snoop[c].tag].dirty  <= 1'b1;
+            requests[answer_snoop[c].bank][answer_snoop[c].tag].poison <= response_poison[c];
           end
         end
       end
@@ -207,7 +211,8 @@ module sp_coherence_engine_checker
               snooped: '0,
               answered: '0,
               shared: '0,
-              dirty: 1'b0
+              dirty: 1'b0,
+              poison: '0
           };
         end
       end
@@ -249,6 +254,13 @@ module sp_coherence_engine_checker
         done_valid[b] |-> done_shared[b] == done_request[b].shared &&
         done_dirty[b] == done_request[b].dirty)
     else $error("bank %0d done disagrees with the answers", b);
+
+    // Dirty data leaves with the poison its core sent
+    done_poison_kept :
+    assert property (@(posedge clk) disable iff (rst)
+        done_valid[b] && done_dirty[b] |-> done_poison[b] == done_request[b].poison)
+    else $error("bank %0d done with poison %b, the core sent %b", b, done_poison[b],
+                done_request[b].poison);
 
     for (genvar t = 0; t < TAGS; t++) begin : gen_tag
       done_in_time :
@@ -317,6 +329,7 @@ bind sp_coherence_engine sp_coherence_engine_checker #(
     .done_tag         (done_tag),
     .done_shared      (done_shared),
     .done_dirty       (done_dirty),
+    .done_poison      (done_poison),
     .snoop_valid      (snoop.snoop_valid),
     .snoop_ready      (snoop.snoop_ready),
     .snoop_op         (snoop.snoop_op),
@@ -327,6 +340,7 @@ bind sp_coherence_engine sp_coherence_engine_checker #(
     .response_id      (snoop.response_id),
     .response_state   (snoop.response_state),
     .response_has_data(snoop.response_has_data),
+    .response_poison  (snoop.response_poison),
     .entry_valid      (entry_valid),
     .entry_addr       (entry_addr)
 );

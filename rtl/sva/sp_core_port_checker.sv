@@ -23,6 +23,7 @@ module sp_core_port_checker
     input core_wdata_kind_e core_wdata_kind,
     input core_txn_t        core_wdata_txn,
     input logic             core_wdata_beat,
+    input logic             core_wdata_poison,
     input logic             core_wdata_credit,
 
     input logic         core_rsp_valid,
@@ -46,6 +47,7 @@ module sp_core_port_checker
     input logic      [NUM_BANKS-1:0] bank_wake,
     input core_op_e                  bank_op,
     input core_txn_t                 bank_txn,
+    input poison_t                   bank_poison,
 
     input logic req_accept
 );
@@ -241,6 +243,8 @@ module sp_core_port_checker
   logic      expected_beat;
   core_txn_t wb_request_txns[$];
   core_txn_t wb_beat_txns   [$];
+  poison_t   wb_line_poison [$];
+  logic      wb_beat0_poison;
 
   always_ff @(posedge clk) begin
     if (rst || !core_active) begin
@@ -258,7 +262,29 @@ module sp_core_port_checker
     if (rst || !core_active) begin
       wb_request_txns.delete();
       wb_beat_txns.delete();
+      wb_line_poison.delete();
     end else begin
+      // Check each WbDirty against the poison of its beats as it leaves for its bank
+      if ((bank_valid & bank_ready) != '0 && bank_op == CORE_WB_DIRTY &&
+          wb_line_poison.size() != 0) begin
+        wb_poison_kept :
+        assert (bank_poison == wb_line_poison[0])
+        else
+          $error(
+              "writeback %0d left with poison %b, its beats carried %b",
+              bank_txn,
+              bank_poison,
+              wb_line_poison[0]
+          );
+        void'(wb_line_poison.pop_front());
+      end
+      if (wb_beat && !core_wdata_beat) begin
+        wb_beat0_poison <= core_wdata_poison;
+      end
+      if (wb_beat && core_wdata_beat) begin
+        wb_line_poison.push_back({core_wdata_poison, wb_beat0_poison});
+      end
+
       if (core_req_valid && core_req_op == CORE_WB_DIRTY) begin
         wb_request_txns.push_back(core_req_txn);
       end

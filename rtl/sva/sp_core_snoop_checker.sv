@@ -24,6 +24,10 @@ module sp_core_snoop_checker
     input logic                                               data_valid,
     input core_snp_id_t                                       data_id,
     input logic                                               data_beat,
+    input logic                                               data_beat_poison,
+    input logic                                               answer_has_data,
+    input poison_t                                            answer_poison,
+    input logic         [      SLOTS-1:0]                     answer_slot,
     input logic                                               send,
     input logic         [      SLOTS-1:0]                     busy,
     input logic         [      SLOTS-1:0]                     sent,
@@ -98,6 +102,28 @@ module sp_core_snoop_checker
           !(data_valid && active && data_id == core_snp_id_t'(s)))
       else $error("snoop id %0d was never sent", s);
     end
+  end
+
+  // Poison of the beats each slot received
+  poison_t slot_poison[SLOTS];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!busy[s]) begin
+        slot_poison[s] <= '0;
+      end else if (data_valid && active && data_id == core_snp_id_t'(s)) begin
+        slot_poison[s][data_beat] <= data_beat_poison;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : gen_slot_poison
+    answer_poison_kept :
+    assert property (@(posedge clk) disable iff (rst)
+        answer_valid && answer_ready && answer_slot[s] && answer_has_data |->
+        answer_poison == slot_poison[s])
+    else $error("snoop answer of slot %0d left with poison %b, its beats carried %b", s,
+                answer_poison, slot_poison[s]);
   end
 
   // A sent snoop was never held back

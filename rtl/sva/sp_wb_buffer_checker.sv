@@ -14,6 +14,7 @@ module sp_wb_buffer_checker
     input logic       [    BANKS-1:0] push_valid,
     input logic       [    BANKS-1:0] push_grant,
     input line_addr_t                 push_selected_addr,
+    input poison_t                    push_selected_poison,
     input logic       [  ENTRIES-1:0] entry_valid,
     input line_addr_t                 entry_addr        [ENTRIES],
     input logic       [BANK_BITS-1:0] entry_bank        [ENTRIES],
@@ -27,6 +28,8 @@ module sp_wb_buffer_checker
     input logic       [    BANKS-1:0] take_allow,
     input logic       [    BANKS-1:0] take_valid,
     input logic       [    BANKS-1:0] take_hit,
+    input logic       [  ENTRIES-1:0] allocate_entry,
+    input poison_t                    take_poison,
     input logic       [    BANKS-1:0] done_valid,
     input logic                       wb_valid,
     input logic                       wb_ready,
@@ -169,6 +172,46 @@ module sp_wb_buffer_checker
   ))
   else $error("writeback buffer WB changed while waiting");
 
+  // A held line leaves in its WB or its take with the poison it was pushed with
+  poison_t              entry_poison [ENTRIES];
+  logic                 take_check;
+  logic   [ENTRIES-1:0] take_check_entry;
+  poison_t              sent_expected;
+  poison_t              take_expected;
+
+  always_comb begin
+    sent_expected = '0;
+    take_expected = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (send_entry[e]) begin
+        sent_expected = entry_poison[e];
+      end
+      if (take_check_entry[e]) begin
+        take_expected = entry_poison[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (push_grant != '0 && allocate_entry[e]) begin
+        entry_poison[e] <= push_selected_poison;
+      end
+    end
+    take_check       <= !rst && take_read;
+    take_check_entry <= taken_entries;
+  end
+
+  wb_poison_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      wb_valid && wb_ready |-> wb_hdr.poison == sent_expected)
+  else $error("WB of %h left with poison %b, pushed with %b", wb_hdr.addr, wb_hdr.poison,
+              sent_expected);
+
+  take_poison_kept :
+  assert property (@(posedge clk) disable iff (rst) take_check |-> take_poison == take_expected)
+  else $error("taken line left with poison %b, pushed with %b", take_poison, take_expected);
+
   // Count snoops that took an unsent WB, for the top-level tests
   logic [31:0] unsent_takes;
 
@@ -191,6 +234,7 @@ bind sp_wb_buffer sp_wb_buffer_checker #(
     .push_valid        (push_valid),
     .push_grant        (push_grant),
     .push_selected_addr(push_selected_addr),
+    .push_selected_poison(push_selected_poison),
     .entry_valid       (entry_valid),
     .entry_addr        (entry_addr),
     .entry_bank        (entry_bank),
@@ -204,6 +248,8 @@ bind sp_wb_buffer sp_wb_buffer_checker #(
     .take_allow        (take_allow),
     .take_valid        (take_valid),
     .take_hit          (take_hit),
+    .allocate_entry    (allocate_entry),
+    .take_poison       (read_word.poison),
     .done_valid        (done_valid),
     .wb_valid          (wb_out.valid),
     .wb_ready          (wb_out.ready),
