@@ -128,6 +128,14 @@ module coreport_bank_model
                    ));
             end else if (expected.op == CORE_WB_DIRTY && req.data[c] != expected.data) begin
               fail($sformatf("bank %0d core %0d writeback data differs", BANK, c));
+            end else if (expected.op == CORE_WB_DIRTY && req.poison[c] != expected.poison) begin
+              fail($sformatf(
+                   "bank %0d core %0d writeback poison %b, expected %b",
+                   BANK,
+                   c,
+                   req.poison[c],
+                   expected.poison
+                   ));
             end
             seen = expected;
             if (expected.op == CORE_EVICT_CLEAN) begin

@@ -21,6 +21,7 @@ module coreport_core_bfm
     output core_txn_t        wdata_txn,
     output logic             wdata_beat,
     output beat_data_t       wdata_data,
+    output logic             wdata_poison,
     input  logic             wdata_credit,
 
     output logic         rsp_valid,
@@ -60,6 +61,7 @@ module coreport_core_bfm
     core_txn_t        txn;
     logic             beat;
     beat_data_t       data;
+    logic             poison;
     longint           due;
   } beat_t;
 
@@ -92,6 +94,7 @@ module coreport_core_bfm
   core_op_e        txn_op            [       TXNS];
   state_e          cache_state       [line_addr_t];
   line_data_t      cache_data        [line_addr_t];
+  poison_t         cache_poison      [line_addr_t];
   bit              line_busy         [line_addr_t];
   bit              wb_pending        [line_addr_t];
   line_data_t      beat0_data        [       TXNS];
@@ -116,6 +119,7 @@ module coreport_core_bfm
     end
     cache_state.delete();
     cache_data.delete();
+    cache_poison.delete();
     line_busy.delete();
     wb_pending.delete();
     request_queue.delete();
@@ -128,6 +132,10 @@ module coreport_core_bfm
 
   function automatic state_e state_of(line_addr_t addr);
     return cache_state.exists(addr) ? cache_state[addr] : STATE_I;
+  endfunction
+
+  function automatic poison_t poison_of(line_addr_t addr);
+    return cache_poison.exists(addr) ? cache_poison[addr] : '0;
   endfunction
 
   function automatic void set_state(line_addr_t addr, state_e state);
@@ -212,6 +220,7 @@ module coreport_core_bfm
             op = CORE_EVICT_CLEAN;
           end else if (chance(50)) begin
             cache_data[addr] = random_line();
+            cache_poison[addr] = chance(poison_percent) ? poison_t'(1 + $urandom % 3) : '0;
             set_state(addr, STATE_M);
             return;
           end else begin
@@ -257,6 +266,7 @@ module coreport_core_bfm
       expected.txn  = core_txn_t'(txn);
       expected.addr = addr;
       expected.data = (op == CORE_WB_DIRTY) ? cache_data[addr] : '0;
+      expected.poison = (op == CORE_WB_DIRTY) ? poison_of(addr) : '0;
       expected.sent = 0;
       expect_at_bank[CORE][bank_index(addr)].push_back(expected);
     end
@@ -265,7 +275,8 @@ module coreport_core_bfm
       wb_pending[addr] = 1;
       for (int b = 0; b < BEATS_PER_LINE; b++) begin
         wb_beats.push_back('{kind: CORE_WDATA_WB, txn: core_txn_t'(txn), beat: b[0],
-                           data: cache_data[addr][b*BEAT_BITS+:BEAT_BITS], due: 0});
+                           data: cache_data[addr][b*BEAT_BITS+:BEAT_BITS],
+                           poison: cache_poison.exists(addr) && cache_poison[addr][b], due: 0});
       end
     end
   endfunction
@@ -276,11 +287,13 @@ module coreport_core_bfm
     state_e final_state;
     logic has_data;
     line_data_t data;
+    poison_t poison;
     longint due;
 
     state = state_of(snoop.addr);
     has_data = (state == STATE_M);
     data = has_data ? cache_data[snoop.addr] : '0;
+    poison = has_data ? poison_of(snoop.addr) : '0;
     if (snoop.op == CORE_SNP_INV || state == STATE_I || wb_pending.exists(snoop.addr)) begin
       final_state = STATE_I;
     end else begin
@@ -292,7 +305,7 @@ module coreport_core_bfm
     end
 
     answers[CORE].push_back('{addr: snoop.addr, state: final_state, has_data: has_data,
-                            data: data});
+                            data: data, poison: poison});
     due = cycle + longint'($urandom % (snoop_answer_delay_max + 1));
     responses.push_back('{op: CORE_RSP_SNOOP, txn: core_txn_t'(snoop.id), state: final_state,
                         has_data: has_data, due: due});
@@ -300,7 +313,8 @@ module coreport_core_bfm
       due = cycle + longint'($urandom % (snoop_answer_delay_max + 1));
       for (int b = 0; b < BEATS_PER_LINE; b++) begin
         snoop_beats.push_back('{kind: CORE_WDATA_SNOOP, txn: core_txn_t'(snoop.id), beat: b[0],
-                              data: data[b*BEAT_BITS+:BEAT_BITS], due: due + b});
+                              data: data[b*BEAT_BITS+:BEAT_BITS], poison: poison[b],
+                              due: due + b});
       end
     end
   endfunction
@@ -351,6 +365,7 @@ module coreport_core_bfm
         end else begin
           set_state(addr, expected.state);
           cache_data[addr] = expected.data;
+          cache_poison[addr] = expected.poison;
           fill_expected_valid[CORE][t] = 0;
           responses.push_back('{op: CORE_RSP_FILL_ACK, txn: core_txn_t'(t), state: STATE_I,
                               has_data: 1'b0,
@@ -411,6 +426,7 @@ module coreport_core_bfm
         req_addr    <= pool_addr(CORE, $urandom % pool_lines);
         wdata_valid <= 1'($urandom);
         wdata_kind  <= core_wdata_kind_e'($urandom % 2);
+        wdata_poison <= 1'($urandom);
         wdata_beat  <= 1'($urandom);
         rsp_valid   <= 1'($urandom);
         rsp_op      <= core_rsp_op_e'($urandom % 2);
@@ -489,6 +505,8 @@ module coreport_core_bfm
         wdata_txn   <= beat.txn;
         wdata_beat  <= beat.beat;
         wdata_data  <= beat.data;
+        wdata_poison <= beat.poison;
+        snoop_poison_beats += longint'(beat.poison);
       end else if (wb_beats.size() != 0 && wdata_credits > 0) begin
         beat_t beat;
         beat = wb_beats.pop_front();
@@ -497,6 +515,8 @@ module coreport_core_bfm
         wdata_txn   <= beat.txn;
         wdata_beat  <= beat.beat;
         wdata_data  <= beat.data;
+        wdata_poison <= beat.poison;
+        wb_poison_beats += longint'(beat.poison);
         wdata_credits--;
       end
 
@@ -553,6 +573,7 @@ module coreport_core_bfm
     expected.txn  = core_txn_t'(txn);
     expected.addr = addr;
     expected.data = '0;
+    expected.poison = '0;
     expected.sent = 0;
     expect_at_bank[CORE][bank_index(addr)].push_back(expected);
     return 1;

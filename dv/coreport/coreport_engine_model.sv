@@ -81,7 +81,8 @@ module coreport_engine_model
       answers[core].delete(found);
       if (snoop.response_state[core] != expected.state ||
           snoop.response_has_data[core] != expected.has_data ||
-          (expected.has_data && snoop.response_data[core] != expected.data)) begin
+          (expected.has_data && snoop.response_data[core] != expected.data) ||
+          (expected.has_data && snoop.response_poison[core] != expected.poison)) begin
         fail($sformatf(
              "engine: core %0d answer for %h differs (state %s data %0d)",
              core,

@@ -23,6 +23,7 @@ package coreport_tb_pkg;
   int unsigned bank_error_percent = 2;
   int unsigned bank_grant_percent = 70;
   int unsigned engine_ready_percent = 80;
+  int unsigned poison_percent = 0;
   logic [NUM_CORES-1:0] traffic_on = '0;
   int hot_core = -1;
   bit junk_in_reset = 0;
@@ -47,6 +48,7 @@ package coreport_tb_pkg;
     core_txn_t  txn;
     line_addr_t addr;
     line_data_t data;
+    poison_t    poison;
     longint     sent;
   } request_t;
 
@@ -80,6 +82,7 @@ package coreport_tb_pkg;
     state_e     state;
     logic       has_data;
     line_data_t data;
+    poison_t    poison;
   } answer_t;
 
   answer_t answers[NUM_CORES][$];
@@ -114,6 +117,8 @@ package coreport_tb_pkg;
   longint wake_misses = 0;
   longint snoop_wb_race = 0;
   longint overtakes = 0;
+  longint wb_poison_beats = 0;
+  longint snoop_poison_beats = 0;
 
   function automatic line_addr_t pool_addr(int core, int unsigned index);
     return line_addr_t'((longint'(core + 1) << 24) | longint'(index));

@@ -34,6 +34,7 @@ module tb_coreport
   core_txn_t        [NUM_CORES-1:0] core_wdata_txn;
   logic             [NUM_CORES-1:0] core_wdata_beat;
   beat_data_t       [NUM_CORES-1:0] core_wdata_data;
+  logic             [NUM_CORES-1:0] core_wdata_poison;
   logic             [NUM_CORES-1:0] core_wdata_credit;
   logic             [NUM_CORES-1:0] core_rsp_valid;
   core_rsp_op_e     [NUM_CORES-1:0] core_rsp_op;
@@ -78,6 +79,7 @@ module tb_coreport
       .core_wdata_txn   (core_wdata_txn),
       .core_wdata_beat  (core_wdata_beat),
       .core_wdata_data  (core_wdata_data),
+      .core_wdata_poison(core_wdata_poison),
       .core_wdata_credit(core_wdata_credit),
       .core_rsp_valid   (core_rsp_valid),
       .core_rsp_op      (core_rsp_op),
@@ -126,6 +128,7 @@ module tb_coreport
         .wdata_txn   (core_wdata_txn[c]),
         .wdata_beat  (core_wdata_beat[c]),
         .wdata_data  (core_wdata_data[c]),
+        .wdata_poison(core_wdata_poison[c]),
         .wdata_credit(core_wdata_credit[c]),
         .rsp_valid   (core_rsp_valid[c]),
         .rsp_op      (core_rsp_op[c]),
@@ -448,7 +451,8 @@ module tb_coreport
     unloaded_reads();
     first_cycle_request();
 
-    // Random traffic with every opcode
+    // Random traffic with every opcode, and poisoned lines written back
+    poison_percent = 20;
     bank_ready_percent = 70;
     bank_delay_min = 4;
     bank_delay_max = 20;
@@ -471,6 +475,10 @@ module tb_coreport
 
     if (fills_done == 0 || wb_done == 0 || evicts_seen == 0 || illegal_done == 0) begin
       finish("coreport_basic", "some request kinds never completed");
+    end
+    $display("[%0d] %0d poisoned writeback beats sent", cycle, wb_poison_beats);
+    if (wb_poison_beats == 0) begin
+      fail("no poisoned writeback beat was sent");
     end
     finish("coreport_basic", "");
   endtask
@@ -539,6 +547,7 @@ module tb_coreport
     engine_ready_percent = 70;
     bank_error_percent = 0;
     illegal_percent = 1;
+    poison_percent = 20;
     reset_node(10);
     traffic_on = '1;
     run("snoops with slow acknowledgments", 6000);
@@ -563,6 +572,10 @@ module tb_coreport
     end
     if (snoop_wb_race == 0) begin
       fail("no snoop met an outstanding writeback");
+    end
+    $display("[%0d] %0d poisoned snoop data beats sent", cycle, snoop_poison_beats);
+    if (snoop_poison_beats == 0) begin
+      fail("no poisoned snoop data beat was sent");
     end
     finish("coreport_snoop", "");
   endtask

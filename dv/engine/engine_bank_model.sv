@@ -139,6 +139,7 @@ module engine_bank_model
     record.shared            = '0;
     record.dirty             = 1'b0;
     record.data              = '0;
+    record.poison            = '0;
     record.accept_cycle      = cycle;
     record.first_snoop_cycle = -1;
     record.last_answer_cycle = -1;
@@ -180,6 +181,10 @@ module engine_bank_model
            "bank %0d tag %0d dirty %0b, expected %0b", BANK, tag, engine.done_dirty, record.dirty));
     end else if (record.dirty && engine.done_data != record.data) begin
       fail($sformatf("bank %0d tag %0d dirty data differs", BANK, tag));
+    end else if (record.dirty && engine.done_poison != record.poison) begin
+      fail($sformatf(
+           "bank %0d tag %0d poison %b, expected %b", BANK, tag, engine.done_poison, record.poison
+           ));
     end
 
     // Latencies of requests that snooped
@@ -198,6 +203,7 @@ module engine_bank_model
 
     dones++;
     dirty_dones += int'(record.dirty);
+    poison_dones += int'(record.dirty && record.poison != '0);
     shared_dones += int'(record.shared != '0);
     done_cycle[BANK][tag] = cycle;
     last_first_snoop = (record.first_snoop_cycle >= 0) ?

@@ -18,7 +18,8 @@ module engine_core_model
     output core_snp_id_t response_id,
     output state_e       response_state,
     output logic         response_has_data,
-    output line_data_t   response_data
+    output line_data_t   response_data,
+    output poison_t      response_poison
 );
 
   // A snoop held at the port until its answer is taken
@@ -28,6 +29,7 @@ module engine_core_model
     state_e       state;
     bit           has_data;
     line_data_t   data;
+    poison_t      poison;
     longint       due;
   } slot_t;
 
@@ -93,6 +95,7 @@ module engine_core_model
     slot.owner    = owner;
     slot.has_data = (held == STATE_M);
     slot.data     = slot.has_data ? lines[snoop_addr].data : '0;
+    slot.poison   = slot.has_data ? lines[snoop_addr].poison : '0;
     if (held == STATE_I || snoop_op == CORE_SNP_INV) begin
       slot.state = STATE_I;
     end else begin
@@ -125,8 +128,9 @@ module engine_core_model
       if (record.dirty) begin
         fail($sformatf("two cores hold line %h dirty in the model", record.addr));
       end
-      record.dirty = 1'b1;
-      record.data  = slot.data;
+      record.dirty  = 1'b1;
+      record.data   = slot.data;
+      record.poison = slot.poison;
     end
     records[slot.owner] = record;
   endfunction
@@ -155,12 +159,14 @@ module engine_core_model
       response_state    = slots[offered].state;
       response_has_data = slots[offered].has_data;
       response_data     = slots[offered].data;
+      response_poison   = slots[offered].poison;
     end else begin
       response_valid    = 1'b0;
       response_id       = '0;
       response_state    = STATE_I;
       response_has_data = 1'b0;
       response_data     = '0;
+      response_poison   = '0;
     end
   end
 

@@ -34,6 +34,7 @@ package engine_tb_pkg;
     core_mask_t   shared;
     bit           dirty;
     line_data_t   data;
+    poison_t      poison;
     longint       accept_cycle;
     longint       first_snoop_cycle;
     longint       last_answer_cycle;
@@ -44,6 +45,7 @@ package engine_tb_pkg;
   typedef struct {
     state_e     state[NUM_CORES];
     line_data_t data;
+    poison_t    poison;
   } line_t;
 
   // Scoreboard
@@ -75,6 +77,7 @@ package engine_tb_pkg;
   int accepts;
   int dones;
   int dirty_dones;
+  int poison_dones;
   int shared_dones;
   int snoops_sent;
   int answers_taken;
@@ -119,6 +122,7 @@ package engine_tb_pkg;
       line.state[c] = STATE_I;
     end
     line.data = random_line();
+    line.poison = ($urandom_range(99) < 25) ? poison_t'($urandom_range(3, 1)) : '0;
     if (pick < 35) begin
       line.state[owner] = STATE_M;
     end else if (pick < 50) begin
@@ -137,6 +141,7 @@ package engine_tb_pkg;
     line_t line;
     line.state  = state;
     line.data   = data;
+    line.poison = '0;
     lines[addr] = line;
   endfunction
 

@@ -59,6 +59,7 @@ module tb_engine
   state_e       [NUM_CORES-1:0] response_state;
   logic         [NUM_CORES-1:0] response_has_data;
   line_data_t   [NUM_CORES-1:0] response_data;
+  poison_t      [NUM_CORES-1:0] response_poison;
 
   assign snoop.snoop_ready       = snoop_ready;
   assign snoop.response_valid    = response_valid;
@@ -66,6 +67,7 @@ module tb_engine
   assign snoop.response_state    = response_state;
   assign snoop.response_has_data = response_has_data;
   assign snoop.response_data     = response_data;
+  assign snoop.response_poison   = response_poison;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
     engine_core_model #(
@@ -83,7 +85,8 @@ module tb_engine
         .response_id      (response_id[c]),
         .response_state   (response_state[c]),
         .response_has_data(response_has_data[c]),
-        .response_data    (response_data[c])
+        .response_data    (response_data[c]),
+        .response_poison  (response_poison[c])
     );
   end
 
@@ -441,6 +444,7 @@ module tb_engine
 
     $display("[%0d] %0d accepted, %0d done (%0d dirty, %0d with sharers), %0d snoops, %0d answers",
              cycle, accepts, dones, dirty_dones, shared_dones, snoops_sent, answers_taken);
+    $display("[%0d] %0d dirty dones carried poison", cycle, poison_dones);
     $display(
         "[%0d] request to first snoop %0d to %0d cycles, last answer to done %0d to %0d cycles",
         cycle, first_snoop_min, first_snoop_max, done_latency_min, done_latency_max);
@@ -448,6 +452,9 @@ module tb_engine
              cycle, 100.0 * real'(gate_cycles) / real'(run_cycles),
              100.0 * real'(entry_clocks) / real'(run_cycles * ENTRIES));
 
+    if (test_name != "engine_basic" && poison_dones == 0) begin
+      fail("no dirty done carried poison");
+    end
     if (test_name != "engine_basic" && (dones < 1000 || dirty_dones == 0 || shared_dones == 0)) begin
       fail($sformatf(
            "too little traffic: %0d done, %0d dirty, %0d shared", dones, dirty_dones, shared_dones
