@@ -310,3 +310,88 @@ task automatic test_worker_slot();
   end
   probe_answers = 1'b0;
 endtask
+
+// ---------------------------------------------------------------------
+// Poisoned core data stays poisoned in the array, the buffer and snoop answers
+
+// A core takes the line unique and stores a line with the given poison
+task automatic store_poisoned(int c, line_addr_t line, poison_t poison);
+  single_request(c, CORE_RD_UNIQUE, line, 1'b0);
+  golden[line]         = random_data();
+  golden_poison[line]  = poison;
+  core_data[c][line]   = golden[line];
+  core_poison[c][line] = poison;
+  core_state[c][line]  = CORE_M;
+endtask
+
+task automatic test_poison();
+  snoop_answer_t answer;
+  line_addr_t    line;
+  int            fills_before;
+
+  grant_s_pct = 0;
+  grant_m_pct = 0;
+
+  // WbDirty beats written poisoned, read back poisoned by another core
+  for (int k = 0; k < 3; k++) begin
+    line = make_line(440 + k, 'h320);
+    $display("[%0d] WbDirty of %h with poison %b, then a read", cycle, line, poison_t'(k + 1));
+    store_poisoned(0, line, poison_t'(k + 1));
+    single_request(0, CORE_WB_DIRTY, line, 1'b0);
+    fills_before = poison_fills;
+    single_request(1, CORE_RD_SHARED, line, 1'b0);
+    if (poison_fills != fills_before + 1) begin
+      fail($sformatf("read of %h after a poisoned WbDirty came back clean", line));
+    end
+  end
+
+  // Dirty data of a snooped core installed and forwarded with its poison
+  for (int k = 0; k < 3; k++) begin
+    line = make_line(444 + k, 'h320);
+    $display("[%0d] read of %h held in M with poison %b by another core", cycle, line,
+             poison_t'(k + 1));
+    store_poisoned(2, line, poison_t'(k + 1));
+    fills_before = poison_fills;
+    single_request(3, CORE_RD_SHARED, line, 1'b0);
+    if (poison_fills != fills_before + 1) begin
+      fail($sformatf("read of %h from a poisoned owner came back clean", line));
+    end
+  end
+
+  // Home snoops of poisoned lines, from a core and from the array
+  for (int k = 0; k < 4; k++) begin
+    line = make_line(448 + k, 'h320);
+    if (k[0]) begin
+      $display("[%0d] SnpInv of %h held poisoned %s", cycle, line,
+               k[1] ? "in the array" : "by a core");
+    end else begin
+      $display("[%0d] SnpShared of %h held poisoned %s", cycle, line,
+               k[1] ? "in the array" : "by a core");
+    end
+    store_poisoned(4, line, poison_t'(1 + k % 3));
+    if (k[1]) begin
+      single_request(4, CORE_WB_DIRTY, line, 1'b0);
+    end
+    send_snoop(line, k[0], 90 + k);
+    wait_snoop_answer(line, 1000, answer);
+    if (!answer.hdr.has_data || (answer.hdr.poison != poison_t'(1 + k % 3))) begin
+      fail($sformatf("snoop answer for %h has data %0d poison %b, expected poison %b", line,
+                     answer.hdr.has_data, answer.hdr.poison, poison_t'(1 + k % 3)));
+    end
+    drain(5000);
+  end
+
+  // Random traffic over a small pool, so poisoned lines are evicted and snooped
+  $display("[%0d] random traffic with poisoned stores", cycle);
+  poison_pct    = 40;
+  write_pct     = 30;
+  writeback_pct = 40;
+  unique_pct    = 50;
+  make_pool(460, 2, 24);
+  run_traffic(15000);
+  report_counts();
+  $display("  poisoned: %0d stores, %0d fills, %0d writebacks, %0d snoop answers", poison_stores,
+           poison_fills, poison_pushes, poison_snoop_answers);
+  require(poison_pushes > 0, "poisoned victim pushed to the writeback buffer");
+  require(poison_snoop_answers >= 4, "poisoned snoop answer of every directed snoop");
+endtask

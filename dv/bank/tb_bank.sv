@@ -118,6 +118,7 @@ module tb_bank;
   line_addr_t                 core_pool        [  NUM_CORES] [          $];
   bit                         expect_err       [ err_kind_e];
   bit                         check_mru;
+  int                         poison_pct;
 
   // ---------------------------------------------------------------------
   // Reference state
@@ -127,6 +128,9 @@ module tb_bank;
   bit                         ack_wait         [  NUM_CORES] [line_addr_t];
   line_data_t                 golden           [line_addr_t];
   line_data_t                 memory           [line_addr_t];
+  poison_t                    core_poison      [  NUM_CORES] [line_addr_t];
+  poison_t                    golden_poison    [line_addr_t];
+  poison_t                    memory_poison    [line_addr_t];
   state_e                     node_state       [line_addr_t];
   bit                         home_pending     [line_addr_t];
   int                         failed_lines     [line_addr_t];
@@ -151,6 +155,7 @@ module tb_bank;
   core_txn_t  present_txn  [NUM_CORES];
   line_addr_t present_addr [NUM_CORES];
   line_data_t present_data [NUM_CORES];
+  poison_t    present_poison[NUM_CORES];
   bit         measure_next;
 
   typedef struct {
@@ -175,6 +180,10 @@ module tb_bank;
   int     clean_reports;
   int     victims_in_request;
   int     engine_requests;
+  int     poison_stores;
+  int     poison_fills;
+  int     poison_pushes;
+  int     poison_snoop_answers;
   int     err_seen           [err_kind_e];
   longint last_activity;
 
@@ -197,6 +206,35 @@ module tb_bank;
     end
     return golden[line];
   endfunction
+
+  function automatic poison_t golden_poison_of(line_addr_t line);
+    return golden_poison.exists(line) ? golden_poison[line] : '0;
+  endfunction
+
+  function automatic poison_t memory_poison_of(line_addr_t line);
+    return memory_poison.exists(line) ? memory_poison[line] : '0;
+  endfunction
+
+  function automatic poison_t core_poison_of(int c, line_addr_t line);
+    return core_poison[c].exists(line) ? core_poison[c][line] : '0;
+  endfunction
+
+  // Compare the beats that are not poisoned
+  function automatic bit clean_beats_match(line_data_t seen, line_data_t expected, poison_t poison);
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      if (!poison[b] && (seen[b*BEAT_BITS+:BEAT_BITS] != expected[b*BEAT_BITS+:BEAT_BITS])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Poison that a line leaving the bank must carry, or none for a line lost to an array error
+  task automatic check_poison(line_addr_t line, poison_t seen, string what);
+    if (!lost_lines.exists(line) && (seen != golden_poison_of(line))) begin
+      fail($sformatf("%s of %h poison %b, expected %b", what, line, seen, golden_poison_of(line)));
+    end
+  endtask
 
   function automatic core_line_e state_of(int c, line_addr_t line);
     return core_state[c].exists(line) ? core_state[c][line] : CORE_I;
@@ -311,13 +349,11 @@ module tb_bank;
           end
         end else if (rsp.kind == CORE_FILL_DATA) begin
           expected = golden_of(line);
-          if (rsp.poison != '0) begin
-            if (!lost_lines.exists(line)) begin
-              fail($sformatf("poisoned fill of %h", line));
-            end
-          end else if (rsp.data != expected) begin
+          check_poison(line, rsp.poison, "fill");
+          if (!clean_beats_match(rsp.data, expected, rsp.poison)) begin
             fail($sformatf("core %0d read stale data for %h", c, line));
           end
+          poison_fills += (rsp.poison != '0) ? 1 : 0;
           if ((op != CORE_RD_SHARED) && (rsp.state != STATE_E)) begin
             fail($sformatf("unique request of core %0d for %h granted %s", c, line, rsp.state.name()
                  ));
@@ -326,6 +362,7 @@ module tb_bank;
             fail($sformatf("fill in state %s", rsp.state.name()));
           end
           core_data[c][line] = rsp.data;
+          core_poison[c][line] = rsp.poison;
         end else begin
           fail($sformatf("completion kind %s for a read", rsp.kind.name()));
         end
@@ -412,8 +449,11 @@ module tb_bank;
               line
           )) begin
         golden[line]        = random_data();
+        golden_poison[line] = chance(poison_pct) ? poison_t'(between(1, 3)) : '0;
         core_data[c][line]  = golden[line];
+        core_poison[c][line] = golden_poison[line];
         core_state[c][line] = CORE_M;
+        poison_stores += (golden_poison[line] != '0) ? 1 : 0;
       end
     end
 
@@ -425,6 +465,7 @@ module tb_bank;
       req.txn[c]   <= present_txn[c];
       req.addr[c]  <= present_addr[c];
       req.data[c]  <= present_data[c];
+      req.poison[c] <= present_poison[c];
     end
 
     if (issuing[c] && (present[c] == PRESENT_IDLE) && (pool_size(c) > 0) && chance(issue_pct)) begin
@@ -513,6 +554,7 @@ module tb_bank;
     present_txn[c]  = core_txn_t'(txn);
     present_addr[c] = line;
     present_data[c] = '0;
+    present_poison[c] = '0;
     req.wake[c] <= 1'b1;
 
     case (op)
@@ -523,6 +565,7 @@ module tb_bank;
       end
       CORE_WB_DIRTY: begin
         present_data[c]     = core_data[c][line];
+        present_poison[c]   = core_poison_of(c, line);
         core_state[c][line] = CORE_WB;
       end
       default: begin
@@ -600,17 +643,20 @@ module tb_bank;
         core_mask_t shared;
         logic       dirty;
         line_data_t data;
+        poison_t    poison;
         snoop  = snoops[i];
         shared = '0;
         dirty  = 1'b0;
         data   = '0;
+        poison = '0;
         for (int c = 0; c < NUM_CORES; c++) begin
           if (snoop.cores[c]) begin
             core_line_e state;
             state = state_of(c, snoop.addr);
             if ((state == CORE_M) || (state == CORE_WB)) begin
-              dirty = 1'b1;
-              data  = core_data[c][snoop.addr];
+              dirty  = 1'b1;
+              data   = core_data[c][snoop.addr];
+              poison = core_poison_of(c, snoop.addr);
             end
             if ((snoop.op == CORE_SNP_SHARED) && (state != CORE_I) && (state != CORE_WB)) begin
               core_state[c][snoop.addr] = CORE_S;
@@ -625,6 +671,7 @@ module tb_bank;
         engine.done_shared <= shared;
         engine.done_dirty  <= dirty;
         engine.done_data   <= data;
+        engine.done_poison <= poison;
         snoops.delete(i);
         last_activity = cycle;
         break;
@@ -809,9 +856,11 @@ module tb_bank;
         end else begin
           hdr.state = chance(grant_m_pct) ? STATE_M : STATE_E;
         end
-        data = golden_of(answer.addr);
+        data       = golden_of(answer.addr);
+        hdr.poison = golden_poison_of(answer.addr);
         if (home_from_memory) begin
-          data = memory[answer.addr];
+          data       = memory[answer.addr];
+          hdr.poison = memory_poison_of(answer.addr);
         end
       end
       node_state[answer.addr] = hdr.state;
@@ -882,12 +931,15 @@ module tb_bank;
       end else begin
         wb_reserved--;
       end
-      if ((wb.push_poison == '0) && (wb.push_data != golden_of(line))) begin
+      if (!clean_beats_match(wb.push_data, golden_of(line), wb.push_poison)) begin
         fail($sformatf("writeback of %h carries stale data", line));
       end
+      check_poison(line, wb.push_poison, "writeback");
+      poison_pushes += (wb.push_poison != '0) ? 1 : 0;
       check_eviction(line, "writeback");
       if (!wb_takes) begin
-        memory[line] = wb.push_data;
+        memory[line]        = wb.push_data;
+        memory_poison[line] = wb.push_poison;
       end
       pushed_lines[line] = 1'b1;
       writebacks++;
@@ -911,7 +963,8 @@ module tb_bank;
         wb_done[e]  = 1'b0;
         wb_valid[e] = 1'b0;
         if (wb_takes) begin
-          memory[wb_addr[e]] = wb_data[e];
+          memory[wb_addr[e]]        = wb_data[e];
+          memory_poison[wb_addr[e]] = wb_poison[e];
         end
         wb_sends[wb_addr[e]] = wb_sends.exists(wb_addr[e]) ? wb_sends[wb_addr[e]] + 1 : 1;
       end
@@ -1023,10 +1076,13 @@ module tb_bank;
         fail($sformatf("snoop answer header fields wrong for %h", line));
       end
       if (hdr.has_data) begin
-        if ((hdr.poison == '0) && (snoop_rsp.data != golden_of(line))) begin
+        if (!clean_beats_match(snoop_rsp.data, golden_of(line), hdr.poison)) begin
           fail($sformatf("snoop answer for %h carries stale data", line));
         end
-        memory[line] = snoop_rsp.data;
+        check_poison(line, hdr.poison, "snoop answer");
+        poison_snoop_answers += (hdr.poison != '0) ? 1 : 0;
+        memory[line]        = snoop_rsp.data;
+        memory_poison[line] = hdr.poison;
       end else if (golden_of(line) != memory[line]) begin
         if ((hdr.state == STATE_I) || !node_state.exists(line) ||
             (node_state[line] == STATE_M)) begin
@@ -1141,6 +1197,7 @@ module tb_bank;
     for (int c = 0; c < NUM_CORES; c++) begin
       core_state[c].delete();
       core_data[c].delete();
+      core_poison[c].delete();
       ack_wait[c].delete();
       line_txn[c].delete();
       ack_queue[c].delete();
@@ -1151,6 +1208,7 @@ module tb_bank;
     foreach (memory[line]) begin
       golden[line] = memory[line];
     end
+    golden_poison = memory_poison;
     node_state.delete();
     home_pending.delete();
     failed_lines.delete();
@@ -1180,6 +1238,7 @@ module tb_bank;
     req.txn              = '0;
     req.addr             = '0;
     req.data             = '0;
+    req.poison           = '0;
     req.fill_ack_txn     = '0;
     rsp.ready            = 1'b0;
     home_req.ready       = 1'b0;
@@ -1203,6 +1262,7 @@ module tb_bank;
     engine.done_shared   = '0;
     engine.done_dirty    = 1'b0;
     engine.done_data     = '0;
+    engine.done_poison   = '0;
     snoop_in.valid       = 1'b0;
     snoop_in.hdr         = '0;
     snoop_in.data        = '0;
@@ -1328,6 +1388,7 @@ module tb_bank;
     wb_stall         = 1'b0;
     measure_next     = 1'b0;
     check_mru        = 1'b0;
+    poison_pct       = 0;
     cfg              = CFG_DEFAULT;
     test_enable      = 1'b0;
     latency_min      = 1000;
@@ -1356,6 +1417,7 @@ module tb_bank;
     present_txn[c]  = core_txn_t'(txn);
     present_addr[c] = line;
     present_data[c] = (op == CORE_WB_DIRTY) ? core_data[c][line] : '0;
+    present_poison[c] = (op == CORE_WB_DIRTY) ? core_poison_of(c, line) : '0;
     req.wake[c] <= 1'b1;
     if (op == CORE_EVICT_CLEAN) begin
       core_state[c][line] = CORE_I;
@@ -1425,6 +1487,7 @@ module tb_bank;
       "bank_flush":     test_flush();
       "bank_wb_take":   test_wb_take();
       "bank_worker_slot": test_worker_slot();
+      "bank_poison":    test_poison();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -33,6 +33,7 @@ bank_misses_layout_RUN := layout +TEST=bank_misses +SEED=2
 bank_flush_RUN := full +TEST=bank_flush +SEED=1
 bank_wb_take_RUN := full +TEST=bank_wb_take +SEED=1
 bank_worker_slot_RUN := full +TEST=bank_worker_slot +SEED=1
+bank_poison_RUN := full +TEST=bank_poison +SEED=1
 
 BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout \
 	bank_snoops
@@ -40,6 +41,7 @@ BANK_TESTS += bank_wb_full
 BANK_TESTS += bank_flush
 BANK_TESTS += bank_wb_take bank_worker_slot
 BANK_TESTS += bank_snoop_resend
+BANK_TESTS += bank_poison
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build
