@@ -693,6 +693,33 @@ Each test was also run on a copy of the RTL with its feature removed. A copy
 whose bank never raises ``take_valid`` fails ``bank_wb_take``, and a copy
 whose snoop lookups keep no slot for the worker fails ``bank_worker_slot``.
 
+Bank test of poisoned core data
+-------------------------------
+
+The top-level core model sends every write data beat clean, so the poison of
+the core write data channel inside a bank is checked in the bank testbench.
+Its models carry a poison bit per beat with every copy of a line, and every
+fill, dirty victim and SnpRsp that leaves the bank must carry the poison of
+the latest copy, unless an array error lost the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Rows and cases
+   * - ``bank_poison``
+     - Three lines are stored poisoned by a core, written back and read by
+       another core, whose fill must be poisoned in the same beats. Three
+       lines held poisoned in M by one core are read by another, so the
+       engine's dirty done is installed and forwarded with its poison. Four
+       home snoops, SnpShared and SnpInv, of lines held poisoned by a core
+       or in the array must answer with data in the same beats poisoned.
+       Random traffic on 48 lines with 40% of stores poisoned must then push
+       poisoned victims to the writeback buffer.
+     - design review R7
+
 Tests that need the I/O port
 ----------------------------
 

@@ -135,7 +135,9 @@ Response stream and writeback numbering
 WB and SnpRsp messages enter a two-message queue, one per cycle. When both
 inputs offer a message in one cycle, they alternate, WB first after a reset.
 ``rsp_out`` sends them in exactly the order they were taken, so a snoop
-response produced after a WB was taken always follows that WB. The queue, the
+response produced after a WB was taken always follows that WB. Apart from
+``wb_count`` a message leaves with the header and line it came in with, its
+``poison`` bits included. The queue, the
 WB counters and this arbiter are always-on logic, reset by ``rst_always_on``
 only, and they take nothing in the first cycle after that reset.
 
@@ -200,8 +202,9 @@ snoop takes first and the WB offer otherwise.
      - The bank gives back one reservation that it will not push
    * - ``push_valid``, ``push_addr``, ``push_data``, ``push_poison``
      - in
-     - A dirty victim, for which the bank holds a reservation. The bank
-       holds it until ``push_ready``
+     - A dirty victim with the poison of its beats, from the data array or
+       from the core that returned it, for which the bank holds a
+       reservation. The bank holds it until ``push_ready``
    * - ``push_ready``
      - out
      - The push is taken this cycle

@@ -119,7 +119,8 @@ EvictClean, which gets none.
      - Served as RdUnique
    * - WbDirty
      - ``CORE_FILL_WB_COMP``. The data is written only when the core is the
-       line's owner. Otherwise the WbDirty is stale and dropped.
+       line's owner, with each beat poisoned whose ``req.poison`` bit is set.
+       Otherwise the WbDirty is stale and dropped.
    * - Illegal opcode
      - ``CORE_FILL_ERROR``, logged as ``ERR_CORE_OPCODE``
    * - Failed home request
@@ -127,6 +128,15 @@ EvictClean, which gets none.
 
 ``rsp.error`` is also set on a fill whose Data came with ``error``. Poisoned
 beats arrive with ``rsp.poison`` set.
+
+Poison follows the data through the bank. A beat of a fill, of a dirty victim
+pushed to the writeback buffer (``wb.push_poison``) or of a SnpRsp
+(``hdr.poison``) is poisoned exactly when the copy that it is taken from is
+poisoned. That copy is the home's Data (``home_rsp.hdr.poison``), a core's
+WbDirty (``req.poison``), a core's dirty line returned to a snoop
+(``engine.done_poison``), a line taken from the writeback buffer
+(``wb.take_poison``) or the data array, which reads back poisoned every beat
+written poisoned and every beat with an uncorrectable error.
 
 A core acknowledges every ``CORE_FILL_DATA`` and ``CORE_FILL_GRANT`` on
 ``req.fill_ack_valid`` with the transaction number of the fill, and
@@ -394,6 +404,9 @@ Errors
    * - Data double-bit error
      - Line sent with poison
      - ``ERR_DATA_UE``
+   * - Poisoned beat written to the data array
+     - Stored with the array's uncorrectable check pattern
+     - none
    * - Unexpected home message
      - Consumed
      - ``ERR_PROTOCOL``

@@ -115,7 +115,8 @@ one cycle and then applied to the entry named by ``response_id``.
    * - ``STATE_I``
      - The core is dropped from the answers still due
    * - With data
-     - The line is stored and ``done_dirty`` is set
+     - The line and its ``response_poison`` bits are stored and
+       ``done_dirty`` is set
 
 Only an answer to a SnpShared may be ``STATE_S``. At most one core can hold a
 line dirty, so at most one answer with data arrives for an entry, and the
@@ -126,7 +127,8 @@ Done
 
 Once every named core has answered, the entry sends ``done`` to its bank with
 the bank's tag, ``done_shared``, ``done_dirty`` and, when dirty,
-``done_data``. ``done_data`` has no meaning when ``done_dirty`` is low. A bank
+``done_data`` with its poison per beat on ``done_poison``. ``done_data`` and
+``done_poison`` have no meaning when ``done_dirty`` is low. A bank
 gets at most one done per cycle. When both entries of a bank finish in the
 same cycle, their dones go out on consecutive cycles, alternating which goes
 first. The bank must take ``done`` in the cycle it is valid, and the entry is
@@ -173,7 +175,8 @@ record of the requests and snoops in flight. It asserts:
 - every done matches an outstanding request, comes after all its named cores
   answered, agrees with their answers, and follows the last answer within
   four cycles;
-- at most one core returns dirty data for a request;
+- at most one core returns dirty data for a request, and its poison bits
+  reach the done unchanged;
 - a snoop is held until it is taken, and nothing is taken during reset.
 
 Verification
@@ -186,7 +189,9 @@ for one line in flight. A core port model holds up to four snoops, offers
 ``snoop_ready`` at random and answers after a random delay, in any order,
 from a model of the line's state in every core, with the line when it holds
 it in M. Each done is checked against the answers that the cores gave:
-every named core answered, the shared set, the dirty flag and the line.
+every named core answered, the shared set, the dirty flag, the line and its
+poison bits. A quarter of the lines that a core holds in M are poisoned in
+random beats.
 
 .. list-table::
    :header-rows: 1

@@ -68,7 +68,7 @@ Write data channel, core to node:
      - Beat data
    * - ``core_wdata_poison``
      - logic
-     - This beat's data is poisoned
+     - The beat's data is poisoned, for WbDirty and snoop data alike
    * - ``core_wdata_credit``
      - logic, out
      - One write data credit (one beat) returned
@@ -254,6 +254,13 @@ consecutive cycles or not. The node passes a WbDirty on only when it has both
 beats. A state of M in a fill means that the core holds the only current copy
 and must write the line back with WbDirty before it drops it. A core in E may
 write the line and then holds it in M.
+
+Every beat of write data carries ``core_wdata_poison``. The core must set it
+on each beat that it received poisoned (with ``core_fill_poison``, or in a
+data fill with ``core_fill_error``) and has not overwritten whole since. The
+node keeps the flag with the beat wherever it stores or sends the line, so the
+next reader in any core, node or memory sees the beat poisoned. The flag needs
+no credit and changes no timing of the channel.
 
 EvictClean tells the node that the core has dropped a clean line. It is a
 hint that the node can drop, so the node may still count the core as a holder
@@ -484,7 +491,8 @@ Each port sends a request to the bank that ``bank_of()`` selects, on element
 asserted from the cycle the request is accepted, at least one cycle before
 ``valid[c]``, and stays asserted while a request of core ``c`` for that bank
 waits in the port. ``valid[c]`` holds until ``ready[c]``. A WbDirty carries
-its line on ``data[c]``. A fill acknowledgment goes to the bank that the
+its line on ``data[c]`` and the ``core_wdata_poison`` bits of its two beats on
+``poison[c]``. A fill acknowledgment goes to the bank that the
 transaction was sent to, on ``fill_ack_valid[c]`` and ``fill_ack_txn[c]``, in
 the cycle after the core sends it. A bank must accept it in that cycle.
 
@@ -498,5 +506,5 @@ lines for other cores.
 Snoops from the coherence engine are taken on ``snoop.snoop_*`` while the
 port has one of its four snoop places free, and each answer is returned on
 ``snoop.response_*`` with the engine's id and, when the core sent data, the
-whole line. The port answers only once it has the whole line. ``err``
+whole line with the poison bits of its beats on ``response_poison``. The port answers only once it has the whole line. ``err``
 carries at most one report per cycle.

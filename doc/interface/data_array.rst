@@ -121,8 +121,10 @@ four words of a poisoned beat carry the pattern, so a later single-bit error
 in one of them still leaves the beat poisoned. Three or more flipped bits in
 one word are outside the code's guarantee and may be miscorrected.
 
-The bank turns ``read_corrected`` and ``read_uncorrected`` into its error
-reports. The controller itself logs nothing.
+The tag pipeline sets ``request_poison`` for every beat whose data came
+poisoned, in the home's Data, in a core's WbDirty or in a core's answer to a
+snoop. The bank turns ``read_corrected`` and ``read_uncorrected`` into its
+error reports. The controller itself logs nothing.
 
 Sleep, shutdown and reset
 -------------------------

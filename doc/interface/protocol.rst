@@ -965,7 +965,10 @@ Errors on the ring
 Data travels with a poison bit per beat (``poison``) in Data, WrFull, WrPtl,
 SnpRsp and WB. A receiver keeps the bit with its beat, the home passes it from
 the data's source to its destination unchanged, and the memory port stores it
-on ``WUSER`` and returns it on ``RUSER``. A memory read error poisons both
+on ``WUSER`` and returns it on ``RUSER``. A node sets the bit of a WB or
+SnpRsp beat from the data array, from its writeback buffer or from
+``core_wdata_poison`` of the core that supplied the beat, and a message to the
+node's own home keeps it the same way through the router. A memory read error poisons both
 beats of the Data and sets ``error``. Poison never changes the protocol
 actions.
 

@@ -74,7 +74,9 @@ into its output register.
 An answer is a SnpRsp header with ``src_node`` = this node, ``dst_node`` = the
 snoop's ``src_node``, ``home_txn`` and ``addr`` copied from the snoop,
 ``state`` (``STATE_S`` or ``STATE_I``), ``has_data`` and, with data, the line
-and its ``poison`` bits. Every other field is zero. The data is always dirty
+and its ``poison`` bits. The bits come with the line from the data array, the
+writeback buffer or the core that answered the engine's snoop. Every other
+field is zero. The data is always dirty
 data that the home must keep.
 
 Bank snoop table
@@ -195,8 +197,8 @@ worker asks for a finish pass, which reads the directory word again and:
 - for SnpInv, invalidates the line and answers SnpRsp I, with the core's
   dirty line or, when the node state was M, the array's line;
 - for SnpShared, writes the node state S with the cores that answered S,
-  writes a core's dirty line into the array, and answers SnpRsp S with that
-  line or, when the node state was M, the array's line.
+  writes a core's dirty line with its poison into the array, and answers
+  SnpRsp S with that line or, when the node state was M, the array's line.
 
 Core requests for the worker's line wait in the conflict queue from the
 lookup until the finish pass, and eviction hints for it are dropped. The
