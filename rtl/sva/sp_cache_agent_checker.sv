@@ -192,7 +192,7 @@ bind sp_cache_agent sp_cache_agent_checker #(
     .rsp_out_hdr       (rsp_out.hdr),
     .rsp_out_data      (rsp_out.data),
     .stream_push       (stream_push),
-    .stream_in_poison  (stream_in.hdr.poison),
+    .stream_in_poison  (wb_accept ? wb_in.hdr.poison : snoop_rsp_in.hdr.poison),
     .stream_count      (stream_count),
     .queue_slot_valid  (queue_slot_valid),
     .request_fifo_count(request_fifo_count),
