@@ -14,7 +14,7 @@ module sp_wb_buffer_checker
     input logic       [    BANKS-1:0] push_valid,
     input logic       [    BANKS-1:0] push_grant,
     input line_addr_t                 push_selected_addr,
-    input poison_t                    push_selected_poison,
+    input poison_t                    push_poison       [BANKS],
     input logic       [  ENTRIES-1:0] entry_valid,
     input line_addr_t                 entry_addr        [ENTRIES],
     input logic       [BANK_BITS-1:0] entry_bank        [ENTRIES],
@@ -194,8 +194,10 @@ module sp_wb_buffer_checker
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (push_grant != '0 && allocate_entry[e]) begin
-        entry_poison[e] <= push_selected_poison;
+      for (int b = 0; b < BANKS; b++) begin
+        if (push_grant[b] && allocate_entry[e]) begin
+          entry_poison[e] <= push_poison[b];
+        end
       end
     end
     take_check       <= !rst && take_read;
@@ -234,7 +236,7 @@ bind sp_wb_buffer sp_wb_buffer_checker #(
     .push_valid        (push_valid),
     .push_grant        (push_grant),
     .push_selected_addr(push_selected_addr),
-    .push_selected_poison(push_selected_poison),
+    .push_poison       (push_poison),
     .entry_valid       (entry_valid),
     .entry_addr        (entry_addr),
     .entry_bank        (entry_bank),
