@@ -720,6 +720,9 @@ the latest copy, unless an array error lost the line.
        poisoned victims to the writeback buffer.
      - design review R7
 
+A copy of the RTL whose tag pipeline writes WbDirty data without its poison
+fails ``bank_poison``, where the bank checker flags the write.
+
 Tests that need the I/O port
 ----------------------------
 
