@@ -506,5 +506,6 @@ lines for other cores.
 Snoops from the coherence engine are taken on ``snoop.snoop_*`` while the
 port has one of its four snoop places free, and each answer is returned on
 ``snoop.response_*`` with the engine's id and, when the core sent data, the
-whole line with the poison bits of its beats on ``response_poison``. The port answers only once it has the whole line. ``err``
-carries at most one report per cycle.
+whole line with the poison bits of its beats on ``response_poison``. The port
+answers only once it has the whole line. ``err`` carries at most one report
+per cycle.

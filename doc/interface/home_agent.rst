@@ -216,8 +216,8 @@ the owner, for H12 (whole line) and H13 (merged whole line, or the bytes of
 whole line when the filter shows the sender as owner, or when the line has no
 entry in an unknown set, and every WB in the standalone build.
 Every memory write carries the poison of the line's beats on
-``write_poison``, as the SnpRsp or WB that supplied the data sent it, merged
-per beat for WrPtl as the protocol section gives.
+``write_poison``, as the message that supplied the data (SnpRsp, WB, WrFull
+or WrPtl) sent it, merged per beat for WrPtl as the protocol section gives.
 
 Writebacks and snoop responses
 ------------------------------

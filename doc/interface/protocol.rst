@@ -968,9 +968,9 @@ the data's source to its destination unchanged, and the memory port stores it
 on ``WUSER`` and returns it on ``RUSER``. A node sets the bit of a WB or
 SnpRsp beat from the data array, from its writeback buffer or from
 ``core_wdata_poison`` of the core that supplied the beat, and a message to the
-node's own home keeps it the same way through the router. A memory read error poisons both
-beats of the Data and sets ``error``. Poison never changes the protocol
-actions.
+node's own home keeps it the same way through the router. A memory read error
+poisons both beats of the Data and sets ``error``. Poison never changes the
+protocol actions.
 
 A filter lookup that corrects a single-bit error proceeds normally and logs
 it. A lookup that finds an uncorrectable entry invalidates that entry, logs it
