@@ -24,6 +24,7 @@ module sp_node
     input  core_txn_t        [NUM_CORES-1:0] core_wdata_txn,
     input  logic             [NUM_CORES-1:0] core_wdata_beat,
     input  beat_data_t       [NUM_CORES-1:0] core_wdata_data,
+    input  logic             [NUM_CORES-1:0] core_wdata_poison,
     output logic             [NUM_CORES-1:0] core_wdata_credit,
 
     // Core response channel
@@ -258,6 +259,7 @@ module sp_node
       .core_wdata_txn   (core_wdata_txn),
       .core_wdata_beat  (core_wdata_beat),
       .core_wdata_data  (core_wdata_data),
+      .core_wdata_poison(core_wdata_poison),
       .core_wdata_credit(port_wdata_credit),
       .core_rsp_valid   (core_rsp_valid),
       .core_rsp_op      (core_rsp_op),
