@@ -101,7 +101,7 @@ Register map
      - ``GATE``
      - RW
      - 0x0100_0008
-     - Bank clock-gate and SRAM sleep idle counts
+     - Clock-gate and SRAM sleep idle counts
    * - 0x020
      - ``WAY_ENABLE``
      - RW
@@ -248,8 +248,8 @@ Settings
 Each field drives one member of ``cfg_t`` and its reset value is the member's
 value in ``CFG_DEFAULT``. A new value acts from the cycle after the write.
 ``GATE_IDLE`` and ``SLEEP_IDLE`` apply to every bank, ``ENTRY_IDLE`` to every
-miss tracker, home tracker and coherence engine entry, and ``RING_IDLE`` to
-the ring stop. The Power manager section lists the gates.
+miss tracker, home tracker and coherence engine entry, ``RING_IDLE`` to the
+ring stop and ``HOME_IDLE`` to the home agent's pipeline gate. The Power manager section lists the gates.
 
 .. list-table::
    :header-rows: 1
@@ -292,6 +292,12 @@ the ring stop. The Power manager section lists the gates.
      - ``SLEEP_IDLE``
      - 256
      - Idle cycles before a bank's RAMs sleep (``cfg.sleep_idle``)
+   * - ``GATE``
+     - 31:28
+     - ``HOME_IDLE``
+     - 0
+     - Idle cycles before the home agent's pipeline gate closes
+       (``cfg.home_idle``)
 
 Power
 -----

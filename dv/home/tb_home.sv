@@ -19,6 +19,7 @@ module tb_home;
   err_report_t home_err;
   err_report_t mem_err;
   logic        gate_enable;
+  logic        pipe_gate_enable;
 
   initial begin
     clk = 1'b0;
@@ -72,14 +73,16 @@ module tb_home;
       .rst        (rst),
       .node_id    (home),
       .test_enable(test_enable),
+      .wake       (1'b0),
       .cfg        (cfg),
       .req_in     (req_in),
       .rsp_in     (rsp_in),
       .snp_out    (snp_out),
       .rsp_out    (rsp_out),
       .mem        (mem),
-      .err        (home_err),
-      .gate_enable(gate_enable)
+      .err             (home_err),
+      .gate_enable     (gate_enable),
+      .pipe_gate_enable(pipe_gate_enable)
   );
 
   sp_mem_port #(

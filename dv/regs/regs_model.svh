@@ -110,7 +110,7 @@ function automatic void model_write(int unsigned offset, logic [31:0] data);
   case (offset)
     SP_NODE_SCRATCH_OFFSET: model_scratch = data;
     SP_NODE_RETRY_OFFSET: model_retry = data & 32'h0000_FF0F;
-    SP_NODE_GATE_OFFSET: model_gate = data & 32'h0FFF_FFFF;
+    SP_NODE_GATE_OFFSET: model_gate = data;
     SP_NODE_WAY_ENABLE_OFFSET: if ((data & 32'hF) != 0) model_way = data & 32'hF;
     SP_NODE_POWER_CTRL_OFFSET: model_power_ctrl = data & 32'h3;
     SP_NODE_IRQ_STATUS_OFFSET: model_irq_status = model_irq_status & ~data;

@@ -25,7 +25,7 @@ function automatic void build_table();
       '{"STATUS", SP_NODE_STATUS_OFFSET, 0, ACCESS_RO, 0},
       '{"SCRATCH", SP_NODE_SCRATCH_OFFSET, 0, ACCESS_RW, 32'hFFFF_FFFF},
       '{"RETRY", SP_NODE_RETRY_OFFSET, 32'h0000_0804, ACCESS_RW, 32'h0000_FF0F},
-      '{"GATE", SP_NODE_GATE_OFFSET, 32'h0100_0008, ACCESS_RW, 32'h0FFF_FFFF},
+      '{"GATE", SP_NODE_GATE_OFFSET, 32'h0100_0008, ACCESS_RW, 32'hFFFF_FFFF},
       '{"WAY_ENABLE", SP_NODE_WAY_ENABLE_OFFSET, 32'hF, ACCESS_RW, 32'hF},
       '{"POWER_CTRL", SP_NODE_POWER_CTRL_OFFSET, 0, ACCESS_RW, 32'h3},
       '{"POWER_STATUS", SP_NODE_POWER_STATUS_OFFSET, 32'hF0, ACCESS_RO, 0},
@@ -165,10 +165,10 @@ task automatic test_access_types();
 
   // Settings reach cfg
   write_reg(SP_NODE_RETRY_OFFSET, 32'h0000_3A07);
-  write_reg(SP_NODE_GATE_OFFSET, 32'h0ABC_0011);
+  write_reg(SP_NODE_GATE_OFFSET, 32'h5ABC_0011);
   tick();
   if (cfg.retry_limit != 7 || cfg.retry_backoff != 8'h3A || cfg.gate_idle != 8'h11 ||
-      cfg.sleep_idle != 12'hABC)
+      cfg.sleep_idle != 12'hABC || cfg.home_idle != 4'h5)
     tb_error($sformatf("cfg after writing the settings: %p", cfg));
   write_reg(SP_NODE_RETRY_OFFSET, SP_NODE_RETRY_RESET);
   write_reg(SP_NODE_GATE_OFFSET, SP_NODE_GATE_RESET);

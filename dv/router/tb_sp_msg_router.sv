@@ -63,6 +63,7 @@ module tb_sp_msg_router;
   end
 
   // Ports
+  logic     home_wake;
   sp_msg_if source_bus[SOURCES] ();
   sp_msg_if sink_bus[SINKS] ();
 
@@ -87,7 +88,8 @@ module tb_sp_msg_router;
       .home_req_in    (sink_bus[TO_HOME_REQ]),
       .home_rsp_in    (sink_bus[TO_HOME_RSP]),
       .home_snp_out   (source_bus[FROM_HOME_SNP]),
-      .home_rsp_out   (source_bus[FROM_HOME_RSP])
+      .home_rsp_out   (source_bus[FROM_HOME_RSP]),
+      .home_wake      (home_wake)
   );
 
   // Traffic controls

@@ -511,7 +511,7 @@ class sp_top_power_tests extends sp_top_error_tests;
 
     // Idle count fields
     apb_write(0, SP_NODE_GATE_OFFSET, 32'hFFFF_FFFF);
-    apb_expect(0, SP_NODE_GATE_OFFSET, 32'h0FFF_FFFF, "GATE with every bit written");
+    apb_expect(0, SP_NODE_GATE_OFFSET, 32'hFFFF_FFFF, "GATE with every bit written");
     apb_write(0, SP_NODE_GATE_OFFSET, SP_NODE_GATE_RESET | 32'h0000_3500);
     apb_expect(0, SP_NODE_GATE_OFFSET, SP_NODE_GATE_RESET | 32'h0000_3500, "GATE idle counts");
     apb_write(0, SP_NODE_GATE_OFFSET, SP_NODE_GATE_RESET);

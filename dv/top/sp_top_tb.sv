@@ -15,6 +15,9 @@ module sp_top_tb
 
   logic clk;
   logic [NODES-1:0] node_rst;
+
+  // Scan enable of each node, which holds every clock gate open
+  logic [NODES-1:0] node_test_enable = '0;
   logic [NODES-1:0] node_irq;
 
   // Register port of each node, driven by the APB tasks
@@ -168,7 +171,7 @@ module sp_top_tb
         .clk              (clk),
         .rst              (node_rst[n]),
         .node_id          (node_id_t'(n)),
-        .test_enable      (1'b0),
+        .test_enable      (node_test_enable[n]),
         .core_req_valid   (core_req_valid),
         .core_req_op      (core_req_op),
         .core_req_txn     (core_req_txn),

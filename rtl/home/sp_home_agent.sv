@@ -11,6 +11,7 @@ module sp_home_agent
     input  logic            rst,
     input  node_id_t        node_id,
     input  logic            test_enable,
+    input  logic            wake,
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t            cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,7 +21,8 @@ module sp_home_agent
            sp_msg_if.source rsp_out,
            sp_mem_if.home   mem,
     output err_report_t     err,
-    output logic            gate_enable
+    output logic            gate_enable,
+    output logic            pipe_gate_enable
 );
 
   localparam int TRACKERS = cfg_home_trackers(SIZE);
@@ -141,11 +143,30 @@ module sp_home_agent
   logic                                    drop_valid;
   line_addr_t                              drop_addr;
 
+  // Pipeline clock gate
+  logic pipe_clk;
+  logic pipe_busy;
+
+  sp_idle_gate #(
+      .IDLE_BITS(IDLE_COUNT_BITS)
+  ) u_gate (
+      .clk        (clk),
+      .rst        (rst),
+      .test_enable(test_enable),
+      .active     (pipe_busy),
+      .idle_limit (cfg.home_idle),
+      .gate_enable(pipe_gate_enable),
+      .gated_clk  (pipe_clk)
+  );
+
+  logic ingress_busy;
+  logic slots_busy;
+
   sp_home_ingress #(
       .RING_EN(RING_EN),
       .SIZE   (SIZE)
   ) u_ingress (
-      .clk           (clk),
+      .clk           (pipe_clk),
       .rst           (rst),
       .node_id       (node_id),
       .ready         (ready),
@@ -170,11 +191,12 @@ module sp_home_agent
       .issue         (issue),
       .issue_data    (issue_data),
       .drop_valid    (drop_valid),
-      .drop_addr     (drop_addr)
+      .drop_addr     (drop_addr),
+      .busy          (ingress_busy)
   );
 
   // Stage registers
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (rst) begin
       s1 <= '0;
       s2 <= '0;
@@ -186,7 +208,7 @@ module sp_home_agent
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (issue.valid && issue.kind == OP_REQUEST) begin
       s1_data <= issue_data;
     end
@@ -208,7 +230,7 @@ module sp_home_agent
     sp_snoop_filter #(
         .SIZE(SIZE)
     ) u_filter (
-        .clk        (clk),
+        .clk        (pipe_clk),
         .rst        (rst),
         .read_valid (s1.valid),
         .read_set   (filter_set(s1.addr, SIZE)),
@@ -224,7 +246,7 @@ module sp_home_agent
     assign s3_set = filter_set(s3.addr, SIZE);
 
     sp_snoop_filter_overflow u_overflow (
-        .clk         (clk),
+        .clk         (pipe_clk),
         .rst         (rst),
         .set         (s3_set),
         .tag         (filter_tag(s3.addr, SIZE)),
@@ -243,7 +265,7 @@ module sp_home_agent
     );
 
     // Sets that lost an entry to an uncorrectable error stay unknown until reset
-    always_ff @(posedge clk) begin
+    always_ff @(posedge pipe_clk) begin
       if (rst) begin
         unknown <= '0;
       end else if (set_unknown) begin
@@ -254,7 +276,7 @@ module sp_home_agent
     assign unknown_set = unknown[s3_set[$clog2(FILTER_SETS)-1:0]];
 
     // Eviction candidate per bank
-    always_ff @(posedge clk) begin
+    always_ff @(posedge pipe_clk) begin
       if (rst) begin
         evict_pointer <= '0;
       end else if (evict_advance) begin
@@ -282,7 +304,7 @@ module sp_home_agent
     // Hold the ports closed for the cycle after reset, as the filter build does
     logic started;
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge pipe_clk) begin
       if (rst) begin
         started <= 1'b0;
       end else begin
@@ -296,7 +318,7 @@ module sp_home_agent
   // Stage two: line match and the row read
   assign s2_busy = trk_match_busy || slot_match_busy;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (rst) begin
       s3_busy <= 1'b0;
     end else begin
@@ -304,7 +326,7 @@ module sp_home_agent
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (s2.valid) begin
       s3_row <= s2_row;
       s3_single <= s2_single;
@@ -373,7 +395,7 @@ module sp_home_agent
   );
 
   // Stage four: filter write
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (rst) begin
       s4_write <= 1'b0;
     end else begin
@@ -381,7 +403,7 @@ module sp_home_agent
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (row_write) begin
       s4_set <= filter_set(s3.addr, SIZE);
       s4_row <= new_row;
@@ -390,7 +412,7 @@ module sp_home_agent
 
   // Reservations
   sp_home_resv u_resv (
-      .clk               (clk),
+      .clk               (pipe_clk),
       .rst               (rst),
       .agent             (s3.req.requester),
       .txn               (s3.req.txn),
@@ -439,6 +461,7 @@ module sp_home_agent
   assign wb_count_error = rsp_accept && rsp_is_wb &&
       (rsp_hdr.wb_count != wb_received[rsp_hdr.src_node] + 1'b1);
 
+  // Count writebacks on the free clock, because every request is checked against these counts
   always_ff @(posedge clk) begin
     if (rst) begin
       wb_received <= '0;
@@ -557,7 +580,7 @@ module sp_home_agent
   sp_home_wb_slots #(
       .SLOTS(SLOTS)
   ) u_slots (
-      .clk             (clk),
+      .clk             (pipe_clk),
       .rst             (rst),
       .alloc_valid     (rsp_accept && wb_take_slot),
       .alloc_addr      (rsp_hdr.addr),
@@ -586,11 +609,12 @@ module sp_home_agent
       .write_index     (slot_write_index),
       .write_take      (slot_write_take),
       .write_done      (write_accepted && write_from_slot),
-      .write_done_index(write_slot)
+      .write_done_index(write_slot),
+      .busy            (slots_busy)
   );
 
   // Snoops out, held stable until taken
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (rst) begin
       snp_out.valid <= 1'b0;
     end else if (!snp_out.valid || snp_out.ready) begin
@@ -598,7 +622,7 @@ module sp_home_agent
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (snoop_take) begin
       snp_out.hdr <= snoop_hdr;
     end
@@ -620,7 +644,7 @@ module sp_home_agent
       .DEPTH (RETRY_SLOTS),
       .data_t(msg_hdr_t)
   ) u_answers (
-      .clk      (clk),
+      .clk      (pipe_clk),
       .rst      (rst),
       .in_valid (answer_push),
       .in_ready (answer_in_ready),
@@ -640,7 +664,7 @@ module sp_home_agent
       (prefer_answer_queue || !trk_answer_valid);
   assign trk_answer_take = rsp_load && trk_answer_valid && !answer_out_take;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (rst) begin
       rsp_out.valid <= 1'b0;
       prefer_answer_queue <= 1'b0;
@@ -656,7 +680,7 @@ module sp_home_agent
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (answer_out_take) begin
       rsp_out.hdr  <= answer_out_hdr;
       rsp_out.data <= '0;
@@ -667,7 +691,7 @@ module sp_home_agent
   end
 
   // Memory reads
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (rst) begin
       mem.read_valid <= 1'b0;
     end else if (!mem.read_valid || mem.read_ready) begin
@@ -675,7 +699,7 @@ module sp_home_agent
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (read_take) begin
       mem.read_addr <= read_addr;
       mem.read_id   <= MEM_ID_BITS'(read_index);
@@ -692,7 +716,7 @@ module sp_home_agent
   assign slot_write_take = write_load && slot_write_valid && (prefer_slot || !trk_write_valid);
   assign trk_write_take = write_load && trk_write_valid && !slot_write_take;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge pipe_clk) begin
     if (rst) begin
       mem.write_valid <= 1'b0;
       prefer_slot <= 1'b0;
@@ -710,7 +734,15 @@ module sp_home_agent
 
   assign write_accepted = mem.write_valid && mem.write_ready;
 
-  always_ff @(posedge clk) begin
+  // Open the pipeline gate ahead of arriving messages and while any stage, slot, tracker output
+  // or output register holds work. The walker of the filter runs on this clock, so the gate
+  // also stays open until the filter is ready.
+  assign pipe_busy = rst || !ready || wake || req_in.valid || rsp_in.valid || ingress_busy ||
+      s1.valid || s2.valid || s3.valid || s4_write || slots_busy || complete_valid ||
+      snoop_valid || read_valid || trk_write_valid || trk_answer_valid || answer_out_valid ||
+      snp_out.valid || rsp_out.valid || mem.read_valid || mem.write_valid;
+
+  always_ff @(posedge pipe_clk) begin
     if (slot_write_take) begin
       write_from_slot  <= 1'b1;
       write_slot       <= slot_write_index;
@@ -750,6 +782,7 @@ module sp_home_agent
     end
   end
 
+  // Keep the error register on the free clock, so a gate that closes never repeats a report
   always_ff @(posedge clk) begin
     if (rst) begin
       err <= '0;

@@ -48,7 +48,9 @@ module sp_home_ingress
     output line_data_t issue_data,
 
     output logic       drop_valid,
-    output line_addr_t drop_addr
+    output line_addr_t drop_addr,
+
+    output logic busy
 );
 
   typedef struct packed {
@@ -152,6 +154,7 @@ module sp_home_ingress
   end
 
   assign issue_data = held_data;
+  assign busy = held.valid;
 
   // Requests in flight that may still need a Retry slot
   logic [$clog2(RETRY_SLOTS):0] in_flight;

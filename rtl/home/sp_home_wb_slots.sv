@@ -43,7 +43,9 @@ module sp_home_wb_slots
     output slot_index_t write_index,
     input  logic        write_take,
     input  logic        write_done,
-    input  slot_index_t write_done_index
+    input  slot_index_t write_done_index,
+
+    output logic busy
 );
 
   wb_slot_t    [SLOTS-1:0] slots;
@@ -100,6 +102,14 @@ module sp_home_wb_slots
       if (take_here) begin
         lines[i] <= alloc_data;
       end
+    end
+  end
+
+  // Any slot in use
+  always_comb begin
+    busy = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      busy = busy || slots[i].valid;
     end
   end
 

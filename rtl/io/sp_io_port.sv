@@ -238,6 +238,6 @@ module sp_io_port
   // WLAST is checked by the bound checker only
   logic unused_inputs;
   assign unused_inputs = ^{s_axi_wlast, cfg.retry_limit, cfg.gate_idle, cfg.sleep_idle,
-      cfg.way_group_enable, cfg.entry_idle, cfg.ring_idle};
+      cfg.way_group_enable, cfg.entry_idle, cfg.ring_idle, cfg.home_idle};
 
 endmodule

@@ -270,7 +270,7 @@ package sp_pkg;
     return (size == SIZE_FULL) ? int'({addr[11:8], addr[5:0]}) : int'({addr[8:8], addr[5:0]});
   endfunction
 
-  // Idle count of the tracker, engine and ring stop clock gates
+  // Idle count of the tracker, engine, ring stop and home agent clock gates
   localparam int IDLE_COUNT_BITS = 4;
 
   // Run-time settings, written by the register block
@@ -281,6 +281,7 @@ package sp_pkg;
     logic [IDLE_COUNT_BITS-1:0]  entry_idle;
     logic [IDLE_COUNT_BITS-1:0]  ring_idle;
     logic [11:0]                 sleep_idle;
+    logic [IDLE_COUNT_BITS-1:0]  home_idle;
     logic [WAY_GROUPS-1:0]       way_group_enable;
   } cfg_t;
 
@@ -291,6 +292,7 @@ package sp_pkg;
       entry_idle: '0,
       ring_idle: '0,
       sleep_idle: 12'd256,
+      home_idle: '0,
       way_group_enable: '1
   };
 

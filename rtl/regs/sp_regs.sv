@@ -136,6 +136,7 @@ module sp_regs
             settings.entry_idle <= apb_pwdata[8+:$bits(cfg.entry_idle)];
             settings.ring_idle  <= apb_pwdata[12+:$bits(cfg.ring_idle)];
             settings.sleep_idle <= apb_pwdata[16+:$bits(cfg.sleep_idle)];
+            settings.home_idle  <= apb_pwdata[28+:$bits(cfg.home_idle)];
           end
           default: ;
         endcase
@@ -181,6 +182,7 @@ module sp_regs
     gate_value.entry_idle    = cfg.entry_idle;
     gate_value.ring_idle     = cfg.ring_idle;
     gate_value.sleep_idle    = cfg.sleep_idle;
+    gate_value.home_idle     = cfg.home_idle;
     power_value              = '0;
     power_value.cache_state  = power_regs.status.cache_state;
     power_value.busy         = power_regs.status.busy;

@@ -110,7 +110,7 @@ package sp_regs_pkg;
   } retry_reg_t;
 
   typedef struct packed {
-    logic [3:0]  reserved;
+    logic [3:0]  home_idle;
     logic [11:0] sleep_idle;
     logic [3:0]  ring_idle;
     logic [3:0]  entry_idle;

@@ -31,7 +31,8 @@ module sp_msg_router
     sp_msg_if.source home_req_in,
     sp_msg_if.source home_rsp_in,
     sp_msg_if.sink   home_snp_out,
-    sp_msg_if.sink   home_rsp_out
+    sp_msg_if.sink   home_rsp_out,
+    output logic     home_wake
 );
 
   // Sources, with the ring ports last
@@ -175,6 +176,7 @@ module sp_msg_router
   // Arbitrate each sink round-robin over its sources and queue the winner
   logic     [SINKS-1:0][SOURCES-1:0] sink_grant;
   logic     [SINKS-1:0]              sink_space;
+  logic     [SINKS-1:0]              sink_requested;
   logic     [SINKS-1:0]              sink_push;
   logic     [SINKS-1:0]              sink_valid;
   logic     [SINKS-1:0]              sink_ready;
@@ -220,7 +222,8 @@ module sp_msg_router
       end
     end
 
-    assign sink_push[sink] = (request != '0) && sink_space[sink];
+    assign sink_requested[sink] = request != '0;
+    assign sink_push[sink] = sink_requested[sink] && sink_space[sink];
 
     // The queue fill level is not needed, so its pin is left open
     /* verilator lint_off PINCONNECTEMPTY */
@@ -246,6 +249,9 @@ module sp_msg_router
     assign source_ready[source] = !rst && sink_space[source_sink[source]] &&
         sink_grant[source_sink[source]][source];
   end
+
+  // Wake the home a cycle ahead of its messages, from every source steered to it
+  assign home_wake = !rst && (sink_requested[SINK_HOME_REQ] || sink_requested[SINK_HOME_RSP]);
 
   // Drive the sinks
   assign home_req_in.valid          = sink_valid[SINK_HOME_REQ];

@@ -52,8 +52,17 @@ module sp_home_agent_checker
     input logic                          decide_busy,
     input logic                          decide_unknown,
     input filter_entry_t                 decide_entry,
-    input err_report_t                   err
+    input err_report_t                   err,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Pipeline clock gate
+    input logic       gate_enable,
+    input logic       wake,
+    input logic       issue_valid,
+    input logic       s1_valid,
+    input logic       s2_valid,
+    input logic [4:0] tracker_out_valid,
+    input logic       answer_valid
 );
 
   // Ports stay closed until the filter is initialized
@@ -278,6 +287,25 @@ module sp_home_agent_checker
   end
   /* verilator lint_on BLKSEQ */
 
+  // Gate open for every input the pipeline may take
+  gate_open_for_inputs :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid || rsp_valid || wake || (tracker_out_valid != '0) |-> gate_enable)
+  else $error("home pipeline gate closed with an input valid");
+
+  // Gate open wherever a gated register takes or holds a message
+  gate_open_for_accept :
+  assert property (@(posedge clk) disable iff (rst)
+      (req_valid && req_ready) || (rsp_valid && rsp_ready) || issue_valid || s1_valid ||
+      s2_valid || decide_op.valid || answer_valid || snp_valid || out_valid || read_valid ||
+      write_valid |-> gate_enable)
+  else $error("home pipeline stage takes a message behind a closed gate");
+
+  // A wake leaves the gate open in the cycle its message arrives
+  gate_open_after_wake :
+  assert property (@(posedge clk) disable iff (rst) wake |=> gate_enable)
+  else $error("home pipeline gate closed in the cycle after a wake");
+
   one_report :
   assert property (@(posedge clk) disable iff (rst)
       err.valid |-> err.kind inside {ERR_FILTER_CE, ERR_FILTER_UE, ERR_PROTOCOL})
@@ -330,6 +358,15 @@ bind sp_home_agent sp_home_agent_checker #(
     .decide_busy    (s3_busy),
     .decide_unknown (u_decide.unknown),
     .decide_entry   (u_decide.entry),
-    .err            (err)
+    .err            (err),
+    .gate_enable    (pipe_gate_enable),
+    .wake           (wake),
+    .issue_valid    (issue.valid),
+    .s1_valid       (s1.valid),
+    .s2_valid       (s2.valid),
+    .tracker_out_valid({
+      complete_valid, snoop_valid, read_valid, trk_write_valid, trk_answer_valid
+    }),
+    .answer_valid   (answer_out_valid)
 );
 `endif

@@ -21,7 +21,8 @@ module sp_msg_router_checker
     input logic       [PORTS-1:0] sink_valid,
     input logic       [PORTS-1:0] sink_ready,
     input msg_hdr_t   [PORTS-1:0] sink_hdr,
-    input line_data_t [PORTS-1:0] sink_data
+    input line_data_t [PORTS-1:0] sink_data,
+    input logic                   home_wake
 );
 
   localparam int RING_FIRST = 5;
@@ -152,6 +153,18 @@ module sp_msg_router_checker
     end
   end
 
+  // The home wake leads every message offered to the home by a cycle
+  home_wake_leads :
+  assert property (@(posedge clk) disable iff (rst)
+      $rose(
+      sink_valid[SINK_HOME_REQ]
+  ) || $rose(
+      sink_valid[SINK_HOME_RSP]
+  ) |-> $past(
+      home_wake
+  ))
+  else $error("home offered a message without a wake the cycle before");
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -230,6 +243,7 @@ bind sp_msg_router sp_msg_router_checker #(
       cache_rsp_in.data,
       home_rsp_in.data,
       home_req_in.data
-    })
+    }),
+    .home_wake(home_wake)
 );
 `endif

@@ -489,6 +489,7 @@ module sp_node
   sp_msg_if ring_eject_req ();
   sp_msg_if ring_eject_snp ();
   sp_msg_if ring_eject_rsp ();
+  logic home_wake;
 
   sp_msg_router #(
       .RING_EN(RING_EN)
@@ -511,7 +512,8 @@ module sp_node
       .home_req_in    (home_req),
       .home_rsp_in    (home_rsp_in),
       .home_snp_out   (home_snp),
-      .home_rsp_out   (home_rsp_out)
+      .home_rsp_out   (home_rsp_out),
+      .home_wake      (home_wake)
   );
 
   // Ring stop
@@ -618,6 +620,7 @@ module sp_node
   err_report_t home_err;
   err_report_t mem_err;
   logic home_gate_enable;
+  logic home_pipe_gate_enable;
 
   sp_home_agent #(
       .RING_EN(RING_EN),
@@ -627,14 +630,16 @@ module sp_node
       .rst        (rst),
       .node_id    (node_id),
       .test_enable(test_enable),
+      .wake       (home_wake),
       .cfg        (cfg),
       .req_in     (home_req),
       .rsp_in     (home_rsp_in),
       .snp_out    (home_snp),
       .rsp_out    (home_rsp_out),
       .mem        (mem),
-      .err        (home_err),
-      .gate_enable(home_gate_enable)
+      .err             (home_err),
+      .gate_enable     (home_gate_enable),
+      .pipe_gate_enable(home_pipe_gate_enable)
   );
 
   sp_mem_port #(
@@ -759,7 +764,7 @@ module sp_node
 
   // Collect what the missing units will read
   logic unused_inputs;
-  assign unused_inputs = ^{bank_gate_enable, home_gate_enable, ring_gate_enable,
+  assign unused_inputs = ^{bank_gate_enable, home_gate_enable, home_pipe_gate_enable, ring_gate_enable,
       engine_gate_enable};
 
 endmodule
