@@ -73,9 +73,13 @@ Ports
    * - ``test_enable``
      - in
      - Opens every clock gate
+   * - ``wake``
+     - in
+     - A message for ``req_in`` or ``rsp_in`` is on its way (from the router)
    * - ``cfg``
      - in
-     - Run-time settings, of which the home reads ``retry_limit``
+     - Run-time settings, of which the home reads ``retry_limit``,
+       ``entry_idle`` and ``home_idle``
    * - ``req_in``
      - sink
      - Request class from the router
@@ -97,6 +101,9 @@ Ports
    * - ``gate_enable``
      - out
      - Any tracker entry clock enabled this cycle
+   * - ``pipe_gate_enable``
+     - out
+     - The pipeline clock is enabled this cycle
 
 Every source holds ``valid``, ``hdr`` and ``data`` stable until ``ready``.
 ``data`` is zero in messages without data.
@@ -287,17 +294,53 @@ same.
 Clock gating
 ------------
 
+The home agent has two kinds of clock gate, both ``sp_idle_gate``: one for
+its pipeline and one for each tracker entry.
+
+The pipeline gate clocks the ingress register, the four pipeline stages, the
+snoop filter RAMs with their reset walker, the overflow entries, the
+unknown-set bits, the eviction pointers, the reservation table, the writeback
+slots, the answer queue and the output registers of ``snp_out``, ``rsp_out``
+and ``mem``. It is enabled (``pipe_gate_enable``) in every cycle in which any
+of the following holds, and for ``cfg.home_idle`` cycles after the last of
+them:
+
+- ``rst`` is high or the filter walk is running
+- ``wake`` is high, or ``req_in`` or ``rsp_in`` is valid
+- the ingress holds a request, or a pipeline stage or the filter write stage
+  holds an operation
+- a writeback slot is in use
+- a tracker offers a completion write, snoop, memory read, memory write or
+  answer
+- the answer queue or an output register holds a message
+
+The router raises ``wake`` in every cycle in which one of its sources offers a
+message steered to ``req_in`` or ``rsp_in``. The sources are the ring stop's
+eject ports, the cache agent's requests and responses, and the I/O port's
+requests. The router queues every message for a cycle at least, so the gate is
+enabled from the cycle before the message is offered to the home. Because
+``req_in.valid`` and ``rsp_in.valid`` enable the gate as well, a message that
+waited in the router also finds it open. The gate therefore never delays a
+message, and waking adds no cycle to a request that finds the home idle.
+
+The writeback counts per node, the error report register and the gate's own
+idle counter stay on the free-running clock. Every request is compared
+against the writeback counts, and a report is held for exactly one cycle,
+which a closing gate would stretch. The wake and every enable term come from
+the always-on domain, and the power manager gates none of them, so the home
+keeps serving the other dies and I/O while the cache is off.
+
 Each tracker entry has its own ``sp_idle_gate``, enabled in the cycles in which
 the entry changes (allocation, a snoop sent, a response or writeback for it,
 its writeback count reached, its memory read, completion write, memory write or
 answer, and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them.
 ``gate_enable`` is the OR of the entry gate enables.
 
-At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
-file keeps 576 more flops on the free-running clock, and the rest of the home
-agent (ingress, filter pipeline, writeback slots and reservations) holds
-21,565 flops on the free-running clock. ``make gate_flops`` counts them in the
-elaborated design.
+At full size an entry holds HOME_ENTRY flops, HOME_ENTRIES_TOTAL for the 64
+entries. The tracker file keeps HOME_FILE_FREE more flops on the free-running
+clock. The pipeline gate clocks HOME_PIPE flops, and HOME_FREE flops of the
+home agent stay on the free-running clock. ``make gate_flops`` counts them in
+the elaborated design.
 
 Pipeline model
 --------------

@@ -344,6 +344,12 @@ count of 0 closes the gate in the first cycle with nothing to do.
      - always-on
      - the entry changes
      - ``ENTRY_IDLE``
+   * - Home agent pipeline (ingress, filter pipeline, writeback slots,
+       reservations, output registers)
+     - always-on
+     - a wake or message arrives, or a stage, slot, tracker output or output
+       register holds work
+     - ``HOME_IDLE`` (default 0)
    * - Ring stop datapath
      - always-on
      - a wake or inject arrives or a buffer holds a flit
@@ -353,10 +359,30 @@ count of 0 closes the gate in the first cycle with nothing to do.
      - the bank holds work
      - ``SLEEP_IDLE`` (default 256)
 
-With the defaults the entry and ring stop gates close in the first cycle with
-nothing to do. A gate's idle count never delays its opening. The gates of the
-coherence engine's line registers and of the tracker data lines have no idle
-count, because each opens only in the cycle that writes its register.
+With the defaults the entry, home pipeline and ring stop gates close in the
+first cycle with nothing to do. A gate's idle count never delays its opening.
+The gates of the coherence engine's line registers and of the tracker data
+lines have no idle count, because each opens only in the cycle that writes its
+register.
+
+Each gate opens ahead of its work. The core port's classification stage wakes
+the bank, the upstream stop wakes the ring stop a cycle before a flit or
+credit, and the message router wakes the home pipeline a cycle before it
+offers a message from the ring stop, the cache agent or the I/O port. The
+Home agent section lists the terms of the home gate. Nothing in the cache-off
+state holds the home gate closed, because its wake and enable terms all come
+from the always-on domain.
+
+The gating figure (``make perf_gating``) is the share of the flops of the
+banks with their miss trackers, the home agent with its tracker file and the
+coherence engine that sit behind a closed gate, 32 cycles after the last
+transfer on any port of the node. A gate domain counts as closed in a cycle in
+which its gate enable is low, and a miss tracker entry also while its bank
+gate is closed. The flops per domain are those that ``make gate_flops`` counts
+in the elaborated design at full size, which the testbench carries in a
+generated file. The target is at least 90%, and waking must add at most 2
+cycles to a hit, and to a request that finds the home idle, against the same
+request with every gate held open by ``test_enable``.
 
 Ports
 -----

@@ -6,6 +6,7 @@ typedef enum int {
   GATE_MISS_ENTRY,
   GATE_HOME_ENTRY,
   GATE_ENGINE_ENTRY,
+  GATE_HOME_PIPE,
   GATE_RING_STOP,
   GATE_KINDS
 } gate_kind_e;
@@ -13,6 +14,7 @@ typedef enum int {
 // Idle counts in effect on each node, as the testbench wrote them
 int entry_idle_now[NODES];
 int ring_idle_now[NODES];
+int home_idle_now[NODES];
 bit gate_check_on;
 
 // Counts of every probed gate, summed per node and kind below
@@ -25,6 +27,9 @@ int home_gate_mismatches[NODES][HOME_TRACKERS];
 int engine_gate_closes[NODES][ENGINE_ENTRIES];
 int engine_gate_idle_open[NODES][ENGINE_ENTRIES];
 int engine_gate_mismatches[NODES][ENGINE_ENTRIES];
+int home_pipe_gate_closes[NODES];
+int home_pipe_gate_idle_open[NODES];
+int home_pipe_gate_mismatches[NODES];
 int ring_gate_closes[NODES];
 int ring_gate_idle_open[NODES];
 int ring_gate_mismatches[NODES];
@@ -38,6 +43,8 @@ always @(negedge clk) begin
                                SP_NODE_GATE_ENTRY_IDLE_SHIFT);
       ring_idle_now[n] = int'((SP_NODE_GATE_RESET & SP_NODE_GATE_RING_IDLE_MASK) >>
                               SP_NODE_GATE_RING_IDLE_SHIFT);
+      home_idle_now[n] = int'((SP_NODE_GATE_RESET & SP_NODE_GATE_HOME_IDLE_MASK) >>
+                              SP_NODE_GATE_HOME_IDLE_SHIFT);
     end else if (node_apb_psel[n] && node_apb_penable[n] && node_apb_pwrite[n] &&
                  node_apb_pready[n] === 1'b1 &&
                  {node_apb_paddr[n][APB_ADDR_BITS-1:2], 2'b00} ==
@@ -46,6 +53,8 @@ always @(negedge clk) begin
                                SP_NODE_GATE_ENTRY_IDLE_SHIFT);
       ring_idle_now[n] = int'((node_apb_pwdata[n] & SP_NODE_GATE_RING_IDLE_MASK) >>
                               SP_NODE_GATE_RING_IDLE_SHIFT);
+      home_idle_now[n] = int'((node_apb_pwdata[n] & SP_NODE_GATE_HOME_IDLE_MASK) >>
+                              SP_NODE_GATE_HOME_IDLE_SHIFT);
     end
   end
 end
@@ -139,6 +148,34 @@ for (genvar n = 0; n < NODES; n++) begin : entry_gate
     );
   end
 
+  if (1) begin : home_pipe
+    logic gate_clk;
+    logic gate_rst;
+    logic gate_active;
+    logic gate_open;
+
+    assign gate_clk = nodes[n].dut.u_home.u_gate.clk;
+    assign gate_rst = nodes[n].dut.u_home.u_gate.rst;
+    assign gate_active = nodes[n].dut.u_home.u_gate.active;
+    assign gate_open = nodes[n].dut.u_home.u_gate.gate_enable;
+
+    sp_top_gate_probe #(
+        .KIND ("home pipeline"),
+        .NODE (n),
+        .INDEX(0)
+    ) probe (
+        .clk(gate_clk),
+        .rst(gate_rst),
+        .active(gate_active),
+        .gate_enable(gate_open),
+        .idle_limit(home_idle_now[n]),
+        .check_on(gate_check_on),
+        .closes(home_pipe_gate_closes[n]),
+        .idle_open_cycles(home_pipe_gate_idle_open[n]),
+        .mismatches(home_pipe_gate_mismatches[n])
+    );
+  end
+
   // The standalone file list has no ring stop, so its probe is compiled only in ring builds
 `ifdef SP_TOP_RING_BUILD
   if (RING_EN) begin : ring
@@ -191,6 +228,7 @@ class sp_top_gate_tests extends sp_top_power_ram_tests;
       GATE_MISS_ENTRY: return "miss tracker entries";
       GATE_HOME_ENTRY: return "home tracker entries";
       GATE_ENGINE_ENTRY: return "engine entries";
+      GATE_HOME_PIPE: return "home pipeline";
       default: return "ring stop";
     endcase
   endfunction
@@ -218,6 +256,11 @@ class sp_top_gate_tests extends sp_top_power_ram_tests;
           counts.idle_open += engine_gate_idle_open[node][e];
           counts.mismatches += engine_gate_mismatches[node][e];
         end
+      end
+      GATE_HOME_PIPE: begin
+        counts.closes = home_pipe_gate_closes[node];
+        counts.idle_open = home_pipe_gate_idle_open[node];
+        counts.mismatches = home_pipe_gate_mismatches[node];
       end
       default: begin
         counts.closes = ring_gate_closes[node];
@@ -255,11 +298,13 @@ class sp_top_gate_tests extends sp_top_power_ram_tests;
     end
   endtask
 
-  // ENTRY_IDLE and RING_IDLE written through APB reach every entry and ring stop gate
+  // ENTRY_IDLE, HOME_IDLE and RING_IDLE written through APB reach every entry, home pipeline and
+  // ring stop gate
   static task automatic test_entry_gate_idle();
     import sp_node_regs_pkg::*;
     int entry_counts[$] = '{0, 1, 3, 15, 6, 0};
     int ring_counts[$] = '{0, 2, 15, 1, 9, 0};
+    int home_counts[$] = '{0, 4, 1, 15, 2, 0};
     int kinds = RING_EN ? GATE_KINDS : GATE_RING_STOP;
     start_complex();
 
@@ -271,16 +316,19 @@ class sp_top_gate_tests extends sp_top_power_ram_tests;
       gate_counts_t start_counts[NODES][GATE_KINDS];
       logic [31:0] value = SP_NODE_GATE_RESET & ~SP_NODE_GATE_GATE_IDLE_MASK | 32'd40 |
           (32'(entry_counts[k]) << SP_NODE_GATE_ENTRY_IDLE_SHIFT) |
-          (32'(ring_counts[k]) << SP_NODE_GATE_RING_IDLE_SHIFT);
+          (32'(ring_counts[k]) << SP_NODE_GATE_RING_IDLE_SHIFT) |
+          (32'(home_counts[k]) << SP_NODE_GATE_HOME_IDLE_SHIFT);
       for (int n = 0; n < NODES; n++) begin
         apb_write(n, SP_NODE_GATE_OFFSET, value);
         apb_expect(n, SP_NODE_GATE_OFFSET, value, "GATE");
-        if (entry_idle_now[n] != entry_counts[k] || ring_idle_now[n] != ring_counts[k])
+        if (entry_idle_now[n] != entry_counts[k] || ring_idle_now[n] != ring_counts[k] ||
+            home_idle_now[n] != home_counts[k])
           tb_error($sformatf(
-                   "node %0d: testbench took idle counts %0d and %0d from a GATE write",
+                   "node %0d: testbench took idle counts %0d, %0d and %0d from a GATE write",
                    n,
                    entry_idle_now[n],
-                   ring_idle_now[n]
+                   ring_idle_now[n],
+                   home_idle_now[n]
                    ));
       end
       tick(50);
@@ -294,7 +342,8 @@ class sp_top_gate_tests extends sp_top_power_ram_tests;
       for (int n = 0; n < NODES; n++) begin
         for (int kind = 0; kind < kinds; kind++) begin
           gate_counts_t after = gate_counts(n, kind);
-          int count = kind == GATE_RING_STOP ? ring_counts[k] : entry_counts[k];
+          int count = kind == GATE_RING_STOP ? ring_counts[k] :
+              kind == GATE_HOME_PIPE ? home_counts[k] : entry_counts[k];
           int closes = after.closes - start_counts[n][kind].closes;
           int idle_open = after.idle_open - start_counts[n][kind].idle_open;
           $display(

@@ -87,6 +87,13 @@ logic [MISS_TRACKERS-1:0] miss_entry_clocked[NODES];
 logic [HOME_TRACKERS-1:0] home_entry_clocked[NODES];
 logic [MAX_BANKS-1:0] bank_clocked[NODES];
 
+// Gate enables of the home pipeline and of the coherence engine, two entries a bank
+localparam int ENGINE_SLOTS = 2 * MAX_BANKS;
+logic home_pipe_clocked[NODES];
+logic [ENGINE_SLOTS-1:0] engine_entry_clocked[NODES];
+logic [ENGINE_SLOTS-1:0] engine_line_clocked[NODES];
+logic engine_answer_clocked[NODES];
+
 // Home request of each miss, seen where it leaves the bank and where its answer comes back
 bit miss_probe_on;
 longint unsigned miss_sent_cycle[NODES][MISS_TRACKERS];
@@ -112,6 +119,13 @@ for (genvar n = 0; n < NODES; n++) begin : tracker_probe
       assign answer_taken = answer_seen &&
           nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.home_rsp_ready;
       assign answer = nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.home_rsp_hdr;
+
+      for (genvar e = 2 * b; e < 2 * b + 2; e++) begin : engine
+        assign engine_entry_clocked[n][e] =
+            nodes[n].dut.u_coherence_engine.gen_entry[e].u_entry.u_gate.gate_enable;
+        assign engine_line_clocked[n][e] =
+            nodes[n].dut.u_coherence_engine.gen_entry[e].u_entry.u_data_gate.enable;
+      end
 
       for (genvar t = 0; t < MISS_TRACKERS_PER_BANK; t++) begin : entry
         assign miss_tracker_busy[n][b*MISS_TRACKERS_PER_BANK+t] =
@@ -145,12 +159,17 @@ for (genvar n = 0; n < NODES; n++) begin : tracker_probe
       end
     end else begin : unused
       assign bank_clocked[n][b] = 1'b0;
+      assign engine_entry_clocked[n][2*b+:2] = '0;
+      assign engine_line_clocked[n][2*b+:2] = '0;
       for (genvar t = 0; t < MISS_TRACKERS_PER_BANK; t++) begin : entry
         assign miss_tracker_busy[n][b*MISS_TRACKERS_PER_BANK+t] = 1'b0;
         assign miss_entry_clocked[n][b*MISS_TRACKERS_PER_BANK+t] = 1'b0;
       end
     end
   end
+
+  assign home_pipe_clocked[n] = nodes[n].dut.u_home.u_gate.gate_enable;
+  assign engine_answer_clocked[n] = nodes[n].dut.u_coherence_engine.u_data_gate.enable;
 
   for (genvar i = 0; i < HOME_TRACKERS; i++) begin : home_entry
     assign home_tracker_busy[n][i] = nodes[n].dut.u_home.u_sp_home_agent_checker.trackers[i].valid;
@@ -225,14 +244,9 @@ function automatic void slot_kinds_report(string stream, longint unsigned lines)
   $display("  %s: %0d, %0.3f per line", op, core_op_count[op], per_miss(core_op_count[op], lines));
 endfunction
 
-// Flops of each clock gate domain at full size, counted by make gate_flops. The miss tracker
-// entry gates sit behind the bank gate. The rest of the bank and of the home tracker file runs on
-// the free clock.
-localparam int BANK_GATED_FLOPS = 14449;
-localparam int BANK_FREE_FLOPS = 12;
-localparam int MISS_ENTRY_FLOPS = 230;
-localparam int HOME_ENTRY_FLOPS = 673;
-localparam int HOME_FILE_FREE_FLOPS = 576;
+// Flops of each clock gate domain at full size, as make gate_flops counts them. The miss tracker
+// entry gates sit behind the bank gate.
+`include "sp_top_gate_flops.svh"
 
 // Last cycle with a transfer on any port of node 0, and the gated share after it
 longint unsigned last_transfer_cycle;
@@ -249,12 +263,31 @@ function automatic bit node0_transfer();
   return 0;
 endfunction
 
-// Share of node 0's bank and tracker flops whose clock gate is closed this cycle
+// Check that the carried counts fit the gates of this build
+function automatic void check_gate_counts();
+  if (MISS_ENTRY_GATES != MISS_TRACKERS_PER_BANK)
+    tb_error($sformatf("%0d miss tracker entry gates counted, %0d probed", MISS_ENTRY_GATES,
+                       MISS_TRACKERS_PER_BANK));
+  if (HOME_ENTRY_GATES != HOME_TRACKERS)
+    tb_error($sformatf("%0d home tracker entry gates counted, %0d probed", HOME_ENTRY_GATES,
+                       HOME_TRACKERS));
+  if (ENGINE_ENTRY_GATES != 2 * banks || ENGINE_LINE_GATES != 2 * banks)
+    tb_error($sformatf("%0d and %0d engine entry gates counted, %0d probed", ENGINE_ENTRY_GATES,
+                       ENGINE_LINE_GATES, 2 * banks));
+endfunction
+
+// Share of node 0's bank, tracker, home agent and coherence engine flops whose clock gate is
+// closed this cycle
 function automatic real gated_share();
   int bank_flops = BANK_GATED_FLOPS + BANK_FREE_FLOPS + MISS_TRACKERS_PER_BANK * MISS_ENTRY_FLOPS;
-  int home_flops = HOME_TRACKERS * HOME_ENTRY_FLOPS + HOME_FILE_FREE_FLOPS;
+  int home_flops = HOME_TRACKERS * HOME_ENTRY_FLOPS + HOME_FILE_FREE_FLOPS + HOME_PIPE_FLOPS +
+      HOME_FREE_FLOPS;
+  int engine_flops = 2 * banks * (ENGINE_ENTRY_FLOPS + ENGINE_LINE_FLOPS) + ENGINE_ANSWER_FLOPS +
+      ENGINE_FREE_FLOPS;
   longint unsigned total = 0;
   longint unsigned closed = 0;
+
+  // Add the banks and their miss tracker entries
   for (int b = 0; b < banks; b++) begin
     total += longint'(bank_flops);
     if (bank_clocked[0][b] !== 1'b1) closed += longint'(BANK_GATED_FLOPS);
@@ -263,9 +296,20 @@ function automatic real gated_share();
         closed += longint'(MISS_ENTRY_FLOPS);
     end
   end
+
+  // Add the home agent
   total += longint'(home_flops);
   for (int i = 0; i < HOME_TRACKERS; i++)
     if (home_entry_clocked[0][i] !== 1'b1) closed += longint'(HOME_ENTRY_FLOPS);
+  if (home_pipe_clocked[0] !== 1'b1) closed += longint'(HOME_PIPE_FLOPS);
+
+  // Add the coherence engine
+  total += longint'(engine_flops);
+  for (int e = 0; e < 2 * banks; e++) begin
+    if (engine_entry_clocked[0][e] !== 1'b1) closed += longint'(ENGINE_ENTRY_FLOPS);
+    if (engine_line_clocked[0][e] !== 1'b1) closed += longint'(ENGINE_LINE_FLOPS);
+  end
+  if (engine_answer_clocked[0] !== 1'b1) closed += longint'(ENGINE_ANSWER_FLOPS);
   return total == 0 ? 0.0 : real'(closed) * 100.0 / real'(total);
 endfunction
 
@@ -621,12 +665,61 @@ class sp_top_perf_tests extends sp_top_tests;
     latency = last_latency[slot_of(0, 0)];
   endtask
 
-  // Gated share of bank and tracker flops after a burst of hits, and the cost of waking a bank
+  // One read from core 0 after the node has been idle, with every gate free or held open
+  static task automatic timed_idle_read(line_addr_t line, bit hold_open, output int latency);
+    node_test_enable[0] = hold_open;
+    tick(GATE_WINDOW * 2);
+    if (!hold_open && home_pipe_clocked[0] === 1'b1)
+      tb_error($sformatf("home pipeline gate open after %0d idle cycles", GATE_WINDOW * 2));
+    issue(0, 0, CMD_RD_SHARED, line);
+    wait_idle();
+    latency = last_latency[slot_of(0, 0)];
+    issue(0, 0, CMD_EVICT_CLEAN, line);
+    wait_idle();
+    node_test_enable[0] = 1'b0;
+  endtask
+
+  // Cycles that waking adds to a hit and to a miss at an idle home, against the same reads with
+  // every gate held open through test_enable
+  static task automatic measure_idle_wake(output int hit_cost, output int home_cost);
+    int saved_min = mem_latency_min;
+    int saved_max = mem_latency_max;
+    line_addr_t hit_line = pool[slot_of(0, 3)][0];
+    line_addr_t closed_miss = make_line(0, 1, 70, 9001);
+    line_addr_t open_miss = make_line(0, 1, 70, 9002);
+    int closed_latency;
+    int open_latency;
+
+    // Time the hit
+    timed_idle_read(hit_line, 1'b0, closed_latency);
+    timed_idle_read(hit_line, 1'b1, open_latency);
+    if (memory_reads() != 0) tb_error($sformatf("line %h missed", hit_line));
+    hit_cost = closed_latency - open_latency;
+    $display("[%0d] idle node: hit %0d cycles with the gates closed, %0d held open", cycle,
+             closed_latency, open_latency);
+
+    // Time two misses of the same bank and set at a fixed memory latency
+    mem_latency_min = 40;
+    mem_latency_max = 40;
+    timed_idle_read(closed_miss, 1'b0, closed_latency);
+    timed_idle_read(open_miss, 1'b1, open_latency);
+    mem_latency_min = saved_min;
+    mem_latency_max = saved_max;
+    home_cost = closed_latency - open_latency;
+    $display("[%0d] idle home: miss %0d cycles with the gates closed, %0d held open", cycle,
+             closed_latency, open_latency);
+  endtask
+
+  // Gated share of bank, tracker, home agent and engine flops after a burst of hits, and the cost
+  // of waking a bank and an idle home
   static task automatic test_gating();
     int worst_wake = -1000;
     int first_closed = -1;
+    int hit_wake;
+    int home_wake;
     real burst_share;
     if (LAYOUT) fatal("the flop counts are those of the full size");
+    check_gate_counts();
     start_complex();
     make_stream_pools(8, 4608);
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -695,10 +788,16 @@ class sp_top_perf_tests extends sp_top_tests;
     end
 
     if (gate_share_after[GATE_WINDOW] < burst_share) burst_share = gate_share_after[GATE_WINDOW];
+    measure_idle_wake(hit_wake, home_wake);
     $display("FIGURE %s %0.1f %% gated %0d cycles after the last transfer", test_name, burst_share,
              GATE_WINDOW);
     $display("FIGURE %s_close %0d cycles to %0d %%", test_name, first_closed, GATE_SHARE_TARGET);
     $display("FIGURE %s_wake %0d cycles", test_name, worst_wake);
+    $display("FIGURE %s_wake_idle_hit %0d cycles", test_name, hit_wake);
+    $display("FIGURE %s_wake_idle_home %0d cycles", test_name, home_wake);
+    if (hit_wake > WAKE_COST_TARGET || home_wake > WAKE_COST_TARGET)
+      tb_error($sformatf("waking an idle node adds %0d cycles to a hit and %0d to a home miss, target at most %0d",
+                         hit_wake, home_wake, WAKE_COST_TARGET));
     if (burst_share < real'(GATE_SHARE_TARGET))
       tb_error($sformatf("%0.1f%% of bank and tracker flops gated after %0d idle cycles, target %0d%%",
                          burst_share, GATE_WINDOW, GATE_SHARE_TARGET));

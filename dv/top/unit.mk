@@ -155,10 +155,12 @@ perf_gating_BUILD := perf_ring
 perf_gating_ARGS := +test=perf_gating +seed=1 +verilator+seed+1
 TOP_PERF_TESTS += $(PERF_COMPLEX_TESTS) perf_gating
 
-# Flops behind each clock gate, for the gating figure and the specification
+# Flops behind each clock gate, for the gating figure and the specification. The figure is
+# taken only when the counts that the testbench carries match the elaborated design.
 .PHONY: gate_flops
 gate_flops:
-	@scripts/gate_flops.sh
+	@scripts/gate_flops.sh $(if $(GATE_FLOPS_UPDATE),--update)
+perf_gating: gate_flops
 
 # Each build is compiled once and its tests run that binary with +test and +seed, so a test
 # names its build in <test>_BUILD instead of listing sources of its own
