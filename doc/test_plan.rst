@@ -390,14 +390,19 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        trackers, and the hold time that follows from them.
      - at least 27 bytes per cycle per node at a 150-cycle miss
    * - ``perf_gating``
-     - After a burst of hits on every bank of node 0, the share of bank and
-       tracker flops whose clock gate is closed is taken from the gate
-       enables in every cycle after the last transfer on any port, with the
-       flop count of each gate from the Power sections of the cache bank and
-       home agent specifications. The share is taken after the burst and
-       again after a pass that reads and drops the lines one at a time, and
-       the figure is the lower of the two. A hit to each bank is then timed
-       with its gate closed and again while it is still open.
+     - After a burst of hits on every bank of node 0, the share of the
+       flops of the banks, miss trackers, home trackers, home agent and
+       coherence engine whose clock gate is closed is taken from the gate
+       enables in every cycle after the last transfer on any port. The flop
+       count of each gate domain comes from ``sp_top_gate_flops.svh``, which
+       ``make gate_flops`` generates from the elaborated design and checks
+       before the test runs, so a stale count fails. The share is taken
+       after the burst and again after a pass that reads and drops the lines
+       one at a time, and the figure is the lower of the two. A hit to each
+       bank is then timed with its gate closed and again while it is still
+       open. Last, a hit and a miss to the idle home are timed after 64 idle
+       cycles, and the same reads again with every gate held open by
+       ``test_enable``, at a fixed memory latency of 40 cycles.
      - at least 90% within 32 idle cycles, waking adds at most 2 cycles
 
 Tests that snoop cores and nodes
@@ -924,18 +929,20 @@ read at the ``gate_enable`` output of each bank.
        port must leave with the first request credit.
      - architecture Power section, cache off
    * - ``top_entry_gate_idle``
-     - ``ENTRY_IDLE`` and ``RING_IDLE`` left at reset and then written to
-       1 and 2, 3 and 15, 15 and 1, 6 and 9, and 0 and 0 on every node,
+     - ``ENTRY_IDLE``, ``RING_IDLE`` and ``HOME_IDLE`` left at reset and
+       then written to 1, 2 and 4, 3, 15 and 1, 15, 1 and 15, 6, 9 and 2,
+       and 0, 0 and 0 on every node,
        with ``GATE_IDLE`` at 40 so that the bank clock outlives every entry
        count. Misses, core snoops, remote reads and writebacks run on every
        bank with idle gaps. A probe on the ports of every miss tracker, home
-       tracker, engine entry and ring stop ``sp_idle_gate`` checks in every
+       tracker, engine entry, home pipeline and ring stop ``sp_idle_gate``
+       checks in every
        cycle of the gate's own clock that ``gate_enable`` is high exactly
        when ``active`` is high or fewer idle cycles than the written count
        have passed, from the cycle in which the write's ``apb_pready``
        rises. Every kind of gate must close at every count and stay open
        through the count before each close.
-     - ``GATE`` fields, entry and ring stop gates
+     - ``GATE`` fields, entry, home pipeline and ring stop gates
    * - ``top_power_write_sequence``
      - ``WAY_ENABLE``, ``POWER_CTRL`` and ``POWER_STATUS`` written while a
        way shutdown, a cache off and a cache on run, the sequences started

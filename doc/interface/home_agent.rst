@@ -336,10 +336,10 @@ its writeback count reached, its memory read, completion write, memory write or
 answer, and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them.
 ``gate_enable`` is the OR of the entry gate enables.
 
-At full size an entry holds HOME_ENTRY flops, HOME_ENTRIES_TOTAL for the 64
-entries. The tracker file keeps HOME_FILE_FREE more flops on the free-running
-clock. The pipeline gate clocks HOME_PIPE flops, and HOME_FREE flops of the
-home agent stay on the free-running clock. ``make gate_flops`` counts them in
+At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
+file keeps 576 more flops on the free-running clock. The pipeline gate clocks
+21,408 flops, and 161 flops of the home agent stay on the free-running
+clock. ``make gate_flops`` counts them in
 the elaborated design.
 
 Pipeline model
