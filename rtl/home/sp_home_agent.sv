@@ -144,8 +144,8 @@ module sp_home_agent
   line_addr_t                              drop_addr;
 
   // Pipeline clock gate
-  logic pipe_clk;
-  logic pipe_busy;
+  logic                                    pipe_clk;
+  logic                                    pipe_busy;
 
   sp_idle_gate #(
       .IDLE_BITS(IDLE_COUNT_BITS)

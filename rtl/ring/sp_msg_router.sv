@@ -28,11 +28,11 @@ module sp_msg_router
     sp_msg_if.source io_rsp_in,
 
     // Home agent
-    sp_msg_if.source home_req_in,
-    sp_msg_if.source home_rsp_in,
-    sp_msg_if.sink   home_snp_out,
-    sp_msg_if.sink   home_rsp_out,
-    output logic     home_wake
+           sp_msg_if.source home_req_in,
+           sp_msg_if.source home_rsp_in,
+           sp_msg_if.sink   home_snp_out,
+           sp_msg_if.sink   home_rsp_out,
+    output logic            home_wake
 );
 
   // Sources, with the ring ports last
@@ -254,25 +254,25 @@ module sp_msg_router
   assign home_wake = !rst && (sink_requested[SINK_HOME_REQ] || sink_requested[SINK_HOME_RSP]);
 
   // Drive the sinks
-  assign home_req_in.valid          = sink_valid[SINK_HOME_REQ];
-  assign home_rsp_in.valid          = sink_valid[SINK_HOME_RSP];
-  assign cache_rsp_in.valid         = sink_valid[SINK_CACHE_RSP];
-  assign io_rsp_in.valid            = sink_valid[SINK_IO_RSP];
-  assign cache_snp_in.valid         = sink_valid[SINK_CACHE_SNP];
-  assign home_req_in.hdr            = sink_message[SINK_HOME_REQ].hdr;
-  assign home_rsp_in.hdr            = sink_message[SINK_HOME_RSP].hdr;
-  assign cache_rsp_in.hdr           = sink_message[SINK_CACHE_RSP].hdr;
-  assign io_rsp_in.hdr              = sink_message[SINK_IO_RSP].hdr;
-  assign cache_snp_in.hdr           = sink_message[SINK_CACHE_SNP].hdr;
-  assign home_req_in.data           = sink_message[SINK_HOME_REQ].data;
-  assign home_rsp_in.data           = sink_message[SINK_HOME_RSP].data;
-  assign cache_rsp_in.data          = sink_message[SINK_CACHE_RSP].data;
-  assign io_rsp_in.data             = sink_message[SINK_IO_RSP].data;
-  assign cache_snp_in.data          = sink_message[SINK_CACHE_SNP].data;
-  assign sink_ready[SINK_HOME_REQ]  = home_req_in.ready;
-  assign sink_ready[SINK_HOME_RSP]  = home_rsp_in.ready;
+  assign home_req_in.valid = sink_valid[SINK_HOME_REQ];
+  assign home_rsp_in.valid = sink_valid[SINK_HOME_RSP];
+  assign cache_rsp_in.valid = sink_valid[SINK_CACHE_RSP];
+  assign io_rsp_in.valid = sink_valid[SINK_IO_RSP];
+  assign cache_snp_in.valid = sink_valid[SINK_CACHE_SNP];
+  assign home_req_in.hdr = sink_message[SINK_HOME_REQ].hdr;
+  assign home_rsp_in.hdr = sink_message[SINK_HOME_RSP].hdr;
+  assign cache_rsp_in.hdr = sink_message[SINK_CACHE_RSP].hdr;
+  assign io_rsp_in.hdr = sink_message[SINK_IO_RSP].hdr;
+  assign cache_snp_in.hdr = sink_message[SINK_CACHE_SNP].hdr;
+  assign home_req_in.data = sink_message[SINK_HOME_REQ].data;
+  assign home_rsp_in.data = sink_message[SINK_HOME_RSP].data;
+  assign cache_rsp_in.data = sink_message[SINK_CACHE_RSP].data;
+  assign io_rsp_in.data = sink_message[SINK_IO_RSP].data;
+  assign cache_snp_in.data = sink_message[SINK_CACHE_SNP].data;
+  assign sink_ready[SINK_HOME_REQ] = home_req_in.ready;
+  assign sink_ready[SINK_HOME_RSP] = home_rsp_in.ready;
   assign sink_ready[SINK_CACHE_RSP] = cache_rsp_in.ready;
-  assign sink_ready[SINK_IO_RSP]    = io_rsp_in.ready;
+  assign sink_ready[SINK_IO_RSP] = io_rsp_in.ready;
   assign sink_ready[SINK_CACHE_SNP] = cache_snp_in.ready;
 
   if (RING_EN) begin : g_ring_sinks

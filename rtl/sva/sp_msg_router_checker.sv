@@ -155,8 +155,7 @@ module sp_msg_router_checker
 
   // The home wake leads every message offered to the home by a cycle
   home_wake_leads :
-  assert property (@(posedge clk) disable iff (rst)
-      $rose(
+  assert property (@(posedge clk) disable iff (rst) $rose(
       sink_valid[SINK_HOME_REQ]
   ) || $rose(
       sink_valid[SINK_HOME_RSP]

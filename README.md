@@ -42,7 +42,7 @@ and the formal proofs are in `doc/formal.rst`.
 | Writeback buffer and cache agent | built, unit tests, top |
 | Coherence engine (core snoops, back-invalidation) | built, unit tests, top |
 | Remote snoop handler and always-on snoop responder | built, bank tests `bank_snoops`, `bank_snoop_resend`, `bank_wb_take` and `bank_worker_slot`, responder test `snoop_responder_unit`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
-| Home agent, snoop filter and memory port | built, home testbench, memory port tests, top |
+| Home agent, snoop filter and memory port, home pipeline clock gate | built, home testbench, memory port tests, top |
 | I/O coherence port | built, unit tests `io_random` and `io_reset`, top-level I/O tests in both builds |
 | Registers (APB, settings, error counters and logs, interrupt) and C header | built, unit tests `regs_unit` and `regs_unit_layout`, top test `top_regs` |
 | Flush walker in each bank (group flush, clear of a woken group, walk of one way after a tag double-bit error) | built, bank test `bank_flush` |
