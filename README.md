@@ -119,8 +119,10 @@ says otherwise. Each was measured by the make target named beside it.
 | Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | 1.43 per line read, 2.01 per line stored, see the note below | `make perf_stream` |
 | I/O streams of whole lines, ring build | reported | 31.9 bytes per cycle written, 31.9 read | `make perf_io_bandwidth` |
 | I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read | `make perf_sa_io_bandwidth` |
-| Bank and tracker flops behind a closed gate within 32 idle cycles | at least 90% | 99.6%, every gate closed, see the note below | `make perf_gating` |
+| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | 99.3%, with 90% passed 1 cycle after the last transfer | `make perf_gating` |
 | Cycles that waking a closed bank gate adds to the next hit | at most 2 | 0 | `make perf_gating` |
+| Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | 0 | `make perf_gating` |
+| Cycles that waking an idle home adds to a miss, against the same kind of miss with every gate held open | at most 2 | 0 | `make perf_gating` |
 | Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, see the known issues | `make perf_ring_messages` |
 | The same at layout size, 49% of core accesses stores | at most 2.5 | 2.90 (request 1.00, Data 0.99, writebacks 0.59, snoops 0.12 with 0.12 answers, retries 0.04 with 0.04 resends, grants 0.01), links 39% busy on average and 44% in the busiest direction | `make perf_ring_messages_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, see the known issues | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
@@ -142,15 +144,13 @@ figure past 2.5. At layout size the miss-bandwidth figure is bounded by its
 16 trackers (16 lines of 64 bytes over a 166-cycle hold is 6.2 bytes per
 cycle), so it does not show whether 64 trackers reach 27 bytes per cycle.
 
-The gating figure was printed as 99.8% by a `perf_ring` build that still
-carried the flop counts of the earlier tree. One open gate would have lowered
-that share by at least 0.13 points, so in that run every bank gate, miss
-tracker entry gate and home tracker entry gate was closed from 16 idle cycles
-on. With the counts that `make gate_flops` gives on this tree, which the
-testbench and the Power sections of the specification now carry, the same
-closed gates make 99.6%. The idle counters of the home tracker entries (four
-flops each) are counted there among the free-running flops of the tracker
-file, and those of the miss tracker entries run on the bank's gated clock.
+The gating figure counts the flops of the eight banks with their miss
+trackers, the home agent with its tracker file and pipeline gate, and the
+coherence engine, 211,774 flops at full size, of which 1,470 run on the free
+clock. The testbench takes the flops per gate domain from
+`dv/top/sp_top_gate_flops.svh`, which `make gate_flops` generates from the
+elaborated design. `make perf_gating` runs `make gate_flops` first, and that
+fails when the carried counts differ from the elaborated ones.
 
 In the read stream the core ports see exactly one RdShared per line, and
 every tag pipeline operation is a lookup, so about 0.43 lookups per line
@@ -197,9 +197,7 @@ Not built or not measured:
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 17 minutes with Yosys at 420 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. The one bank that was timed, with `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`, meets 2222 ps before placement with +83.2 ps, and that margin is thin. The path runs from the writeback buffer addresses through the tag pipeline's decide stage into a directory macro, and placement will add wire to it. The data array returns its decoded read data without a register, so a read's data arrives at the response queue 1,233 ps into the cycle. When the queue is bypassed it reaches the bank's response output after 1,220 ps, which leaves +401.8 ps against the unit's 550 ps output budget. The crossbar and core port behind that output were not timed with it.
 - `make pnr` has to run below bank level. One bank is 161,514 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
-- `make elab` counts 289,301 elaborated cells for the ring build at full size, 111,274 at layout size and 93,987 for the standalone build at layout size. The standalone count at full size was last 273,380, before the writeback buffer moved into a RAM.
-- The gating figure leaves out the home agent's 21,565 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.6%.
-- `make perf_gating` has not been run on a build that carries this tree's flop counts. Its figure in the results table follows from a run with the earlier counts, as the note under the table explains.
+- `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
