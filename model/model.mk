@@ -5,9 +5,14 @@ RUMUR_FLAGS := --threads 2 --value-type int16_t --deadlock-detection stuck
 MODEL_CC ?= gcc
 MODEL_CFLAGS := -std=c11 -O2 -mcx16
 MODEL_TIMEOUT ?= 600
+# Address space of one verifier in KiB
+MODEL_MEMORY ?= 4194304
+
+# The full-size run is left out of make model, which keeps to the short runs
+MODEL_TARGETS := model-protocol model-pipeline
 
 # Protocol model runs, each a list of constant overrides
-PROTOCOL_DIR := $(BUILD_DIR)/protocol
+PROTOCOL_DIR ?= $(BUILD_DIR)/protocol
 PROTOCOL_PLAIN := MODEL_CORES=false DIR_ERRORS=false FILTER_ERRORS=false
 
 protocol_ring_nodes := NUM_CACHE=4 NUM_ADDR=1 IO_ENABLED=false FILTER_EVICTIONS=false \
@@ -19,6 +24,13 @@ protocol_ring_lines := NUM_CACHE=1 NUM_ADDR=2 FILTER_EVICTIONS=false DIR_ERRORS=
 protocol_ring_errors := NUM_CACHE=2 NUM_ADDR=1
 protocol_standalone := NUM_CACHE=1 NUM_ADDR=2 STANDALONE=true FILTER_EVICTIONS=false \
 	$(PROTOCOL_PLAIN)
+
+# Base protocol at the full size, with three hours
+protocol_full := NUM_CACHE=4 NUM_ADDR=2 IO_ENABLED=true FILTER_EVICTIONS=false $(PROTOCOL_PLAIN)
+protocol_full_TIMEOUT := 10800
+protocol_full_no_io := NUM_CACHE=4 NUM_ADDR=2 IO_ENABLED=false FILTER_EVICTIONS=false \
+	$(PROTOCOL_PLAIN)
+protocol_full_no_io_TIMEOUT := 10800
 
 # Runs with one fix switched off must find its counterexample
 protocol_cx_clean_victim := $(protocol_ring_lines) FIX_CLEAN_VICTIM=false
@@ -38,15 +50,22 @@ protocol_cx_present_wait_EXPECT := filter is a superset of the holders
 PROTOCOL_RUNS := ring_nodes ring_evict ring_io ring_lines ring_errors standalone
 PROTOCOL_COUNTEREXAMPLES := cx_clean_victim cx_standalone_wait cx_comp cx_dir_error \
 	cx_present_wait
+PROTOCOL_FULL_RUNS := full full_no_io
 
-.PHONY: model-protocol $(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES))
+.PHONY: model-protocol model-full model-full-no-io \
+	$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS))
 
 model-protocol: $(addprefix protocol-,$(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_RUNS))
+
+model-full: protocol-full
+
+model-full-no-io: protocol-full_no_io
 
 # Write the run's copy of the model, generate and build its verifier, then
 # run it. The verifier prints every 10,000 states, so only every 100th line
 # is shown.
-$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES)): protocol-%: model/sp_protocol.m
+$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS)): \
+		protocol-%: model/sp_protocol.m
 	@test -n "$(protocol_$*)" || { echo "FAIL model_$*: no such run"; exit 1; }
 	@mkdir -p $(PROTOCOL_DIR)
 	@echo "model_$*: $(strip $(protocol_$*))"
@@ -55,9 +74,11 @@ $(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES)): protocol-%:
 	@$(RUMUR) $(RUMUR_FLAGS) --output $(PROTOCOL_DIR)/$*.c $(PROTOCOL_DIR)/$*.m
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $(PROTOCOL_DIR)/$* $(PROTOCOL_DIR)/$*.c -lpthread
 	@start=$$(date +%s); \
-	timeout $(MODEL_TIMEOUT) $(PROTOCOL_DIR)/$* 2>&1 | tee $(PROTOCOL_DIR)/$*.log | \
+	( ulimit -v $(MODEL_MEMORY); \
+	  exec timeout $(or $(protocol_$*_TIMEOUT),$(MODEL_TIMEOUT)) $(PROTOCOL_DIR)/$* ) 2>&1 | \
+		tee $(PROTOCOL_DIR)/$*.log | \
 		awk '/states explored/ && ++lines % 100 == 0 { print "model_$*: " $$0; fflush() }'; \
-	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	status=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
 	summary=$$(grep -o '[0-9]* states, [0-9]* rules fired' $(PROTOCOL_DIR)/$*.log); \
 	expect="$(protocol_$*_EXPECT)"; \
 	if [ -n "$$expect" ]; then \
@@ -70,7 +91,10 @@ $(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES)): protocol-%:
 		echo "PASS model_$*: $$summary, $$seconds s"; \
 	else \
 		reason=$$(grep -m1 -A2 'error trace for' $(PROTOCOL_DIR)/$*.log | tail -1 | sed 's/^\s*//'); \
-		echo "FAIL model_$*: $${reason:-verifier exit $$status after $$seconds s}"; exit 1; \
+		reached=$$(grep 'states explored' $(PROTOCOL_DIR)/$*.log | tail -1); \
+		echo "FAIL model_$*: $${reason:-verifier exit $$status after $$seconds s}"; \
+		if [ -n "$$reached" ]; then echo "model_$*: last progress: $$reached"; fi; \
+		exit 1; \
 	fi
 
 # Home pipeline model runs, each a list of constant overrides

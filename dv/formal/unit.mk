@@ -31,19 +31,28 @@ formal_ring_sim_wire_FILES := $(FORMAL_RING_FILES)
 formal_ring_sim_wire_FLAGS := -GSTOPS=2 -GLINK_DELAY=0 -GREQ_SLOTS=2 -GSNP_SLOTS=2 -GRSP_SLOTS=2
 formal_ring_sim_wire_ARGS := +seed=2 +name=formal_ring_sim_wire
 
-FORMAL_SIM_TESTS := formal_ring_sim formal_ring_sim_wire formal_tracker_sim
+# One ring output, its downstream credits held to the bound's gap
+formal_output_sim_TOP := sp_output_formal_sim
+formal_output_sim_FILES := rtl/pkg/sp_pkg.sv rtl/if/sp_link_if.sv rtl/lib/sp_fifo.sv \
+	rtl/lib/sp_rr_arb.sv rtl/ring/sp_ring_output.sv dv/formal/sp_output_formal.sv \
+	dv/formal/sp_output_formal_checker.sv dv/formal/sp_output_formal_sim.sv
+formal_output_sim_ARGS := +seed=1
+
+FORMAL_SIM_TESTS := formal_ring_sim formal_ring_sim_wire formal_output_sim formal_tracker_sim
 
 VERILATOR_TESTS += $(FORMAL_SIM_TESTS)
 TEST_TARGETS += $(FORMAL_SIM_TESTS)
 
 # Proofs: each runs one task of an sby file and fails unless the task passes
 FORMAL_PROOFS := formal_ring_credit formal_ring_gate formal_ring_order formal_ring_reach \
-	formal_tracker formal_tracker_cover
+	formal_output_priority formal_output_bound formal_tracker formal_tracker_cover
 
 formal_ring_credit_TASK := ring credit
 formal_ring_gate_TASK := ring gate
 formal_ring_order_TASK := ring order
 formal_ring_reach_TASK := ring reach
+formal_output_priority_TASK := output priority
+formal_output_bound_TASK := output bound
 formal_tracker_TASK := tracker prove
 formal_tracker_cover_TASK := tracker cover
 
