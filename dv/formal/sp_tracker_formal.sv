@@ -55,7 +55,26 @@ module sp_tracker_formal
     input poison_t                                    read_poison,
     input logic                                       read_corrected,
     input logic                                       read_uncorrected,
-    input logic       [$clog2(RSP_QUEUE_DEPTH+1)-1:0] rsp_count_in
+    input logic       [$clog2(RSP_QUEUE_DEPTH+1)-1:0] rsp_count_in,
+
+    // Snoop entries, the snoop worker and the trackers that snoops hold
+    input snoop_mask_t                                    snoop_ready,
+    input line_addr_t     [            SNOOP_ENTRIES-1:0] snoop_addr_in,
+    input logic           [            SNOOP_ENTRIES-1:0] snoop_inv,
+    input node_id_t       [            SNOOP_ENTRIES-1:0] snoop_home,
+    input txn_t           [            SNOOP_ENTRIES-1:0] snoop_home_txn,
+    input logic           [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count_in,
+    input logic                                           worker_active,
+    input line_addr_t                                     worker_addr_in,
+    input way_t                                           worker_way,
+    input core_mask_t                                     worker_cores,
+    input core_mask_t                                     worker_shared,
+    input logic                                           worker_dirty,
+    input logic                                           worker_bound,
+    input tracker_index_t                                 worker_tracker,
+    input logic                                           finish_request_in,
+    input logic                                           finish_inv,
+    input tracker_mask_t                                  snoop_block
 );
 
   localparam int SET_BITS = cfg_set_bits(SIZE);
@@ -162,6 +181,31 @@ module sp_tracker_formal
         $bits(rsp_count)'(RSP_QUEUE_DEPTH) : rsp_count_in;
   end
 
+  // Narrow snoops and the worker's line to the lines in use
+  line_addr_t [            SNOOP_ENTRIES-1:0] snoop_addr;
+  line_addr_t                                 worker_addr;
+  logic       [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count;
+  logic                                       finish_request;
+  pipe_op_t                                   finish_op;
+
+  always_comb begin
+    for (int e = 0; e < SNOOP_ENTRIES; e++) begin
+      snoop_addr[e] = snoop_addr_in[e] & UNIVERSE;
+    end
+    worker_addr = worker_addr_in & UNIVERSE;
+    snoop_rsp_count = (snoop_rsp_count_in > $bits(snoop_rsp_count)'(SNOOP_RSP_DEPTH)) ?
+        $bits(snoop_rsp_count)'(SNOOP_RSP_DEPTH) : snoop_rsp_count_in;
+
+    // Build the worker's finish pass as the bank's snoop unit does
+    finish_request = finish_request_in && worker_active;
+    finish_op = '0;
+    finish_op.valid = 1'b1;
+    finish_op.kind = PASS_FINISH;
+    finish_op.addr = worker_addr;
+    finish_op.way = worker_way;
+    finish_op.snoop_inv = finish_inv;
+  end
+
   // Walk the sets after reset
   logic walk_valid;
   set_t walk_set;
@@ -195,8 +239,7 @@ module sp_tracker_formal
 
   tracker_t        [TRACKERS_PER_BANK-1:0] trackers;
 
-  // No snoops reach the harness
-  tracker_mask_t snoop_lost;
+  tracker_mask_t                           snoop_lost;
   tracker_mask_t                           tracker_busy;
   line_addr_t      [TRACKERS_PER_BANK-1:0] tracker_addr;
   way_t            [TRACKERS_PER_BANK-1:0] tracker_way;
@@ -268,6 +311,19 @@ module sp_tracker_formal
   logic                                    tracker_slice_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Snoop passes, read by the random stimulus and the covers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    snoop_issue_valid;
+  snoop_index_t                            snoop_issue_index;
+  logic                                    snoop_decide_valid;
+  snoop_index_t                            snoop_decide_index;
+  logic                                    snoop_decide_finish;
+  snoop_outcome_e                          snoop_outcome;
+  tracker_index_t                          snoop_tracker;
+  logic                                    snoop_bound;
+  way_t                                    snoop_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   sp_tag_pipe #(
       .SIZE   (SIZE),
       .BANK   (0),
@@ -310,40 +366,40 @@ module sp_tracker_formal
       .queue_update_wait     (queue_update_wait),
       .queue_update_tracker  (queue_update_tracker),
       .queue_update_woken    (queue_update_woken),
-      .finish_request        (1'b0),
-      .finish_op             ('0),
+      .finish_request        (finish_request),
+      .finish_op             (finish_op),
       .finish_issue          (),
-      .snoop_ready           ('0),
-      .snoop_addr            ('0),
-      .snoop_inv             ('0),
-      .snoop_home            ('0),
-      .snoop_home_txn        ('0),
-      .snoop_issue_valid     (),
-      .snoop_issue_index     (),
-      .snoop_decide_valid    (),
-      .snoop_decide_index    (),
-      .snoop_decide_finish   (),
-      .snoop_outcome         (),
-      .snoop_tracker         (),
-      .snoop_bound           (),
-      .snoop_way             (),
+      .snoop_ready           (snoop_ready),
+      .snoop_addr            (snoop_addr),
+      .snoop_inv             (snoop_inv),
+      .snoop_home            (snoop_home),
+      .snoop_home_txn        (snoop_home_txn),
+      .snoop_issue_valid     (snoop_issue_valid),
+      .snoop_issue_index     (snoop_issue_index),
+      .snoop_decide_valid    (snoop_decide_valid),
+      .snoop_decide_index    (snoop_decide_index),
+      .snoop_decide_finish   (snoop_decide_finish),
+      .snoop_outcome         (snoop_outcome),
+      .snoop_tracker         (snoop_tracker),
+      .snoop_bound           (snoop_bound),
+      .snoop_way             (snoop_way),
       .snoop_op              (),
       .snoop_cores           (),
       .snoop_lost            (snoop_lost),
-      .worker_free           (1'b1),
-      .worker_active         (1'b0),
-      .worker_addr           ('0),
-      .worker_way            ('0),
-      .worker_cores          ('0),
-      .worker_shared         ('0),
-      .worker_dirty          (1'b0),
-      .worker_bound          (1'b0),
-      .worker_tracker        ('0),
+      .worker_free           (!worker_active),
+      .worker_active         (worker_active),
+      .worker_addr           (worker_addr),
+      .worker_way            (worker_way),
+      .worker_cores          (worker_cores),
+      .worker_shared         (worker_shared),
+      .worker_dirty          (worker_dirty),
+      .worker_bound          (worker_bound),
+      .worker_tracker        (worker_tracker),
       .snoop_push_valid      (),
       .snoop_push_hdr        (),
       .snoop_push_data       (),
       .snoop_push_index      (),
-      .snoop_rsp_count       ('0),
+      .snoop_rsp_count       (snoop_rsp_count),
       .take_request          (),
       .take_allow            (1'b0),
       .take_valid            (),
@@ -457,7 +513,7 @@ module sp_tracker_formal
       .wb_reserve          (),
       .wb_release          (),
       .trackers            (trackers),
-      .snoop_block         ('0),
+      .snoop_block         (snoop_block),
       .snoop_lost          (snoop_lost),
       .snoop_release       (),
       .tracker_busy        (tracker_busy),
@@ -492,6 +548,7 @@ module sp_tracker_formal
 
   // Lookups at the compare and decide stages
   logic          compare_lookup;
+  logic          compare_read;
   line_addr_t    compare_addr;
   tracker_mask_t compare_match;
   logic          decide_lookup;
@@ -499,11 +556,13 @@ module sp_tracker_formal
   tracker_mask_t decide_match;
 
   assign compare_lookup = u_pipe.op_c.valid && (u_pipe.op_c.kind == PASS_LOOKUP);
-  assign compare_addr   = u_pipe.op_c.addr;
-  assign compare_match  = u_pipe.look_c.tracker_line;
-  assign decide_lookup  = u_pipe.is_lookup;
-  assign decide_addr    = u_pipe.op_d.addr;
-  assign decide_match   = u_pipe.look_d.tracker_line;
+  assign compare_read   = u_pipe.op_c.valid &&
+      ((u_pipe.op_c.kind == PASS_LOOKUP) || (u_pipe.op_c.kind == PASS_SNOOP));
+  assign compare_addr = u_pipe.op_c.addr;
+  assign compare_match = u_pipe.look_c.tracker_line;
+  assign decide_lookup = u_pipe.is_lookup;
+  assign decide_addr = u_pipe.op_d.addr;
+  assign decide_match = u_pipe.look_d.tracker_line;
 
   // Trackers that hold each line of interest
   tracker_mask_t holds_compare;
@@ -554,24 +613,25 @@ module sp_tracker_formal
   end
 
   // Ways that show a line outside the lines in use, or a busy tracker's line
-  // outside the tracker's own way, as the compare stage reads them
+  // outside the tracker's own way, as lookups and snoops read them
   logic array_stray;
 
   always_comb begin
     array_stray = 1'b0;
     for (int w = 0; w < WAYS; w++) begin
-      if (compare_lookup && (u_pipe.tag_raw[w][TAG_BITS-1:UNIVERSE_TAG_BITS] != '0)) begin
+      if (compare_read && (u_pipe.tag_raw[w][TAG_BITS-1:UNIVERSE_TAG_BITS] != '0)) begin
         array_stray = 1'b1;
       end
     end
     for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (compare_lookup && tracker_busy[t] && (set_index(
+        if (compare_read && tracker_busy[t] && (set_index(
                 tracker_addr[t]
             ) == set_index(
                 compare_addr
             )) && (way_t'(w) != tracker_way[t]) && u_pipe.tag_raw[w][TAG_BITS] &&
-                !u_pipe.disabled_ways[w] && !u_pipe.tag_double[w] && (u_pipe.tag_raw[w][TAG_BITS-1:0] == tag_of(
+                !u_pipe.disabled_ways[w] && !u_pipe.tag_double[w] &&
+                (u_pipe.tag_raw[w][TAG_BITS-1:0] == tag_of(
                 tracker_addr[t]
             ))) begin
           array_stray = 1'b1;
@@ -612,6 +672,8 @@ module sp_tracker_formal
       cover (alloc_valid && (tracker_busy != '0));
       cover (alloc_valid && alloc.recover);
       cover (decide_lookup && (decide_match != '0));
+      cover (snoop_decide_valid && (snoop_outcome == SNOOP_HOLD));
+      cover (snoop_lost != '0);
 `endif
     end
   end

@@ -54,13 +54,15 @@ formal_ring_reach_TASK := ring reach
 formal_output_priority_TASK := output priority
 formal_output_bound_TASK := output bound
 formal_tracker_TASK := tracker prove
+# The induction with snoops took 725 s on a loaded machine
+formal_tracker_TIMEOUT := 1800
 formal_tracker_cover_TASK := tracker cover
 
 define formal_proof
 .PHONY: $(1)
 $(1):
 	@mkdir -p $(FORMAL_DIR)
-	@scripts/run_test.sh $(1) $(FORMAL_TIMEOUT) scripts/prove.sh $(1) \
+	@scripts/run_test.sh $(1) $$(or $$($(1)_TIMEOUT),$(FORMAL_TIMEOUT)) scripts/prove.sh $(1) \
 		dv/formal/$(word 1,$($(1)_TASK)).sby $(word 2,$($(1)_TASK)) $(FORMAL_DIR)/$(1)
 endef
 
