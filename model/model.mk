@@ -91,7 +91,10 @@ $(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FU
 		echo "PASS model_$*: $$summary, $$seconds s"; \
 	else \
 		reason=$$(grep -m1 -A2 'error trace for' $(PROTOCOL_DIR)/$*.log | tail -1 | sed 's/^\s*//'); \
-		reached=$$(grep 'states explored' $(PROTOCOL_DIR)/$*.log | tail -1); \
+		if grep -q 'out of memory' $(PROTOCOL_DIR)/$*.log; then \
+			reason="out of memory at $(MODEL_MEMORY) KiB after $$seconds s"; \
+		fi; \
+		reached=$$(grep 'states explored' $(PROTOCOL_DIR)/$*.log | tail -1 | sed 's/^\s*//'); \
 		echo "FAIL model_$*: $${reason:-verifier exit $$status after $$seconds s}"; \
 		if [ -n "$$reached" ]; then echo "model_$*: last progress: $$reached"; fi; \
 		exit 1; \

@@ -1150,14 +1150,38 @@ a second cache node. Where I/O is enabled, a run has one I/O agent.
      - standalone home
      - 1,409,338
      - 52
+   * - ``full`` (``make model-full``)
+     - 4, 1, 2
+     - none
+     - not finished: 13,630,000 explored and 4,666,586 queued when the
+       verifier ran out of its 4 GB
+     - 3,613
 
 The base protocol is everything above except the listed features: requests,
 snoops, held snoops, retries and reservations, writebacks with their counts
-and merges, clean-victim addresses and stores. Every run checks every
-property in the table above, liveness included, and finds no error. The times
-are wall-clock seconds of the verifier with two threads on a shared
-eight-core machine, without the minute or so that generating and compiling
-each verifier takes.
+and merges, clean-victim addresses and stores. Every run of ``make model``
+checks every property in the table above, liveness included, and finds no
+error. The times are wall-clock seconds of the verifier with two threads on a
+shared eight-core machine, without the minute or so that generating and
+compiling each verifier takes.
+
+The full-size runs are make targets of their own, outside ``make model``.
+``make model-full`` checks the base protocol at four cache nodes, one I/O
+agent and two lines, and ``make model-full-no-io`` does the same without the
+I/O agent. Each has three hours, two threads and 4 GB of address space
+(``MODEL_MEMORY``). A run that stops on the memory limit or the time limit
+has checked no error in the states it explored, but it is not a pass, and
+liveness is only checked at the end of a run, so it was not checked. The
+cache nodes, the lines and the I/O agents are scalarsets, and rumur's
+symmetry reduction (its default heuristic) is used over all three. The
+symmetry is sound because the model's home is not one of the cache nodes,
+so every cache node has the same channels to it and the same rules, and no
+rule compares two nodes or two lines other than for equality. rumur has no
+hash compaction, so every state is stored whole (252 bytes of state, and
+about 290 bytes of memory in all), and 4 GB holds about 14 million states.
+In the ``full`` run the queue of states still to be expanded grew by about
+1,300 states a second over the whole run and was still growing when the
+memory ran out, so the state space is well beyond what 4 GB can hold.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
