@@ -1,13 +1,14 @@
 Formal proofs
 =============
 
-SymbiYosys proves the ring stop credits, the ordering of one message class
-and the miss tracker address match at small sizes. Each harness instantiates
-the product RTL from ``rtl/ring`` and ``rtl/cache`` unchanged, and each
-property is one expression over the harness state, written once as an
-immediate assertion for the proof and once as a concurrent assertion in a
-bound checker. The same harness then runs under random stimulus in
-Verilator with the checker bound, as a test of ``make test``.
+SymbiYosys proves the ring stop credits, the ordering of one message class,
+the output arbitration of the ring stop and the miss tracker address match at
+small sizes. Each harness instantiates the product RTL from ``rtl/ring`` and
+``rtl/cache`` unchanged, and each property is one expression over the harness
+state, written once as an immediate assertion for the proof and once as a
+concurrent assertion in a bound checker. The same harness then runs under
+random stimulus in Verilator with the checker bound, as a test of ``make
+test``.
 
 Running the proofs
 ------------------
@@ -16,13 +17,52 @@ You run every proof with ``make formal``. It runs two proofs at a time and
 closes with the same ``N passed, N failed`` summary as ``make test``. A task
 passes only when SymbiYosys returns the status that its file expects, which is
 ``PASS`` for every task except the reach task, which must find its trace. A
-failed, undecided or timed-out task (600 s each, ``FORMAL_TIMEOUT``) fails
-the target. You run one proof with ``make <target>`` from the table below. The
-work folders are under ``build/formal``.
+failed, undecided or timed-out task fails the target. Each task has 600 s
+(``FORMAL_TIMEOUT``), except ``formal_ring_order`` and ``formal_tracker``,
+which have 1,800 s. You run one proof with ``make <target>`` from the table
+below. The work folders are under ``build/formal``.
 
-One run of ``make formal`` took 546 s, with two proofs at a time on a shared
-machine whose load average stayed above 30 on 8 cores. The order task took
-406 s of it and the tracker proof 247 s.
+The credit and gate tasks flatten the harness and split it into single bits
+before the proof, so that the message payloads and header fields that no
+property reads are removed. The same steps cut the order task from 32,020
+registers to 454. The order and reach tasks are read without them, because
+the bounded check did not run faster with them in the one run that tried it.
+
+The last run of ``make formal`` took 1,293 s and passed all eight tasks, with
+two tasks at a time beside other builds on a shared 8-core machine whose load
+average stayed between 17 and 25. The times below are wall-clock seconds of
+each task in that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Engine
+     - Seconds
+   * - ``formal_ring_credit``
+     - abc pdr
+     - 137
+   * - ``formal_ring_gate``
+     - abc pdr
+     - 56
+   * - ``formal_ring_order``
+     - abc bmc3, 38 cycles
+     - 1,075
+   * - ``formal_ring_reach``
+     - abc bmc3, 38 cycles
+     - 360
+   * - ``formal_output_priority``
+     - abc pdr
+     - 21
+   * - ``formal_output_bound``
+     - abc pdr
+     - 55
+   * - ``formal_tracker``
+     - smtbmc k-induction
+     - 648
+   * - ``formal_tracker_cover``
+     - smtbmc
+     - 162
 
 .. list-table::
    :header-rows: 1
@@ -37,6 +77,15 @@ machine whose load average stayed above 30 on 8 cores. The order task took
      - The same properties as concurrent assertions
    * - ``dv/formal/sp_ring_formal_sim.sv``
      - Random stimulus for the ring stop harness
+   * - ``dv/formal/output.sby``, ``dv/formal/output.f``
+     - Ring output tasks and their read options
+   * - ``dv/formal/sp_output_formal.sv``
+     - Ring output harness with the proof assertions and the bound's
+       assumptions
+   * - ``dv/formal/sp_output_formal_checker.sv``
+     - The same properties as concurrent assertions
+   * - ``dv/formal/sp_output_formal_sim.sv``
+     - Random stimulus for the ring output harness
    * - ``dv/formal/tracker.sby``, ``dv/formal/tracker.f``
      - Miss tracker tasks and their read options
    * - ``dv/formal/sp_tracker_formal.sv``
@@ -73,20 +122,69 @@ some stop or on some link until it leaves. Together these mean that messages
 of one class between one source and destination are neither reordered, lost
 nor duplicated within the bound.
 
+Ring output harness
+-------------------
+
+One ``sp_ring_output`` with two slots per class is driven directly. Passing
+messages, ``pass_waiting``, injections and the slots handed back are free
+inputs, and so are reset and ``link_up`` in the priority task. A credit can
+arrive only for a slot that the output does not hold, which is what the
+credit loop proof shows of a real downstream stop. The harness keeps its own
+count of the cycles that each queue head has waited without being served (a
+head is served in a cycle in which its header is picked or one of its data
+flits is sent). A head that has waited 16 cycles is called patient below.
+
+The priority task proves the following at every output and in every cycle:
+
+- An injected header is picked only if no passing message could go (one
+  with a credit, of a class without a patient injection), or if a patient
+  injection with two credits is waiting.
+- An injection is not picked while ``pass_waiting`` shows a passing message
+  of its class, unless it is patient.
+- A passing message is not picked while an injection of its class is
+  patient.
+- At a message boundary, something is picked whenever a passing message, a
+  patient injection or any other injection could go.
+
+The bound task proves that an injection waits at most 33 cycles at the head
+of its queue before its header is picked, under two assumptions:
+
+- The link stays up and the output is not reset after the first cycle.
+- The downstream stop returns a credit of each class within 4 cycles of the
+  last one, or of the cycle the output started to hold fewer than all slots
+  of that class. In other words, the downstream router takes every message
+  that it is offered within a few cycles.
+
+The bound of 33 cycles is tight for these assumptions, because the task
+fails at 32. It is made up of the 16 cycles of patience, the wait for two
+credits while passing messages of its class are held back, and the messages
+of other patient classes that the round-robin serves first. It is proved for
+a gap of 4 cycles only. No bound exists without the second assumption,
+because an eject port can hold its message for any time and so keep every
+slot of a class full.
+
 Miss tracker harness
 --------------------
 
 The harness contains the bank's ``sp_tag_pipe`` and ``sp_miss_tracker``
 wired as in ``sp_bank``. Core requests, hints, conflict queue replays, engine
-events, home answers and acknowledgments are free inputs. Addresses are
+events, home answers and acknowledgments are free inputs. So are the snoop
+entries of the bank's snoop unit (ready, line, type and home), the snoop
+response count, the snoop worker (active, line, way, cores and the tracker it
+is bound to), the worker's finish pass and the mask of trackers that snoops
+keep from resending (``snoop_block``). A snoop lookup can therefore be held
+by a tracker, take the copy of a tracker in backoff (``snoop_lost``), recover
+a directory error with a new tracker, or pass to the worker. The finish pass
+is built from the worker's line and way as the snoop unit builds it. Addresses are
 narrowed to 16 lines (bank 0, two sets and eight tags), and in the proofs
 only cores 0 and 1 issue, with transaction number 0.
 
 The tag, directory and replacement arrays are cut at their outputs, so the
 proofs see any array contents, including single- and double-bit errors on
-any way. The cut array is held to two facts that the real array shows after
-its reset walk: every tag lies among the 16 lines in use, and a line held by
-a busy tracker appears in no way of its set other than the tracker's own.
+any way. The cut array is held, for lookups and for snoops alike, to two
+facts that the real array shows after its reset walk: every tag lies among
+the 16 lines in use, and a line held by a busy tracker appears in no way of
+its set other than the tracker's own.
 The simulation asserts both facts on the real array (``array_in_own_way``).
 
 Clock gates
@@ -101,12 +199,15 @@ simulation tests use the real wrapper.
 Results
 -------
 
-The ring stop credit and gate proofs use ``abc pdr``, which proves a
-property for every reachable state. The tracker proofs use k-induction with
+The ring stop credit and gate proofs and the ring output proofs use ``abc
+pdr``, which proves a property for every reachable state. The tracker proofs use k-induction with
 ``smtbmc`` at depth 6, which is also a proof for every reachable state. The
-order task did not close under ``abc pdr`` in runs of three to six minutes,
-even with one stream, one reset and no release skew, so it is a bounded model
-check with ``abc bmc3``. A bounded result holds for every input sequence up to
+order task does not close under ``abc pdr``. Earlier runs of three to six
+minutes with one stream, one reset and no release skew did not close, nor did
+a run of 47 minutes on the whole harness and one of 25 minutes on the
+flattened harness, both on a machine with a load average above 20. In the
+last run both assertions of the task were still open after 33 frames. The
+order task is therefore a bounded model check with ``abc bmc3``. A bounded result holds for every input sequence up to
 its depth, counted in clock cycles from the first reset. The reach task and
 the tracker cover task show that the order check and the tracker proofs
 reach the behaviour they speak of.
@@ -190,6 +291,41 @@ reach the behaviour they speak of.
      - 38 cycles
      - reached at cycle 34
      - ``formal_ring_reach``
+   * - ``ring_first``: an injected header is picked only when no passing
+       message could go, or when a patient injection could
+     - ring output
+     - abc pdr
+     - unbounded
+     - proved
+     - ``formal_output_priority``
+   * - ``queued_first``: an injection that is not patient waits while a
+       passing message of its class is queued
+     - ring output
+     - abc pdr
+     - unbounded
+     - proved
+     - ``formal_output_priority``
+   * - ``waited_holds_pass``: no passing message of a class with a patient
+       injection is picked
+     - ring output
+     - abc pdr
+     - unbounded
+     - proved
+     - ``formal_output_priority``
+   * - ``no_idle_boundary``: a message boundary with a message that could go
+       picks one
+     - ring output
+     - abc pdr
+     - unbounded
+     - proved
+     - ``formal_output_priority``
+   * - ``inject_bound``: an injection waits at most 33 cycles at the head of
+       its queue, under the assumptions of the ring output harness
+     - ring output
+     - abc pdr
+     - unbounded
+     - proved
+     - ``formal_output_bound``
    * - ``tracker_unique``: no two busy trackers hold one line
      - miss tracker
      - smtbmc k-induction
@@ -239,7 +375,8 @@ reach the behaviour they speak of.
      - proved
      - ``formal_tracker``
    * - Cover: a merge, an allocation beside a busy tracker, a recovery after a
-       directory error, and a lookup that meets a tracker
+       directory error, a lookup that meets a tracker, a snoop held by a
+       tracker, and a snoop that takes the copy of a tracker in backoff
      - miss tracker
      - smtbmc
      - 16 cycles
@@ -262,19 +399,28 @@ Simulation of the same properties
    * - ``formal_ring_sim_wire``
      - two stops, links wired directly
      - the same
+   * - ``formal_output_sim``
+     - one ring output
+     - 20,000 cycles of passing traffic in bursts, injections and credits
+       within the bound's gap, a reset in mid-traffic and then a link that
+       drops now and then (the bound is not checked after a drop)
    * - ``formal_tracker_sim``
      - tag pipeline and trackers with the real arrays, all cores
-     - 20,000 cycles of requests to 16 lines, engine and home answers, a
-       reset in mid-traffic
+     - 20,000 cycles of requests to 16 lines, engine and home answers,
+       snoops that are held, sleep, wake and go to a worker, and a reset in
+       mid-traffic
 
 Limits
 ------
 
 The proofs cover these sizes and no others: two stops in a line with a link
-delay of one cycle (zero for the order task) and two slots per class, and one bank's eight trackers at
-the layout size over 16 lines. Passing through a middle stop, longer link
-delays and the wrap of the ring are covered only by the simulation tests and
-the ring stop testbench.
+delay of one cycle (zero for the order task) and two slots per class, one ring
+output with two slots per class (a credit gap of 4 cycles for the bound), and
+one bank's eight trackers at the layout size over 16 lines. Passing through a
+middle stop is proved only at the output, with the passing messages as free
+inputs. Longer link delays and the wrap of the ring are covered only by the
+simulation tests and the ring stop testbench. The round-robin order inside
+each group of the output is not proved.
 
 The order task is weak. A stop holds its link down for 16 cycles after reset,
 so the first marked pair reaches its eject port at cycle 34, and the 38-cycle
@@ -283,4 +429,8 @@ duplication after that rest on the simulation tests and on the scoreboard of
 the ring stop testbench.
 
 The tracker proofs rest on the two facts assumed of the tag array, which the
-simulation checks but no proof does.
+simulation checks but no proof does. The snoop entries, the snoop worker and
+``snoop_block`` are free inputs in the proofs rather than the bank's snoop
+unit, which allows more than the unit does. In ``formal_tracker_sim`` no snoop
+took the copy of a tracker in backoff, so that case is reached only by the
+cover task.

@@ -24,7 +24,20 @@ credit: read_slang -DCHECK_CREDIT -G LINK_DELAY=1 -f ring.f
 gate: read_slang -DCHECK_GATE -G LINK_DELAY=1 -f ring.f
 order: read_slang -DCHECK_ORDER -G LINK_DELAY=0 -f ring.f
 reach: read_slang -DCHECK_REACH -G LINK_DELAY=0 -f ring.f
-prep -top sp_ring_formal
+order: prep -top sp_ring_formal
+reach: prep -top sp_ring_formal
+# Flatten and split to single bits, so that the message payloads and header
+# fields that no property reads are removed before the proof
+credit: prep -flatten -top sp_ring_formal
+credit: memory_map
+credit: opt -full
+credit: simplemap
+credit: opt_clean
+gate: prep -flatten -top sp_ring_formal
+gate: memory_map
+gate: opt -full
+gate: simplemap
+gate: opt_clean
 
 [files]
 dv/formal/ring.f

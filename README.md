@@ -68,6 +68,7 @@ make lint elab test
 | `make equiv` | The eqy proofs that the two waived mutants are equivalent |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, outside CI |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
+| `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent, for up to three hours in 4 GB each, outside `make model` and CI |
 | `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7: synthesis and timing at full size, place and route at two banks of 256 KiB from the same config (`syn/config.mk`), outside CI. `make synth SP_TOP=<unit> SP_TOP_PARAMS="..."` synthesizes one unit alone against `syn/unit.sdc` |
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
@@ -215,7 +216,7 @@ Weaknesses found and not yet fixed:
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size, with `perf_sa_io_bandwidth`, the port held its address channel in 60% of cycles with 19.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold. The ring build's breakdown was not measured.
 - The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io` is the second attempt without the I/O agent. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
-- The class-ordering proof is bounded at 38 cycles, pass-through and progress within a bound are not proved, the tracker proof harness sends no snoops, and `make formal` is not part of CI. Its one complete run took 546 s on a loaded machine (see `doc/formal.rst`).
+- The class-ordering proof (`make formal_ring_order`) is still a bounded check of 38 cycles, which covers little more than the first marked pair after reset. abc pdr did not close it in runs of 47 and 25 minutes. The injection bound of 33 cycles holds only under its assumption that the downstream stop returns a credit of each class every 4 cycles. The tracker proofs take snoops from free inputs rather than from the bank's snoop unit. `make formal` is not part of CI. Its last run passed all eight tasks in 1,293 s on a loaded machine (see `doc/formal.rst`).
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 - CI misses its aim of ten minutes. The last whole run of `.ci/run`, on a clean clone on 8 cores with a second four-node build beside it at the lowest priority for its second half, took 2,200 s. Its steps ran side by side: lint 464 s, tests 1,830 s (185 passed and the one listed failure), elab 1,868 s, the mutants 2,193 s and the equivalence proofs 1,801 s. The four-node testbench now builds in 759 s (279 s of verilation and 431 s of compile, against about 40 minutes before its tests became static class tasks), and the full-size elaboration of the ring build is now the longest step. That run failed, because M006's equivalence proof ran into its limit of 1,800 s at a lower priority, while every other mutant was killed or waived with its proof passing. CI now runs the proofs at the tests' priority with an hour each. `make equiv-M006` then passed in 8 minutes on a lightly loaded machine, and `.ci/run` has not been run in full since that change. The steps that stand beside the four-node chain were measured before on the same 8-core machine, each with its own make target, at the load average given.
