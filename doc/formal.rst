@@ -208,7 +208,7 @@ a run of 47 minutes on the whole harness and one of 25 minutes on the
 flattened harness, both on a machine with a load average above 20. In the
 second run both assertions of the task were still open after 33 frames. A run
 of 5 minutes on the flattened harness with only one fixed stream injecting
-stalled in the same way at frame 29. The
+did not close either. The
 order task is therefore a bounded model check with ``abc bmc3``. A bounded result holds for every input sequence up to
 its depth, counted in clock cycles from the first reset. The reach task and
 the tracker cover task show that the order check and the tracker proofs
