@@ -1156,6 +1156,12 @@ a second cache node. Where I/O is enabled, a run has one I/O agent.
      - not finished: 13,630,000 explored and 4,666,586 queued when the
        verifier ran out of its 4 GB
      - 3,613
+   * - ``full_no_io`` (``make model-full-no-io``)
+     - 4, 0, 2
+     - none
+     - not finished: 13,590,000 explored and 4,073,298 queued when the
+       verifier ran out of its 4 GB
+     - 2,845
 
 The base protocol is everything above except the listed features: requests,
 snoops, held snoops, retries and reservations, writebacks with their counts
@@ -1181,7 +1187,10 @@ hash compaction, so every state is stored whole (252 bytes of state, and
 about 290 bytes of memory in all), and 4 GB holds about 14 million states.
 In the ``full`` run the queue of states still to be expanded grew by about
 1,300 states a second over the whole run and was still growing when the
-memory ran out, so the state space is well beyond what 4 GB can hold.
+memory ran out, so the state space is well beyond what 4 GB can hold. The
+``full_no_io`` run leaves out the I/O agent, which does not shrink the state
+vector (the I/O channels stay declared), and it ran out of memory at the same
+number of states.
 
 Counterexamples
 ~~~~~~~~~~~~~~~

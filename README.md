@@ -215,7 +215,7 @@ Weaknesses found and not yet fixed:
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size, with `perf_sa_io_bandwidth`, the port held its address channel in 60% of cycles with 19.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold. The ring build's breakdown was not measured.
-- The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io` is the second attempt without the I/O agent. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
+- The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io`, the second attempt without the I/O agent, ran out of memory after 2,845 s with 13,590,000 states explored and 4,073,298 queued. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
 - The class-ordering proof (`make formal_ring_order`) is still a bounded check of 38 cycles, which covers little more than the first marked pair after reset. abc pdr did not close it in runs of 47 and 25 minutes. The injection bound of 33 cycles holds only under its assumption that the downstream stop returns a credit of each class every 4 cycles. The tracker proofs take snoops from free inputs rather than from the bank's snoop unit. `make formal` is not part of CI. Its last run passed all eight tasks in 1,293 s on a loaded machine (see `doc/formal.rst`).
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
