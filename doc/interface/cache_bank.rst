@@ -131,9 +131,12 @@ beats arrive with ``rsp.poison`` set.
 A core acknowledges every ``CORE_FILL_DATA`` and ``CORE_FILL_GRANT`` on
 ``req.fill_ack_valid`` with the transaction number of the fill, and
 acknowledges nothing else. The bank sends no core snoop to a core for a line
-while that core has a fill of this bank unacknowledged. It counts the
-unacknowledged hit fills per core, holds a snoop to a core until the count is
-zero, and takes no new request from that core meanwhile, so the wait ends.
+while that core has a fill of this bank unacknowledged. A miss tracker holds
+the acknowledgments of its own fills while it is busy. The bank counts the
+other unacknowledged fills per core, which are the hit fills and the fills of
+trackers that completed before their acknowledgments arrived. It holds a
+snoop to a core until that count is zero, and takes no new request from that
+core meanwhile, so the wait ends.
 
 Pipeline
 --------
@@ -253,13 +256,17 @@ request for a line held by a tracker waits in the conflict queue.
      - open, installed, replies, acknowledgments
      - The install pass writes tag, directory and data and answers the first
        reader. Merged readers get reply passes that read the data array. The
-       tracker completes after every acknowledgment.
+       tracker completes after its last reply. Acknowledgments still open then
+       join the per-core fill counts, except while a snoop is held in the
+       tracker, which then completes after every acknowledgment.
 
 The victim of a miss is handled in parallel with the request:
 
 - A clean victim (S or E) with no core-valid bit set goes in ``victim0`` of
-  the request. Its tag is invalidated first, so the request leaves a few
-  cycles after allocation.
+  the request, which leaves at allocation. The retire pass invalidates the
+  tag while the request is on its way. Until the tracker completes, which is
+  after that pass, core requests for the victim wait in the conflict queue. A
+  home that has applied the address sends the node no snoop for that line.
 - Otherwise its cores are invalidated through the engine. Dirty data returned
   by a core, or the array's data of an M line, goes to the writeback buffer.
   A clean victim is reported on ``clean_victim_*`` once its cores have

@@ -381,9 +381,11 @@ Held snoops
 
 A snoop that reaches a node whose miss tracker for that line is in Sent (the
 request sent, no Data, GrantE, Comp or Retry yet) or in Fill (the answer
-received, the fill not yet acknowledged by the core) is held in the tracker.
-The tracker answers it when the fill completes, including the core's fill
-acknowledgment, from the new state. If a Retry arrives instead, the tracker
+received, the tracker not yet complete) is held in the tracker. The tracker
+answers it when the fill completes, including the core's fill
+acknowledgment, from the new state. A snoop that arrives after the tracker
+completed, with the acknowledgment still open, finds the line in the cache,
+and any core snoop that it needs waits for the acknowledgment. If a Retry arrives instead, the tracker
 answers the held snoop at once from the node state at that moment, then backs
 off. Because a busy line is always retried, every such wait ends. A tracker
 holds at most one snoop, because the home sends a node at most one snoop per
@@ -472,8 +474,9 @@ miss always belongs to the miss's home, because the home bits lie in the cache
 set index.
 
 - If the victim's node state is S or E and no core-valid bit is set, the
-  request of the miss carries the address itself. The victim's tag is
-  invalidated before that request is sent.
+  request of the miss carries the address itself. The node invalidates the
+  victim's tag while the request is on its way and holds core requests for the
+  victim until then.
 - Otherwise the node back-invalidates the cores. If a core returns dirty data
   or the node state is M, the line goes to the writeback buffer. If not, the
   address is queued for the home after every core has acknowledged and the tag

@@ -94,6 +94,7 @@ module sp_miss_tracker
   tracker_mask_t home_data;
   tracker_mask_t home_fail;
   core_mask_t    [TRACKERS_PER_BANK-1:0] ack;
+  core_mask_t    [TRACKERS_PER_BANK-1:0] ack_handoff;
   tracker_mask_t wb_grant;
 
   for (genvar t = 0; t < TRACKERS_PER_BANK; t++) begin : gen_entry
@@ -133,6 +134,7 @@ module sp_miss_tracker
         .snoop_lost    (snoop_lost[t]),
         .tracker       (trackers[t]),
         .complete      (tracker_complete[t]),
+        .ack_handoff   (ack_handoff[t]),
         .want_retire   (want_retire[t]),
         .want_install  (want_install[t]),
         .want_reply    (want_reply[t]),
@@ -329,10 +331,24 @@ module sp_miss_tracker
   assign home_rsp.ready = !rst && (answer_consume || home_consume);
 
   // ---------------------------------------------------------------------
-  // Fill acknowledgments. One that no tracker waits for belongs to a hit.
+  // Fill acknowledgments. One that no tracker waits for belongs to a hit or
+  // to a miss whose tracker has completed.
+
+  localparam int TRACKER_COUNT_BITS = $clog2(TRACKERS_PER_BANK + 1);
 
   logic [NUM_CORES-1:0][HIT_FILL_COUNT_BITS-1:0] hit_fills;
   logic [NUM_CORES-1:0]                          hit_ack;
+  logic [NUM_CORES-1:0][ TRACKER_COUNT_BITS-1:0] handed_over;
+
+  // Count the open acknowledgments of completed trackers per core
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      handed_over[c] = '0;
+      for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+        handed_over[c] = handed_over[c] + TRACKER_COUNT_BITS'(ack_handoff[t][c]);
+      end
+    end
+  end
 
   always_comb begin
     ack     = '0;
@@ -360,11 +376,8 @@ module sp_miss_tracker
         logic down;
         up   = hit_fill_valid && (hit_fill_core == core_id_t'(c));
         down = hit_ack[c] && (hit_fills[c] != '0);
-        if (up && !down) begin
-          hit_fills[c] <= hit_fills[c] + 1'b1;
-        end else if (down && !up) begin
-          hit_fills[c] <= hit_fills[c] - 1'b1;
-        end
+        hit_fills[c] <= hit_fills[c] + HIT_FILL_COUNT_BITS'(up) +
+            HIT_FILL_COUNT_BITS'(handed_over[c]) - HIT_FILL_COUNT_BITS'(down);
       end
     end
   end

@@ -56,13 +56,14 @@ module sp_miss_tracker_entry
     input logic snoop_block,
     input logic snoop_lost,
 
-    output tracker_t tracker,
-    output logic     complete,
-    output logic     want_retire,
-    output logic     want_install,
-    output logic     want_reply,
-    output logic     want_home,
-    output pipe_op_t pass_op,
+    output tracker_t   tracker,
+    output logic       complete,
+    output core_mask_t ack_handoff,
+    output logic       want_retire,
+    output logic       want_install,
+    output logic       want_reply,
+    output logic       want_home,
+    output pipe_op_t   pass_op,
 
     // Fill outcome and first reply, read by the install pass in its decide stage
     output dir_t            install_dir,
@@ -161,15 +162,21 @@ module sp_miss_tracker_entry
   assign want_reply = tracker.busy && !tracker.pass_busy &&
       (tracker.installed || tracker.failed) && (|tracker.reply_pending);
 
-  // The miss's own clean victim rides on the request, so its tag goes first.
   // A victim that may be dirty holds a writeback buffer entry before the
-  // request leaves, so its Data never waits on the ring for an entry.
-  assign want_home = tracker.busy && (tracker.home == HOME_SEND) &&
-      (!tracker.victim0 || (tracker.victim == VICTIM_DONE)) && !tracker.wb_wait;
+  // request leaves, so its Data never waits on the ring for an entry. The
+  // miss's own clean victim rides on the request while its retire pass runs.
+  // Core requests for the victim wait on this tracker meanwhile, and the home
+  // sends no snoop for a line it has cleared this node from.
+  assign want_home = tracker.busy && (tracker.home == HOME_SEND) && !tracker.wb_wait;
 
+  // Finish once the last reply has left. Open acknowledgments then go to the
+  // per-core fill counts, which hold back core snoops just as this tracker
+  // would, unless a snoop is held here and must see the acknowledgments.
   assign complete = tracker.busy && tracker.installed && !tracker.pass_busy &&
-      (tracker.reply_pending == '0) && (tracker.ack_pending == '0) && victim_ready &&
-      engine_ready && ((tracker.home == HOME_NONE) || (tracker.home == HOME_DONE));
+      (tracker.reply_pending == '0) && ((tracker.ack_pending == '0) || !snoop_block) &&
+      victim_ready && engine_ready && ((tracker.home == HOME_NONE) || (tracker.home == HOME_DONE));
+
+  assign ack_handoff = complete ? (tracker.ack_pending & ~ack) : '0;
 
   always_comb begin
     core_id_t reply_core;

@@ -9,6 +9,7 @@ module sp_miss_tracker_checker
 
     input tracker_t       [TRACKERS_PER_BANK-1:0] trackers,
     input tracker_mask_t                          tracker_complete,
+    input tracker_mask_t                          snoop_block,
     input logic                                   pass_issue_valid,
     input tracker_index_t                         pass_issue_index,
     input logic                                   home_rsp_valid,
@@ -16,12 +17,13 @@ module sp_miss_tracker_checker
 );
 
   for (genvar t = 0; t < TRACKERS_PER_BANK; t++) begin : gen_tracker
-    // A tracker finishes only after every reply and acknowledgment
+    // A tracker finishes only after every reply, and with a held snoop only
+    // after every acknowledgment too
     complete_clean :
     assert property (@(posedge clk) disable iff (rst)
         tracker_complete[t] |-> trackers[t].installed && (trackers[t].reply_pending == '0) &&
-        (trackers[t].ack_pending == '0))
-    else $error("tracker %0d completed with replies or acknowledgments open", t);
+        ((trackers[t].ack_pending == '0) || !snoop_block[t]))
+    else $error("tracker %0d completed early with replies or a held snoop open", t);
 
     // Merged readers only join read misses
     readers_of_reads :
@@ -57,6 +59,7 @@ bind sp_miss_tracker sp_miss_tracker_checker u_sp_miss_tracker_checker (
     .rst             (rst),
     .trackers        (trackers),
     .tracker_complete(tracker_complete),
+    .snoop_block     (snoop_block),
     .pass_issue_valid(pass_issue_valid),
     .pass_issue_index(pass_issue_index),
     .home_rsp_valid  (home_rsp.valid),
