@@ -395,6 +395,7 @@ module sp_top_core_bfm
     end
     progress_cycle = cycle;
     fill_beats[SLOT]++;
+    if (fill_kind == CORE_FILL_DATA) data_beats[SLOT]++;
     if (verbose)
       $display(
           "[%0d] %s fill kind %0d txn %0d beat %0d state %s",

@@ -17,6 +17,47 @@ typedef enum int {
   HOLD_CACHE_DIRTY
 } hold_e;
 
+// Read stream breakdown of node 0: address channel stalls, bursts open, and the time from an I/O
+// read address to the memory read of its line
+bit io_read_probe_on;
+longint unsigned io_read_cycles;
+longint unsigned io_ar_stalled;
+longint unsigned io_open_sum;
+longint unsigned io_open_now;
+longint unsigned io_to_memory_sum;
+longint unsigned io_to_memory_count;
+longint unsigned io_ar_cycle[line_addr_t];
+
+always @(posedge clk) begin
+  if (node_rst[0]) begin
+    io_open_now = 0;
+    io_ar_cycle.delete();
+  end else begin
+    if (nodes[0].s_axi_arvalid === 1'b1 && nodes[0].s_axi_arready === 1'b1) begin
+      io_open_now++;
+      io_ar_cycle[line_addr_t'(nodes[0].s_axi_araddr >> 6)] = cycle;
+    end
+    if (nodes[0].s_axi_rvalid === 1'b1 && nodes[0].s_axi_rready === 1'b1 &&
+        nodes[0].s_axi_rlast === 1'b1 && io_open_now != 0)
+      io_open_now--;
+    if (nodes[0].m_axi_arvalid === 1'b1 && nodes[0].m_axi_arready === 1'b1) begin
+      automatic line_addr_t line = line_addr_t'(nodes[0].m_axi_araddr >> 6);
+      if (io_ar_cycle.exists(line)) begin
+        if (io_read_probe_on) begin
+          io_to_memory_sum += cycle - io_ar_cycle[line];
+          io_to_memory_count++;
+        end
+        io_ar_cycle.delete(line);
+      end
+    end
+    if (io_read_probe_on) begin
+      io_read_cycles++;
+      io_open_sum += io_open_now;
+      if (nodes[0].s_axi_arvalid === 1'b1 && nodes[0].s_axi_arready !== 1'b1) io_ar_stalled++;
+    end
+  end
+end
+
 localparam int RACE_ROUNDS = 6;
 localparam int RACE_BURSTS = 20;
 localparam int RACE_IDS = 6;
@@ -647,6 +688,12 @@ class sp_top_io_tests extends sp_top_regs_tests;
     int next = 0;
     start_bursts = kind == IO_READ ? io_reads_done[0] : io_writes_done[0];
     start_cycle = cycle;
+    io_read_cycles = 0;
+    io_ar_stalled = 0;
+    io_open_sum = 0;
+    io_to_memory_sum = 0;
+    io_to_memory_count = 0;
+    io_read_probe_on = kind == IO_READ;
     while (cycle - start_cycle < longint'(IO_PERF_CYCLES)) begin
       while (io_burst_q[0].size() < 4) begin
         line_addr_t line = make_line(0, next % banks, (next / banks) % 61, 6000 + next / (banks * 61
@@ -658,6 +705,7 @@ class sp_top_io_tests extends sp_top_regs_tests;
       tick();
     end
     bursts = (kind == IO_READ ? io_reads_done[0] : io_writes_done[0]) - start_bursts;
+    io_read_probe_on = 0;
     io_burst_q[0].delete();
     wait_idle();
     bytes_per_cycle = real'(bursts * LINE_BYTES) / real'(IO_PERF_CYCLES);
@@ -671,6 +719,12 @@ class sp_top_io_tests extends sp_top_regs_tests;
     io_stream(IO_READ, read_rate);
     $display("FIGURE %s_write %0.1f bytes/cycle", test_name, write_rate);
     $display("FIGURE %s_read %0.1f bytes/cycle", test_name, read_rate);
+    $display("FIGURE %s_read_ar_stalled %0.1f %% of cycles with the read address held", test_name,
+             100.0 * per_miss(io_ar_stalled, io_read_cycles));
+    $display("FIGURE %s_read_open %0.1f bursts open on average", test_name,
+             per_miss(io_open_sum, io_read_cycles));
+    $display("FIGURE %s_read_to_memory %0.1f cycles from the I/O read address to its memory read",
+             test_name, per_miss(io_to_memory_sum, io_to_memory_count));
   endtask
 
   // Burst of a random shape on a line and its two neighbours, all in one 4 KiB page

@@ -7,6 +7,12 @@ localparam int GATE_WINDOW = 32;
 localparam int GATE_SHARE_TARGET = 90;
 localparam int WAKE_COST_TARGET = 2;
 localparam int CALIBRATION_WINDOW = 2000;
+localparam int LONE_MISS_GAP = 1000;
+
+// Store share steering of the ring workload, with the mix's weights scaled tenfold
+localparam int STORE_LOAD_WEIGHT = 300;
+localparam int STORE_STEER_WINDOW = 500;
+localparam real STORE_SHARE_SLACK = 3.0;
 
 // Ring messages counted once, on the link where they leave their source node
 typedef enum int {
@@ -87,6 +93,49 @@ logic [MISS_TRACKERS-1:0] miss_entry_clocked[NODES];
 logic [HOME_TRACKERS-1:0] home_entry_clocked[NODES];
 logic [MAX_BANKS-1:0] bank_clocked[NODES];
 
+// Steps in the life of a miss tracker, in cycles from its allocation, summed over the trackers
+// that sent a request and were answered with Data or a grant
+typedef enum int {
+  PHASE_SENT,
+  PHASE_RESERVED,
+  PHASE_VICTIM,
+  PHASE_OFFERED,
+  PHASE_TAKEN,
+  PHASE_FILLED,
+  PHASE_ACKED,
+  PHASE_FREE,
+  PHASES
+} phase_e;
+
+bit phase_on;
+longint unsigned phase_start;
+longint unsigned phase_sum[PHASES];
+longint unsigned phase_lives;
+
+function automatic void phase_clear();
+  for (int phase = 0; phase < PHASES; phase++) phase_sum[phase] = 0;
+  phase_lives = 0;
+  phase_start = cycle;
+endfunction
+
+// Print the average cycle of each step after allocation
+function automatic void phase_report();
+  $display("[%0d] %0d tracker lives with a home request, average cycle of each step:", cycle,
+           phase_lives);
+  for (int phase = 0; phase < PHASES; phase++) begin
+    phase_e named = phase_e'(phase);
+    $display("  %s: %0.1f", named.name(), per_miss(phase_sum[phase], phase_lives));
+  end
+  $display("FIGURE %s_tracker_hold %0.1f cycles from allocation to free", test_name,
+           per_miss(phase_sum[PHASE_FREE], phase_lives));
+  $display("FIGURE %s_tracker_miss %0.1f cycles from request sent to Data offered", test_name,
+           per_miss(phase_sum[PHASE_OFFERED] - phase_sum[PHASE_SENT], phase_lives));
+  $display("FIGURE %s_tracker_before %0.1f cycles from allocation to request sent", test_name,
+           per_miss(phase_sum[PHASE_SENT], phase_lives));
+  $display("FIGURE %s_tracker_after %0.1f cycles from Data offered to free", test_name,
+           per_miss(phase_sum[PHASE_FREE] - phase_sum[PHASE_OFFERED], phase_lives));
+endfunction
+
 // Home request of each miss, seen where it leaves the bank and where its answer comes back
 bit miss_probe_on;
 longint unsigned miss_sent_cycle[NODES][MISS_TRACKERS];
@@ -114,10 +163,59 @@ for (genvar n = 0; n < NODES; n++) begin : tracker_probe
       assign answer = nodes[n].dut.g_bank[b].u_bank.u_sp_bank_checker.home_rsp_hdr;
 
       for (genvar t = 0; t < MISS_TRACKERS_PER_BANK; t++) begin : entry
-        assign miss_tracker_busy[n][b*MISS_TRACKERS_PER_BANK+t] =
-            nodes[n].dut.g_bank[b].u_bank.u_tracker.u_sp_miss_tracker_checker.trackers[t].busy;
+        sp_bank_pkg::tracker_t state;
+        longint unsigned born;
+        longint unsigned seen[PHASES];
+        bit got[PHASES];
+        bit was_busy;
+
+        function automatic void mark_phase(phase_e phase);
+          if (got[phase]) return;
+          got[phase]  = 1;
+          seen[phase] = cycle;
+        endfunction
+
+        assign state = nodes[n].dut.g_bank[b].u_bank.u_tracker.u_sp_miss_tracker_checker.trackers[t];
+        assign miss_tracker_busy[n][b*MISS_TRACKERS_PER_BANK+t] = state.busy;
         assign miss_entry_clocked[n][b*MISS_TRACKERS_PER_BANK+t] =
             nodes[n].dut.g_bank[b].u_bank.u_tracker.gen_entry[t].u_entry.u_gate.gate_enable;
+
+        // Time each step of a tracker's life from its allocation
+        always @(posedge clk) begin
+          if (node_rst[n]) begin
+            was_busy = 0;
+          end else begin
+            if (state.busy === 1'b1 && !was_busy) begin
+              born = cycle;
+              for (int phase = 0; phase < PHASES; phase++) got[phase] = 0;
+            end
+            if (state.busy === 1'b1) begin
+              if (request_sent === 1'b1 && int'(request.txn) == b * MISS_TRACKERS_PER_BANK + t &&
+                  request.retry_count == 0)
+                mark_phase(PHASE_SENT);
+              if (!state.wb_wait) mark_phase(PHASE_RESERVED);
+              if (state.victim inside {sp_bank_pkg::VICTIM_NONE, sp_bank_pkg::VICTIM_DONE})
+                mark_phase(PHASE_VICTIM);
+              if (answer_seen === 1'b1 && int'(answer.txn) == b * MISS_TRACKERS_PER_BANK + t &&
+                  answer.msg_type inside {MSG_DATA, MSG_GRANT_E})
+                mark_phase(PHASE_OFFERED);
+              if (got[PHASE_SENT] && state.home inside {sp_bank_pkg::HOME_DATA, sp_bank_pkg::HOME_DONE})
+                mark_phase(PHASE_TAKEN);
+              if (state.installed) mark_phase(PHASE_FILLED);
+              if (state.installed && state.reply_pending == '0 && state.ack_pending == '0)
+                mark_phase(PHASE_ACKED);
+            end
+            // A tracker that hands its acknowledgments over completes without them
+            if (state.busy !== 1'b1 && was_busy) begin
+              for (int phase = 0; phase < PHASES; phase++) mark_phase(phase_e'(phase));
+              if (phase_on && born >= phase_start && got[PHASE_SENT] && got[PHASE_OFFERED]) begin
+                for (int phase = 0; phase < PHASES; phase++) phase_sum[phase] += seen[phase] - born;
+                phase_lives++;
+              end
+            end
+            was_busy = state.busy === 1'b1;
+          end
+        end
       end
 
       // Time each miss from its first send to the first cycle its Data or grant is offered
@@ -338,6 +436,50 @@ class sp_top_perf_tests extends sp_top_tests;
     weight[slot][ACT_DROP] = 20;
   endfunction
 
+  // Warm the caches while the store weight is moved, window by window, until the given share of
+  // the loads and stores are stores. A store needs the line in E or M, so the share also depends on
+  // the state mix that the weights leave, and a fixed weight cannot set it.
+  static task automatic steer_store_share(int share, int warm_cycles);
+    int store_weight = share == 0 ? 0 : STORE_LOAD_WEIGHT * share / (100 - share);
+
+    // Scale every weight tenfold so the store weight can be set finely
+    for (int slot = 0; slot < slots(); slot++) begin
+      for (int action = 0; action < NUM_ACTIONS; action++) weight[slot][action] *= 10;
+      if (weight[slot][ACT_LOAD] != STORE_LOAD_WEIGHT) fatal("unexpected load weight");
+    end
+
+    for (int window = 0; window < warm_cycles / STORE_STEER_WINDOW; window++) begin
+      longint unsigned stores = 0;
+      longint unsigned loads = 0;
+      for (int slot = 0; slot < slots(); slot++) begin
+        stores_done[slot] = 0;
+        loads_done[slot] = 0;
+        weight[slot][ACT_STORE] = store_weight;
+      end
+      tick(STORE_STEER_WINDOW);
+      for (int slot = 0; slot < slots(); slot++) begin
+        stores += longint'(stores_done[slot]);
+        loads += longint'(loads_done[slot]);
+      end
+      $display("[%0d] store weight %0d of %0d: %0.1f%% stores", cycle, store_weight,
+               STORE_LOAD_WEIGHT, real'(stores) * 100.0 / real'(stores + loads + 1));
+
+      // Scale the weight by the ratio of wanted to seen stores per load
+      if (share != 0 && loads != 0) begin
+        real wanted = real'(share) / real'(100 - share);
+        real seen = stores == 0 ? 0.01 : real'(stores) / real'(loads);
+        store_weight = int'(real'(store_weight) * wanted / seen);
+        if (store_weight < 1) store_weight = 1;
+        if (store_weight > 100 * STORE_LOAD_WEIGHT) store_weight = 100 * STORE_LOAD_WEIGHT;
+      end
+    end
+    for (int slot = 0; slot < slots(); slot++) begin
+      stores_done[slot] = 0;
+      loads_done[slot] = 0;
+      weight[slot][ACT_STORE] = store_weight;
+    end
+  endtask
+
   // Four-node random workload with a tenth of each core's lines shared by all nodes
   static task automatic test_ring_messages();
     int sets = 1;
@@ -354,6 +496,8 @@ class sp_top_perf_tests extends sp_top_tests;
     longint unsigned peak_flits = 0;
     longint unsigned all_flits = 0;
     real ratio;
+    real share_counted;
+    int store_share;
     void'($value$plusargs("sets=%d", sets));
 
     // Half as many lines again as the ways of the sets in use, a tenth of them shared
@@ -363,7 +507,10 @@ class sp_top_perf_tests extends sp_top_tests;
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("warm=%d", warm_cycles));
     void'($value$plusargs("span=%d", span));
+    store_share = -1;
+    void'($value$plusargs("stores=%d", store_share));
     if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
+    if (store_share > 95) fatal("store share above 95%");
     start_complex();
 
     // Warm the caches until they evict
@@ -371,7 +518,11 @@ class sp_top_perf_tests extends sp_top_tests;
     for (int slot = 0; slot < slots(); slot++) footprint_mix(slot, rate);
     $display("[%0d] %0d private and %0d shared lines per core over %0d sets of each home and bank",
              cycle, private_lines, shared_lines, sets);
-    tick(warm_cycles);
+    if (store_share < 0) begin
+      tick(warm_cycles);
+    end else begin
+      steer_store_share(store_share, warm_cycles);
+    end
 
     // Count every message once, where it leaves its source node
     clear_stats();
@@ -411,18 +562,34 @@ class sp_top_perf_tests extends sp_top_tests;
     $display("  node %0d out: clockwise %0d%%, counter-clockwise %0d%% of %0d cycles", n,
              int'(ring_flits[2*n] * 100 / longint'(span)),
              int'(ring_flits[2*n+1] * 100 / longint'(span)), span);
+    share_counted = real'(stores) * 100.0 / real'(stores + loads + 1);
     $display("FIGURE %s %0.2f messages/remote miss", test_name, ratio);
-    $display("FIGURE %s_snoops %0.3f per remote miss", test_name,
-             per_miss(ring_kind_count[RING_SNOOP], misses));
-    $display("FIGURE %s_retries %0.3f per remote miss", test_name,
-             per_miss(ring_kind_count[RING_RETRY], misses));
+    $display("FIGURE %s_requests %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_REQUEST], misses));
+    $display("FIGURE %s_data %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_DATA], misses));
     $display("FIGURE %s_writebacks %0.3f per remote miss", test_name,
              per_miss(ring_kind_count[RING_WB], misses));
-    $display("FIGURE %s_store_fraction %0d %% of loads and stores", test_name,
-             int'(stores * 100 / (stores + loads + 1)));
+    $display("FIGURE %s_snoops %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_SNOOP], misses));
+    $display("FIGURE %s_snoop_answers %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_SNOOP_RSP] + ring_kind_count[RING_SNOOP_DATA], misses));
+    $display("FIGURE %s_retries %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_RETRY], misses));
+    $display("FIGURE %s_resends %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_RESEND], misses));
+    $display("FIGURE %s_grants %0.3f per remote miss", test_name,
+             per_miss(ring_kind_count[RING_GRANT], misses));
+    $display("FIGURE %s_other %0.3f per remote miss (Comp and I/O)", test_name,
+             per_miss(ring_kind_count[RING_COMP] + ring_kind_count[RING_IO], misses));
+    $display("FIGURE %s_store_fraction %0.1f %% of loads and stores", test_name, share_counted);
     $display("FIGURE %s_link_load %0d %% mean, %0d %% busiest link direction", test_name,
              int'(all_flits * 100 / longint'(span * 2 * NODES)),
              int'(peak_flits * 100 / longint'(span)));
+    if (store_share >= 0 && (share_counted > real'(store_share) + STORE_SHARE_SLACK ||
+                             share_counted < real'(store_share) - STORE_SHARE_SLACK))
+      tb_error($sformatf("%0.1f%% of loads and stores were stores, asked for %0d%%", share_counted,
+                         store_share));
     if (misses == 0) tb_error("no remote miss in the counted span");
     else if (ratio > RING_MESSAGE_TARGET)
       tb_error($sformatf("%0.2f ring messages per remote miss, target at most %0.1f", ratio,
@@ -472,9 +639,9 @@ class sp_top_perf_tests extends sp_top_tests;
     end
   endtask
 
-  static function automatic longint unsigned node_fill_beats(int node);
+  static function automatic longint unsigned node_data_beats(int node);
     longint unsigned total = 0;
-    for (int core = 0; core < NUM_CORES; core++) total += fill_beats[slot_of(node, core)];
+    for (int core = 0; core < NUM_CORES; core++) total += data_beats[slot_of(node, core)];
     return total;
   endfunction
 
@@ -484,9 +651,28 @@ class sp_top_perf_tests extends sp_top_tests;
     return total;
   endfunction
 
+  // Average core-seen latency since the sums were last taken
+  static longint unsigned core_sum_mark;
+  static longint unsigned core_count_mark;
+
+  static function automatic real core_latency_since();
+    longint unsigned sum = 0;
+    longint unsigned count = 0;
+    real average;
+    for (int slot = 0; slot < slots(); slot++) begin
+      sum += latency_sum[slot];
+      count += longint'(latency_count[slot]);
+    end
+    average = per_miss(sum - core_sum_mark, count - core_count_mark);
+    core_sum_mark = sum;
+    core_count_mark = count;
+    return average;
+  endfunction
+
   // Every core of every node misses to fresh lines over the four homes, with the memory latency set
   // so that the average miss, from the request leaving its bank to its Data coming back, is 150
-  // cycles
+  // cycles. The cores keep more misses in flight than there are trackers, so the latency that they
+  // see includes the wait for a tracker and is only reported.
   static task automatic test_miss_bandwidth(bit dirty);
     int sets = 2;
     int span = 6000;
@@ -501,10 +687,12 @@ class sp_top_perf_tests extends sp_top_tests;
     longint unsigned start_beats[NODES];
     longint unsigned core_latency_sum = 0;
     longint unsigned core_latency_count = 0;
+    real core_latency;
     void'($value$plusargs("sets=%d", sets));
     void'($value$plusargs("span=%d", span));
     void'($value$plusargs("windows=%d", windows));
-    if (!RING_EN || NODES != MAX_NODES) fatal("needs the four-node ring");
+    if (RING_EN ? NODES != MAX_NODES : NODES != 1)
+      fatal("needs the four-node ring or one standalone node");
     start_complex();
     mem_latency_min = 100;
     void'($value$plusargs("memory_latency=%d", mem_latency_min));
@@ -533,12 +721,15 @@ class sp_top_perf_tests extends sp_top_tests;
 
     // Move the memory latency until the average miss is at its target
     miss_probe_on = 1;
+    void'(core_latency_since());
     for (int window = 0; window < windows; window++) begin
       int step;
       clear_miss_probe();
       tick(CALIBRATION_WINDOW);
       latency = average_miss_latency();
-      $display("[%0d] memory latency %0d: average miss %0.1f cycles", cycle, mem_latency_min, latency);
+      core_latency = core_latency_since();
+      $display("[%0d] memory latency %0d: average miss %0.1f cycles from the bank, %0.1f from the core",
+               cycle, mem_latency_min, latency, core_latency);
       if (latency >= real'(MISS_LATENCY_TARGET) - 2.0 && latency <= real'(MISS_LATENCY_TARGET) + 2.0)
         break;
       step = int'(real'(MISS_LATENCY_TARGET) - latency);
@@ -551,14 +742,17 @@ class sp_top_perf_tests extends sp_top_tests;
     // Measure fill bandwidth and tracker occupancy at that latency
     clear_stats();
     clear_miss_probe();
-    for (int n = 0; n < NODES; n++) start_beats[n] = node_fill_beats(n);
+    for (int n = 0; n < NODES; n++) start_beats[n] = node_data_beats(n);
+    phase_clear();
+    phase_on = 1;
     occupancy_on = 1;
     tick(span);
     occupancy_on = 0;
     miss_probe_on = 0;
+    phase_on = 0;
     latency = average_miss_latency();
     for (int n = 0; n < NODES; n++) begin
-      real rate = real'((node_fill_beats(n) - start_beats[n]) * BEAT_BYTES) / real'(span);
+      real rate = real'((node_data_beats(n) - start_beats[n]) * BEAT_BYTES) / real'(span);
       real miss_held = real'(miss_occupancy_sum[n]) / real'(occupancy_cycles);
       real home_held = real'(home_occupancy_sum[n]) / real'(occupancy_cycles);
       rate_sum += rate;
@@ -579,6 +773,16 @@ class sp_top_perf_tests extends sp_top_tests;
     for (int slot = 0; slot < slots(); slot++) skipped += commands_skipped[slot];
     $display("[%0d] %0d follow-ups skipped after a back-invalidation", cycle, skipped);
 
+    // Time one miss alone at the same memory latency, as a core sees it
+    clear_miss_probe();
+    miss_probe_on = 1;
+    issue(0, 0, CMD_RD_SHARED, miss_line(slot_of(0, 0), feed_next[slot_of(0, 0)] + LONE_MISS_GAP,
+                                         sets));
+    wait_idle();
+    miss_probe_on = 0;
+    $display("FIGURE %s_lone_miss %0d cycles from the core, %0.1f from the bank", test_name,
+             last_latency[slot_of(0, 0)], average_miss_latency());
+
     $display("FIGURE %s %0.1f bytes/cycle/node", test_name, rate_sum / real'(NODES));
     $display("FIGURE %s_worst_node %0.1f bytes/cycle", test_name, worst_rate);
     $display("FIGURE %s_miss_latency %0.1f cycles", test_name, latency);
@@ -589,7 +793,9 @@ class sp_top_perf_tests extends sp_top_tests;
              average_occupancy(miss_occupancy_sum), banks * MISS_TRACKERS_PER_BANK);
     $display("FIGURE %s_home_trackers %0.1f busy of %0d per node", test_name,
              average_occupancy(home_occupancy_sum), HOME_TRACKERS);
-    $display("FIGURE %s_link_load %0d %% busiest link direction", test_name, busiest_link(span));
+    if (RING_EN)
+      $display("FIGURE %s_link_load %0d %% busiest link direction", test_name, busiest_link(span));
+    phase_report();
     if (latency > real'(MISS_LATENCY_TARGET) + 5.0 || latency < real'(MISS_LATENCY_TARGET) - 5.0)
       tb_error($sformatf("average miss %0.1f cycles at memory latency %0d, not %0d", latency,
                          mem_latency_min, MISS_LATENCY_TARGET));

@@ -199,6 +199,14 @@ initial begin
     test_matched = 1'b1;
     all_tests::test_miss_bandwidth(1);
   end
+  if (test_name == "perf_sa_miss_bandwidth") begin
+    test_matched = 1'b1;
+    all_tests::test_miss_bandwidth(0);
+  end
+  if (test_name == "perf_sa_miss_bandwidth_dirty") begin
+    test_matched = 1'b1;
+    all_tests::test_miss_bandwidth(1);
+  end
   if (test_name == "perf_gating") begin
     test_matched = 1'b1;
     all_tests::test_gating();

@@ -100,6 +100,7 @@ package sp_top_tb_pkg;
   int stores_done[CORE_SLOTS];
   int loads_done[CORE_SLOTS];
   longint unsigned fill_beats[CORE_SLOTS];
+  longint unsigned data_beats[CORE_SLOTS];
   longint unsigned wdata_beats[CORE_SLOTS];
   state_e last_fill_state[CORE_SLOTS];
   core_fill_kind_e last_fill_kind[CORE_SLOTS];

@@ -57,6 +57,7 @@ class sp_top_tests;
       stores_done[slot] = 0;
       loads_done[slot] = 0;
       fill_beats[slot] = 0;
+      data_beats[slot] = 0;
       wdata_beats[slot] = 0;
       latency_min[slot] = 0;
       latency_max[slot] = 0;

@@ -145,12 +145,23 @@ $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_TIMEOUT := 7200))
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
 # The same workloads on the four-node build of the tests, at layout size (two banks of 256 KiB
 # and 16 miss trackers a node), which builds here where perf_complex does not
-PERF_LAYOUT_TESTS := perf_ring_messages_layout perf_miss_bandwidth_layout \
-	perf_miss_bandwidth_dirty_layout
+PERF_LAYOUT_TESTS := perf_miss_bandwidth_layout perf_miss_bandwidth_dirty_layout
+$(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_ARGS := +test=$(t:_layout=) +seed=1 +verilator+seed+1))
+# Ring messages at a steered share of stores among the cores' loads and stores
+RING_STORE_SHARES := 0 10 25 49
+PERF_RING_SHARE_TESTS := $(foreach p,$(RING_STORE_SHARES),perf_ring_messages_stores$(p)_layout)
+$(foreach p,$(RING_STORE_SHARES),$(eval perf_ring_messages_stores$(p)_layout_ARGS := \
+	+test=perf_ring_messages +stores=$(p) +seed=1 +verilator+seed+1))
+PERF_LAYOUT_TESTS += $(PERF_RING_SHARE_TESTS)
 $(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_TIMEOUT := 7200))
-$(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_ARGS := +test=$(t:_layout=) +seed=1 +verilator+seed+1))
 TOP_PERF_TESTS += $(PERF_LAYOUT_TESTS)
+# Miss bandwidth of one standalone node at full size, timed from the cores
+PERF_SA_MISS_TESTS := perf_sa_miss_bandwidth perf_sa_miss_bandwidth_dirty
+$(foreach t,$(PERF_SA_MISS_TESTS),$(eval $(t)_BUILD := perf_sa))
+$(foreach t,$(PERF_SA_MISS_TESTS),$(eval $(t)_TIMEOUT := 7200))
+$(foreach t,$(PERF_SA_MISS_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+TOP_PERF_TESTS += $(PERF_SA_MISS_TESTS)
 perf_gating_BUILD := perf_ring
 perf_gating_ARGS := +test=perf_gating +seed=1 +verilator+seed+1
 TOP_PERF_TESTS += $(PERF_COMPLEX_TESTS) perf_gating
