@@ -197,7 +197,8 @@ at a given cycle.
      - 4 on one ring
      - 1
      - ``SIZE_LAYOUT``
-     - ``top_*``
+     - ``top_*``, and the ``*_layout`` figures of ``perf_ring_messages``
+       and ``perf_miss_bandwidth``
    * - ``top_sa``
      - 1
      - 0
@@ -213,7 +214,8 @@ at a given cycle.
      - 1
      - 0
      - ``SIZE_FULL``
-     - ``perf_sa_hit_latency``
+     - ``perf_sa_hit_latency``, ``perf_sa_io_bandwidth``,
+       ``perf_sa_miss_bandwidth``, ``perf_sa_miss_bandwidth_dirty``
    * - ``perf_complex``
      - 4 on one ring
      - 1
@@ -362,7 +364,10 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
      - The I/O port of a node writes, then reads, one-line INCR bursts over
        512 lines of its own home and all 16 IDs, four bursts always queued,
        for 10,000 cycles each, with no core running. The figures are bytes
-       per cycle.
+       per cycle. For the read stream the test also reports the share of
+       cycles in which the port holds off a valid read address, the average
+       number of bursts open, and the average time from the I/O read address
+       to the memory read of its line.
      - reported, the requirements give no target
    * - ``perf_ring_messages``
      - Every core of the four nodes runs random traffic on its own lines
@@ -373,9 +378,13 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        After 3,000 cycles of warm-up, every ring message is counted once, on
        the link where it leaves its source, for 10,000 cycles. The figure is
        messages per remote miss (a first RdShared, RdUnique or Upgrade sent
-       to another home). Beside it the test reports snoops, Retries and WBs
-       per remote miss, the store fraction and the load of every link
-       direction.
+       to another home). Beside it the test reports each kind of message per
+       remote miss, the store fraction and the load of every link direction.
+       With ``+stores=N`` the warm-up moves the store weight in 500-cycle
+       windows until N% of the cores' loads and stores are stores, and the
+       test fails if the counted share is more than 3 points away. The
+       ``perf_ring_messages_stores<N>_layout`` targets run it at 0, 10, 25
+       and 49%.
      - at most 2.5
    * - ``perf_miss_bandwidth``, ``perf_miss_bandwidth_dirty``
      - Every core of the four nodes keeps 16 (15 with dirty victims) misses
@@ -385,9 +394,18 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        every miss evicts a clean or a dirty victim. The memory latency is
        moved in 2,000-cycle windows until the average miss, from the
        request leaving its bank to its Data or GrantE reaching the bank, is
-       150 cycles. Over the next 6,000 cycles the test reports fill bytes
-       per cycle per node, the average number of busy miss and home
-       trackers, and the hold time that follows from them.
+       150 cycles. Over the next 6,000 cycles the test reports data fill
+       bytes per cycle per node (write-back completions are not counted),
+       the average number of busy miss and home trackers, and the hold time
+       that follows from them. It also times each step of every tracker that
+       was allocated in that span and sent a request: the request leaving
+       the bank, the writeback buffer reservation, the victim done, Data
+       offered, Data taken, the fill written, the acknowledgments done or
+       handed over, and the tracker free. The latency that the cores see is
+       reported beside the miss, and includes their wait for a tracker. A
+       last miss is then timed alone at the same memory latency.
+       ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty`` run
+       the same workload on one standalone node.
      - at least 27 bytes per cycle per node at a 150-cycle miss
    * - ``perf_gating``
      - After a burst of hits on every bank of node 0, the share of bank and

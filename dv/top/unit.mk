@@ -156,7 +156,13 @@ PERF_LAYOUT_TESTS += $(PERF_RING_SHARE_TESTS)
 $(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_BUILD := top_ring))
 $(foreach t,$(PERF_LAYOUT_TESTS),$(eval $(t)_TIMEOUT := 7200))
 TOP_PERF_TESTS += $(PERF_LAYOUT_TESTS)
-# Miss bandwidth of one standalone node at full size, timed from the cores
+# The I/O streams on the layout-size test builds
+PERF_IO_LAYOUT_TESTS := perf_io_bandwidth_layout perf_sa_io_bandwidth_layout
+perf_io_bandwidth_layout_BUILD := top_ring
+perf_sa_io_bandwidth_layout_BUILD := top_sa
+$(foreach t,$(PERF_IO_LAYOUT_TESTS),$(eval $(t)_ARGS := +test=$(t:_layout=) +seed=1 +verilator+seed+1))
+TOP_PERF_TESTS += $(PERF_IO_LAYOUT_TESTS)
+# Miss bandwidth of one standalone node at full size
 PERF_SA_MISS_TESTS := perf_sa_miss_bandwidth perf_sa_miss_bandwidth_dirty
 $(foreach t,$(PERF_SA_MISS_TESTS),$(eval $(t)_BUILD := perf_sa))
 $(foreach t,$(PERF_SA_MISS_TESTS),$(eval $(t)_TIMEOUT := 7200))
