@@ -28,6 +28,14 @@ longint unsigned io_to_memory_sum;
 longint unsigned io_to_memory_count;
 longint unsigned io_ar_cycle[line_addr_t];
 
+// Line as the memory port addresses it. The ring build drops the home bits, because each node's
+// memory holds only its own home's lines.
+function automatic line_addr_t memory_line(logic [PA_BITS-1:0] addr);
+  line_addr_t line = line_addr_t'(addr >> LINE_OFFSET_BITS);
+  if (!RING_EN) return line;
+  return line_addr_t'({line[LINE_ADDR_BITS-1:HOME_LSB+NODE_BITS], line[HOME_LSB-1:0]});
+endfunction
+
 always @(posedge clk) begin
   if (node_rst[0]) begin
     io_open_now = 0;
@@ -35,13 +43,13 @@ always @(posedge clk) begin
   end else begin
     if (nodes[0].s_axi_arvalid === 1'b1 && nodes[0].s_axi_arready === 1'b1) begin
       io_open_now++;
-      io_ar_cycle[line_addr_t'(nodes[0].s_axi_araddr >> 6)] = cycle;
+      io_ar_cycle[memory_line(nodes[0].s_axi_araddr)] = cycle;
     end
     if (nodes[0].s_axi_rvalid === 1'b1 && nodes[0].s_axi_rready === 1'b1 &&
         nodes[0].s_axi_rlast === 1'b1 && io_open_now != 0)
       io_open_now--;
     if (nodes[0].m_axi_arvalid === 1'b1 && nodes[0].m_axi_arready === 1'b1) begin
-      automatic line_addr_t line = line_addr_t'(nodes[0].m_axi_araddr >> 6);
+      automatic line_addr_t line = line_addr_t'(nodes[0].m_axi_araddr >> LINE_OFFSET_BITS);
       if (io_ar_cycle.exists(line)) begin
         if (io_read_probe_on) begin
           io_to_memory_sum += cycle - io_ar_cycle[line];

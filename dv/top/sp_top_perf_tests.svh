@@ -773,15 +773,6 @@ class sp_top_perf_tests extends sp_top_tests;
     for (int slot = 0; slot < slots(); slot++) skipped += commands_skipped[slot];
     $display("[%0d] %0d follow-ups skipped after a back-invalidation", cycle, skipped);
 
-    // Time one miss alone at the same memory latency, as a core sees it
-    clear_miss_probe();
-    miss_probe_on = 1;
-    issue(0, 0, CMD_RD_SHARED, miss_line(slot_of(0, 0), feed_next[slot_of(0, 0)] + LONE_MISS_GAP,
-                                         sets));
-    wait_idle();
-    miss_probe_on = 0;
-    $display("FIGURE %s_lone_miss %0d cycles from the core, %0.1f from the bank", test_name,
-             last_latency[slot_of(0, 0)], average_miss_latency());
 
     $display("FIGURE %s %0.1f bytes/cycle/node", test_name, rate_sum / real'(NODES));
     $display("FIGURE %s_worst_node %0.1f bytes/cycle", test_name, worst_rate);
@@ -796,6 +787,16 @@ class sp_top_perf_tests extends sp_top_tests;
     if (RING_EN)
       $display("FIGURE %s_link_load %0d %% busiest link direction", test_name, busiest_link(span));
     phase_report();
+
+    // Time one miss alone at the same memory latency, as a core sees it
+    clear_miss_probe();
+    miss_probe_on = 1;
+    issue(0, 0, CMD_RD_SHARED, miss_line(slot_of(0, 0), feed_next[slot_of(0, 0)] + LONE_MISS_GAP,
+                                         sets));
+    wait_idle();
+    miss_probe_on = 0;
+    $display("FIGURE %s_lone_miss %0d cycles from the core, %0.1f from the bank", test_name,
+             last_latency[slot_of(0, 0)], average_miss_latency());
     if (latency > real'(MISS_LATENCY_TARGET) + 5.0 || latency < real'(MISS_LATENCY_TARGET) - 5.0)
       tb_error($sformatf("average miss %0.1f cycles at memory latency %0d, not %0d", latency,
                          mem_latency_min, MISS_LATENCY_TARGET));
