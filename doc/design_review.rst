@@ -52,9 +52,11 @@ known issues.
        reported in request headers. Eviction remains as a fallback.
      - ``home_filter`` (filter exact under clean-victim traffic, evictions
        counted). ``top_snp_set_evict`` (no snoop reaches a node for a line it
-       dropped clean or dirty). ``perf_ring_messages``, written but not run
-       yet, reports ring messages and snoops per remote miss with caches that
-       evict. Filter evictions are not counted at the top level
+       dropped clean or dirty). ``perf_ring_messages`` reports ring messages
+       and snoops per remote miss with caches that evict. Its full-size build
+       has not completed here, and the ``perf_ring_messages_stores<N>_layout``
+       targets run it at layout size. Filter evictions are not counted at the
+       top level
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -137,17 +139,23 @@ known issues.
      - The budget states it.
      - ``ring_util`` reports link utilization at the ring stop.
        ``perf_ring_messages`` reports the load of every link direction
-       under the four-node random workload. It is written but has not run,
+       under the four-node random workload. It has run only at layout size,
        because its four-node full-size build has not completed here
    * - R12
      - A tracker held past the miss latency covers less than 27 bytes per
        cycle.
      - minor
-     - The request leaves at allocation, in parallel with victim handling.
+     - The request leaves at allocation, in parallel with victim handling,
+       also when its clean victim rides in ``victim0``. A tracker completes
+       after its last reply and hands open fill acknowledgments to the
+       per-core fill counts, unless it holds a snoop.
      - ``perf_miss_bandwidth`` and ``perf_miss_bandwidth_dirty`` report
-       fill bandwidth, tracker occupancy and hold time at a 150-cycle miss.
+       fill bandwidth, tracker occupancy and hold time at a 150-cycle miss,
+       with the time of each step of a tracker's life.
        Both are written but have not run, for the same reason as
-       ``perf_ring_messages``
+       ``perf_ring_messages``. Their ``_layout`` forms run at layout size,
+       and ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty``
+       run the workload on one standalone node at full size
    * - R13
      - Credit slots were sized for the three classes together, but the
        response class carries three quarters of the flits.

@@ -119,28 +119,88 @@ says otherwise. Each was measured by the make target named beside it.
 | Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | 1.43 per line read, 2.01 per line stored, see the note below | `make perf_stream` |
 | I/O streams of whole lines, ring build | reported | 31.9 bytes per cycle written, 31.9 read | `make perf_io_bandwidth` |
 | I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read | `make perf_sa_io_bandwidth` |
+| I/O read stream at layout size, ring build beside standalone | reported | ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open; time to the memory read not measured; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
 | Bank and tracker flops behind a closed gate within 32 idle cycles | at least 90% | 99.6%, every gate closed, see the note below | `make perf_gating` |
 | Cycles that waking a closed bank gate adds to the next hit | at most 2 | 0 | `make perf_gating` |
 | Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, see the known issues | `make perf_ring_messages` |
-| The same at layout size, 49% of core accesses stores | at most 2.5 | 2.90 (request 1.00, Data 0.99, writebacks 0.59, snoops 0.12 with 0.12 answers, retries 0.04 with 0.04 resends, grants 0.01), links 39% busy on average and 44% in the busiest direction | `make perf_ring_messages_layout` |
+| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 33% in the busiest direction | `make perf_ring_messages_stores0_layout` |
+| The same at 10% stores | at most 2.5 | 2.44, met (request 1.00, Data 0.99, writebacks 0.15, snoops 0.11 with 0.10 answers, retries 0.04 with 0.04 resends, grants 0.01), links 30% and 35% busy | `make perf_ring_messages_stores10_layout` |
+| The same at 25% stores (23% counted) | at most 2.5 | 2.61, missed (request 1.00, Data 0.99, writebacks 0.32, snoops 0.12 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 34% and 39% busy | `make perf_ring_messages_stores25_layout` |
+| The same at 49% stores | at most 2.5 | 2.91, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.11 with 0.11 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 44% busy | `make perf_ring_messages_stores49_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, see the known issues | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers a node | reported | clean victims 6.0 bytes per cycle at a 148-cycle miss, 15.7 of 16 miss trackers busy, each held 166 cycles; dirty victims 9.0 at a 151-cycle miss, 15.7 busy, held 112 cycles | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
+| The same at layout size, 16 miss trackers a node | reported | clean victims 6.4 bytes per cycle at a 149-cycle miss, 15.7 of 16 miss trackers busy, each held 156.5 cycles; dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
+| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | not measured, see the known issues | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
-The one-node figures of both builds were taken at full size on this release's
-tree before its last changes to the snoop resend, the data array request, the
-snoop responder and the top-level testbench. The layout-size four-node figures
-were taken on the tree of this release from the `top_ring` binary, with the
-same results as before. `make perf` has not been run to its end on the tree
-of this release.
+The one-node hit, stream, I/O and gating figures of both builds were taken at
+full size on this release's tree before its last changes to the snoop resend,
+the data array request, the snoop responder, the top-level testbench and the
+miss trackers. The ring-message, miss-bandwidth and I/O read rows at layout
+size, and the standalone miss-bandwidth row at full size, were taken on this
+release's tree. `make perf` has not been run to its end on the tree of this
+release.
 
-The ring-message figure follows the architecture's estimate: an unshared
-miss costs two messages and a dirty victim, whose home is remote three times
-in four, adds its writeback, so at 49% stores the writebacks alone take the
-figure past 2.5. At layout size the miss-bandwidth figure is bounded by its
-16 trackers (16 lines of 64 bytes over a 166-cycle hold is 6.2 bytes per
-cycle), so it does not show whether 64 trackers reach 27 bytes per cycle.
+The ring-message total holds at 0% and 10% stores and misses its target at
+25% and 49%. The `+stores` share is set by moving the store weight during
+the warm-up, and the test fails when the counted share is more than 3 points
+away from it. Without stores the workload costs 2.27 messages per remote
+miss: the request, its Data, and a few snoops and Retries on shared lines.
+Each dirty victim adds its writeback, as the architecture's budget
+estimates, so the total passes 2.5 from about 15% stores on.
+
+At layout size the miss-bandwidth figure is bounded by its 16 trackers (16
+lines of 64 bytes over a 156-cycle hold is 6.6 bytes per cycle), so it does
+not show whether 64 trackers reach 27 bytes per cycle. The miss is timed from
+the request leaving its bank to its Data reaching the bank. The cores keep
+twice as many misses in flight as there are trackers, so the latency that
+they see also holds the wait for a tracker (about 500 cycles at layout size)
+and is reported only. A miss alone at the same memory latency takes 132
+cycles from the core and 116 from the bank with clean victims
+(`perf_miss_bandwidth_lone_miss`). The fill bytes count data beats only.
+Earlier figures counted every transfer on the fill channel, and with dirty
+victims that took in the WbDirty completion of each line, so the dirty-victim
+bandwidth was overstated by half and its hold time understated by a third.
+
+### Miss tracker hold
+
+A tracker is held from its allocation to its completion. The tests time each
+step of every tracker that sent a request in the measured span. The averages
+below are cycles from allocation, four nodes at layout size
+(`make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`).
+
+| Step | Clean victims | Dirty victims |
+|---|---|---|
+| Writeback buffer entry reserved | 0.1 | 1.0 |
+| Request leaves the bank | 1.1 | 2.0 |
+| Victim handled (tag retired, dirty data in the writeback buffer) | 5.3 | 6.8 |
+| Data offered at the bank | 150.3 | 149.5 |
+| Data taken by the tracker | 151.3 | 150.5 |
+| Fill written and first reply sent (install pass) | 155.5 | 154.7 |
+| Tracker free | 156.5 | 155.7 |
+
+Two waits that the protocol does not need were removed from the tracker. A
+miss whose clean victim rides in `victim0` sent its request only after the
+victim's retire pass, about 5 cycles after allocation. The core requests for
+the victim already wait on the tracker until it completes, and a home that
+has applied the address sends no snoop for it, so the request now leaves at
+allocation, with the retire pass beside it. Every tracker also waited for the
+core's fill acknowledgment, 7 cycles after the fill was written in the
+standalone build. A tracker now completes after its last reply, and its open
+acknowledgments join the per-core count that the bank already keeps for hit
+fills, which holds back any core snoop to that core until they arrive. A
+tracker that holds a snoop still waits for every acknowledgment and answers
+the snoop after them. Before the change a tracker was held 13.5 cycles after
+its Data was offered (standalone build at layout size), and now 6.2 cycles.
+The clean and dirty holds now differ by under a cycle. Before, the clean one
+carried the retire pass and the dirty one looked shorter only because of the
+fill count above.
+
+The remaining 7 cycles beyond the miss are the bank's own: the request
+register, taking the Data, the install pass through the tag pipeline and the
+completion. The architecture's sizing counts the miss alone, so with a
+150-cycle miss 64 trackers carry at most 64 lines of 64 bytes per 157
+cycles, 26.1 bytes per cycle.
 
 The gating figure was printed as 99.8% by a `perf_ring` build that still
 carried the flop counts of the earlier tree. One open gate would have lowered
@@ -194,7 +254,7 @@ two cycles after it is found.
 ## Known issues
 
 Not built or not measured:
-- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
+- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_stores0_layout` and its 10, 25 and 49% forms, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing. The trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 17 minutes with Yosys at 420 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. The one bank that was timed, with `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`, meets 2222 ps before placement with +83.2 ps, and that margin is thin. The path runs from the writeback buffer addresses through the tag pipeline's decide stage into a directory macro, and placement will add wire to it. The data array returns its decoded read data without a register, so a read's data arrives at the response queue 1,233 ps into the cycle. When the queue is bypassed it reaches the bank's response output after 1,220 ps, which leaves +401.8 ps against the unit's 550 ps output budget. The crossbar and core port behind that output were not timed with it.
 - `make pnr` has to run below bank level. One bank is 161,514 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
 - `make elab` counts 289,301 elaborated cells for the ring build at full size, 111,274 at layout size and 93,987 for the standalone build at layout size. The standalone count at full size was last 273,380, before the writeback buffer moved into a RAM.
@@ -203,7 +263,8 @@ Not built or not measured:
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
-- `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
+- `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
+- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not been built on this tree.
 
 Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
@@ -213,7 +274,7 @@ Weaknesses found and not yet fixed:
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
-- Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size, with `perf_sa_io_bandwidth`, the port held its address channel in 60% of cycles with 19.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold. The ring build's breakdown was not measured.
+- Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open (`make perf_io_bandwidth_layout`). Its time from a read address to the memory read has not been taken on this tree. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
 - The protocol model does not finish at four cache nodes with two lines and I/O within five minutes. The runs that are checked, and what each leaves out, are listed in `doc/interface/protocol.rst`.
 - The class-ordering proof is bounded at 38 cycles, pass-through and progress within a bound are not proved, the tracker proof harness sends no snoops, and `make formal` is not part of CI. Its one complete run took 546 s on a loaded machine (see `doc/formal.rst`).
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
