@@ -137,8 +137,7 @@ The one-node hit, stream, I/O and gating figures of both builds were taken at
 full size on this release's tree before its last changes to the snoop resend,
 the data array request, the snoop responder, the top-level testbench and the
 miss trackers. The ring-message, miss-bandwidth and I/O read rows at layout
-size, and the standalone miss-bandwidth row at full size, were taken on this
-release's tree. `make perf` has not been run to its end on the tree of this
+size were taken on this release's tree. `make perf` has not been run to its end on the tree of this
 release.
 
 The ring-message total holds at 0% and 10% stores and misses its target at
@@ -257,7 +256,7 @@ Not built or not measured:
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_stores0_layout` and its 10, 25 and 49% forms, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing. The trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 17 minutes with Yosys at 420 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. The one bank that was timed, with `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`, meets 2222 ps before placement with +83.2 ps, and that margin is thin. The path runs from the writeback buffer addresses through the tag pipeline's decide stage into a directory macro, and placement will add wire to it. The data array returns its decoded read data without a register, so a read's data arrives at the response queue 1,233 ps into the cycle. When the queue is bypassed it reaches the bank's response output after 1,220 ps, which leaves +401.8 ps against the unit's 550 ps output budget. The crossbar and core port behind that output were not timed with it.
 - `make pnr` has to run below bank level. One bank is 161,514 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
-- `make elab` counts 289,301 elaborated cells for the ring build at full size, 111,274 at layout size and 93,987 for the standalone build at layout size. The standalone count at full size was last 273,380, before the writeback buffer moved into a RAM.
+- `make elab` counts 289,301 elaborated cells for the ring build at full size, 112,171 at layout size (`make elab-ring-layout` on this tree) and 93,987 for the standalone build at layout size. The standalone count at full size was last 273,380, before the writeback buffer moved into a RAM.
 - The gating figure leaves out the home agent's 21,565 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.6%.
 - `make perf_gating` has not been run on a build that carries this tree's flop counts. Its figure in the results table follows from a run with the earlier counts, as the note under the table explains.
 
