@@ -263,7 +263,7 @@ Not built or not measured:
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
-- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not been built on this tree.
+- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`perf_sa_miss_bandwidth_dirty` run on the `top_sa` binary), which the four-node build does not show (1 cycle).
 
 Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
