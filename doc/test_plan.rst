@@ -405,7 +405,8 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        reported beside the miss, and includes their wait for a tracker. A
        last miss is then timed alone at the same memory latency.
        ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty`` run
-       the same workload on one standalone node.
+       the same workload on one standalone node, and their ``_layout`` forms
+       on the ``top_sa`` build.
      - at least 27 bytes per cycle per node at a 150-cycle miss
    * - ``perf_gating``
      - After a burst of hits on every bank of node 0, the share of bank and

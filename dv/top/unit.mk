@@ -168,6 +168,12 @@ $(foreach t,$(PERF_SA_MISS_TESTS),$(eval $(t)_BUILD := perf_sa))
 $(foreach t,$(PERF_SA_MISS_TESTS),$(eval $(t)_TIMEOUT := 7200))
 $(foreach t,$(PERF_SA_MISS_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
 TOP_PERF_TESTS += $(PERF_SA_MISS_TESTS)
+# The same on the standalone build of the tests, 16 miss trackers
+PERF_SA_MISS_LAYOUT_TESTS := $(addsuffix _layout,$(PERF_SA_MISS_TESTS))
+$(foreach t,$(PERF_SA_MISS_LAYOUT_TESTS),$(eval $(t)_BUILD := top_sa))
+$(foreach t,$(PERF_SA_MISS_LAYOUT_TESTS),$(eval $(t)_TIMEOUT := 7200))
+$(foreach t,$(PERF_SA_MISS_LAYOUT_TESTS),$(eval $(t)_ARGS := +test=$(t:_layout=) +seed=1 +verilator+seed+1))
+TOP_PERF_TESTS += $(PERF_SA_MISS_LAYOUT_TESTS)
 perf_gating_BUILD := perf_ring
 perf_gating_ARGS := +test=perf_gating +seed=1 +verilator+seed+1
 TOP_PERF_TESTS += $(PERF_COMPLEX_TESTS) perf_gating

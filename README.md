@@ -130,6 +130,7 @@ says otherwise. Each was measured by the make target named beside it.
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, see the known issues | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers a node | reported | clean victims 6.4 bytes per cycle at a 149-cycle miss, 15.7 of 16 miss trackers busy, each held 156.5 cycles; dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
 | Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | not measured, see the known issues | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 151-cycle miss, 15.7 of 16 busy, each held 158.7 cycles; dirty victims 5.6 at a 149-cycle miss, 15.7 busy, held 181.1 cycles | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
@@ -262,8 +263,8 @@ Not built or not measured:
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
-- `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
-- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`perf_sa_miss_bandwidth_dirty` run on the `top_sa` binary), which the four-node build does not show (1 cycle).
+- `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
+- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
 
 Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
