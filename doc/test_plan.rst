@@ -197,13 +197,14 @@ at a given cycle.
      - 4 on one ring
      - 1
      - ``SIZE_LAYOUT``
-     - ``top_*``, and the ``*_layout`` figures of ``perf_ring_messages``
-       and ``perf_miss_bandwidth``
+     - ``top_*``, ``perf_io_bandwidth_layout``, and the ``_layout`` forms
+       of ``perf_ring_messages`` and ``perf_miss_bandwidth``
    * - ``top_sa``
      - 1
      - 0
      - ``SIZE_LAYOUT``
-     - ``top_sa_*``
+     - ``top_sa_*``, ``perf_sa_io_bandwidth_layout`` and the ``_layout``
+       forms of ``perf_sa_miss_bandwidth``
    * - ``perf_ring``
      - 1, ring links idle
      - 1

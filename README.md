@@ -153,9 +153,9 @@ At layout size the miss-bandwidth figure is bounded by its 16 trackers (16
 lines of 64 bytes over a 156-cycle hold is 6.6 bytes per cycle), so it does
 not show whether 64 trackers reach 27 bytes per cycle. The miss is timed from
 the request leaving its bank to its Data reaching the bank. The cores keep
-twice as many misses in flight as there are trackers, so the latency that
-they see also holds the wait for a tracker (about 500 cycles at layout size)
-and is reported only. A miss alone at the same memory latency takes 132
+about 128 misses in flight a node, against 16 trackers at layout size and 64
+at full size, so the latency that they see also holds the wait for a tracker
+(about 500 to 670 cycles at layout size) and is reported only. A miss alone at the same memory latency takes 132
 cycles from the core and 116 from the bank with clean victims
 (`perf_miss_bandwidth_lone_miss`). The fill bytes count data beats only.
 Earlier figures counted every transfer on the fill channel, and with dirty
