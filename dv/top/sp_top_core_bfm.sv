@@ -22,6 +22,7 @@ module sp_top_core_bfm
     output core_txn_t        wdata_txn,
     output logic             wdata_beat,
     output beat_data_t       wdata_data,
+    output logic             wdata_poison,
     input  logic             wdata_credit,
 
     output logic         rsp_valid,
@@ -55,6 +56,7 @@ module sp_top_core_bfm
     core_txn_t        txn;
     logic             beat;
     beat_data_t       data;
+    logic             poison;
   } beat_t;
 
   typedef struct {
@@ -76,7 +78,7 @@ module sp_top_core_bfm
   // Private cache
   state_e line_state[line_addr_t];
   line_data_t line_data[line_addr_t];
-  bit line_poisoned[line_addr_t];
+  poison_t line_poison[line_addr_t];
 
   // Outstanding requests by transaction number
   bit txn_busy[TXNS];
@@ -89,6 +91,7 @@ module sp_top_core_bfm
 
   // WbDirty data kept until the completion
   line_data_t wb_data[line_addr_t];
+  poison_t wb_poison[line_addr_t];
   bit wb_given[line_addr_t];
 
   // Lines filled and not yet acknowledged, and when the last acknowledgment left
@@ -137,6 +140,10 @@ module sp_top_core_bfm
     return line_state.exists(addr) ? line_state[addr] : STATE_I;
   endfunction
 
+  function automatic poison_t poison_of(line_addr_t addr);
+    return line_poison.exists(addr) ? line_poison[addr] : '0;
+  endfunction
+
   function automatic bit line_busy(line_addr_t addr);
     return line_txn.exists(addr);
   endfunction
@@ -150,7 +157,7 @@ module sp_top_core_bfm
     if (state == STATE_I) begin
       line_state.delete(addr);
       line_data.delete(addr);
-      line_poisoned.delete(addr);
+      line_poison.delete(addr);
     end else begin
       line_state[addr] = state;
     end
@@ -169,9 +176,10 @@ module sp_top_core_bfm
   function automatic void clear_all();
     line_state.delete();
     line_data.delete();
-    line_poisoned.delete();
+    line_poison.delete();
     line_txn.delete();
     wb_data.delete();
+    wb_poison.delete();
     wb_given.delete();
     fill_unacked.delete();
     ack_edge.delete();
@@ -248,6 +256,7 @@ module sp_top_core_bfm
       if (txn_op[t] == CORE_WB_DIRTY && !wb_given[addr])
         bfm_error($sformatf("WbDirty of line %h dropped with the only copy of its data", addr));
       wb_data.delete(addr);
+      wb_poison.delete(addr);
       wb_given.delete(addr);
 
       // A directed command waiting for this fill has its request sent again
@@ -347,8 +356,8 @@ module sp_top_core_bfm
     end
     ref_model.fill(SLOT, addr, kind, state, data, poison);
     if (kind == CORE_FILL_DATA) begin
-      line_data[addr] = data;
-      line_poisoned[addr] = poison != '0;
+      line_data[addr]   = data;
+      line_poison[addr] = poison;
       fills_done[SLOT]++;
       last_fill_cycle[SLOT] = cycle;
     end else begin
@@ -458,6 +467,7 @@ module sp_top_core_bfm
                     ));
         if (fill_error) bfm_error($sformatf("writeback completion for %h has an error", addr));
         wb_data.delete(addr);
+        wb_poison.delete(addr);
         wb_given.delete(addr);
         wb_comps_done[SLOT]++;
         last_fill_kind[SLOT] = CORE_FILL_WB_COMP;
@@ -479,7 +489,8 @@ module sp_top_core_bfm
         // Undo a WbDirty, which then had no effect
         if (txn_op[fill_txn] == CORE_WB_DIRTY && !wb_given[txn_addr[fill_txn]]) begin
           line_addr_t addr = txn_addr[fill_txn];
-          line_data[addr] = wb_data[addr];
+          line_data[addr]   = wb_data[addr];
+          line_poison[addr] = wb_poison[addr];
           set_line(addr, STATE_M);
           ref_model.set_state(addr, SLOT, STATE_M);
         end
@@ -529,6 +540,7 @@ module sp_top_core_bfm
     state_e next;
     bit with_data = 0;
     line_data_t data = '0;
+    poison_t poison = '0;
     if (snoop_buffer.size() == 0 || bp_phase == PHASE_HOLD || snoop_hold[SLOT]) return;
     if (snoop_buffer[0].due > edge_count) return;
     snoop = snoop_buffer.pop_front();
@@ -538,6 +550,7 @@ module sp_top_core_bfm
     if (wb_data.exists(snoop.addr) && !wb_given[snoop.addr]) begin
       with_data = 1;
       data = wb_data[snoop.addr];
+      poison = wb_poison[snoop.addr];
       wb_given[snoop.addr] = 1;
       snoops_from_wb[SLOT]++;
     end else if (state != STATE_I) begin
@@ -546,11 +559,12 @@ module sp_top_core_bfm
       if (state == STATE_M) begin
         with_data = 1;
         data = line_data[snoop.addr];
+        poison = poison_of(snoop.addr);
       end
     end
     if (with_data && state == STATE_I)
       ref_model.note(snoop.addr, $sformatf("%s answers from its pending WbDirty", slot_name(SLOT)));
-    ref_model.snoop_answer(SLOT, snoop.addr, snoop.op, next, with_data, data);
+    ref_model.snoop_answer(SLOT, snoop.addr, snoop.op, next, with_data, data, poison);
     if (next == STATE_I) set_line(snoop.addr, STATE_I);
     else line_state[snoop.addr] = next;
     responses.push_back('{op: CORE_RSP_SNOOP, txn: core_txn_t'(snoop.id), state: next,
@@ -559,7 +573,7 @@ module sp_top_core_bfm
       snoop_beats_left[int'(snoop.id)] = BEATS_PER_LINE;
       for (int beat = 0; beat < BEATS_PER_LINE; beat++)
       snoop_beats.push_back('{kind: CORE_WDATA_SNOOP, txn: core_txn_t'(snoop.id), beat: beat[0],
-                            data: data[beat*BEAT_BITS+:BEAT_BITS]});
+                            data: data[beat*BEAT_BITS+:BEAT_BITS], poison: poison[beat]});
     end
   endfunction
 
@@ -608,9 +622,11 @@ module sp_top_core_bfm
       beat = snoop_beats.pop_front();
       snoop_beats_left[int'(beat.txn)]--;
       close_snoop(int'(beat.txn));
+      if (beat.poison) poisoned_snoop_beats[SLOT]++;
     end else begin
       beat = wb_beats.pop_front();
       wdata_credits--;
+      if (beat.poison) poisoned_wb_beats[SLOT]++;
     end
     wdata_beats[SLOT]++;
     wdata_valid_q <= 1'b1;
@@ -618,6 +634,7 @@ module sp_top_core_bfm
     wdata_txn <= beat.txn;
     wdata_beat <= beat.beat;
     wdata_data <= beat.data;
+    wdata_poison <= beat.poison;
   endfunction
 
   // Send one request on the channel, which carries one request a cycle
@@ -647,13 +664,15 @@ module sp_top_core_bfm
     req_addr <= addr;
     case (op)
       CORE_WB_DIRTY: begin
-        wb_data[addr]  = line_data[addr];
-        wb_given[addr] = 0;
-        ref_model.writeback(SLOT, addr, line_data[addr]);
+        wb_data[addr]   = line_data[addr];
+        wb_poison[addr] = poison_of(addr);
+        wb_given[addr]  = 0;
+        ref_model.writeback(SLOT, addr, line_data[addr], wb_poison[addr]);
         set_line(addr, STATE_I);
         for (int beat = 0; beat < BEATS_PER_LINE; beat++)
         wb_beats.push_back('{kind: CORE_WDATA_WB, txn: core_txn_t'(txn), beat: beat[0],
-                           data: wb_data[addr][beat*BEAT_BITS+:BEAT_BITS]});
+                           data: wb_data[addr][beat*BEAT_BITS+:BEAT_BITS],
+                           poison: wb_poison[addr][beat]});
       end
       CORE_EVICT_CLEAN: begin
         ref_model.drop(SLOT, addr, "EvictClean");
@@ -669,13 +688,15 @@ module sp_top_core_bfm
     int word = $urandom_range(WORDS_PER_LINE - 1, 0);
     logic [WORD_BITS-1:0] value = store_word(NODE, CORE);
     ref_model.store(SLOT, addr, word, value);
+
+    // Keep the beat's poison, because the store leaves its other bytes as they were
     line_data[addr][word*WORD_BITS+:WORD_BITS] = value;
     line_state[addr] = STATE_M;
     stores_done[SLOT]++;
   endfunction
 
   function automatic void do_load(line_addr_t addr);
-    if (!line_poisoned[addr]) ref_model.load(SLOT, addr, line_data[addr]);
+    ref_model.load(SLOT, addr, line_data[addr], poison_of(addr));
     loads_done[SLOT]++;
   endfunction
 

@@ -54,7 +54,9 @@ module sp_top_io_bfm
     io_burst_t burst;
     int        serial;
     int        first_version[line_addr_t];
+    poison_t   poison_at_issue[line_addr_t];
     io_beat_t  data[$];
+    logic [1:0] resp[$];
     int        beats;
   } open_t;
 
@@ -115,6 +117,17 @@ module sp_top_io_bfm
     end
   endfunction
 
+  // Check the answer of every beat of a served read against the poison of its half line
+  function automatic void check_read_poison(open_t read);
+    if (io_expected_resp(read.burst) != AXI_OKAY) return;
+    foreach (read.resp[n]) begin
+      logic [PA_BITS-1:0] addr = io_beat_addr(read.burst, n);
+      line_addr_t line = addr[PA_BITS-1:LINE_OFFSET_BITS];
+      ref_model.io_read_answer(NODE, line, int'(addr[LINE_OFFSET_BITS-1]), read.resp[n],
+                               read.poison_at_issue[line]);
+    end
+  endfunction
+
   // Take the responses of the cycle that ends now
   function automatic void take_responses();
     if (bvalid && bready) begin
@@ -149,6 +162,7 @@ module sp_top_io_bfm
         io_burst_t burst = reads[rid][0].burst;
         logic [1:0] expected = (beat < burst.beat_resp.size()) ? burst.beat_resp[beat] : burst.resp;
         reads[rid][0].data.push_back(rdata);
+        reads[rid][0].resp.push_back(rresp);
         reads[rid][0].beats++;
         if (rresp != expected)
           io_error($sformatf(
@@ -167,6 +181,7 @@ module sp_top_io_bfm
         if (reads[rid][0].beats == burst.len) begin
           open_t read = reads[rid].pop_front();
           if (burst.resp == AXI_OKAY && burst.beat_resp.size() == 0) check_read(read);
+          check_read_poison(read);
           io_reads_done[NODE]++;
           io_open[NODE]--;
         end
@@ -208,6 +223,7 @@ module sp_top_io_bfm
       foreach (ops[i]) begin
         if (!open.first_version.exists(ops[i].addr))
           open.first_version[ops[i].addr] = ref_model.version_count(ops[i].addr);
+        open.poison_at_issue[ops[i].addr] = ref_model.poison_of(ops[i].addr);
       end
       reads[burst.id].push_back(open);
     end else begin

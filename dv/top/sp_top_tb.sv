@@ -56,6 +56,7 @@ module sp_top_tb
     core_txn_t        [      NUM_CORES-1:0] core_wdata_txn;
     logic             [      NUM_CORES-1:0] core_wdata_beat;
     beat_data_t       [      NUM_CORES-1:0] core_wdata_data;
+    logic             [      NUM_CORES-1:0] core_wdata_poison;
     logic             [      NUM_CORES-1:0] core_wdata_credit;
     logic             [      NUM_CORES-1:0] core_rsp_valid;
     core_rsp_op_e     [      NUM_CORES-1:0] core_rsp_op;
@@ -324,6 +325,7 @@ module sp_top_tb
           .wdata_txn   (core_wdata_txn[c]),
           .wdata_beat  (core_wdata_beat[c]),
           .wdata_data  (core_wdata_data[c]),
+          .wdata_poison(core_wdata_poison[c]),
           .wdata_credit(core_wdata_credit[c]),
           .rsp_valid   (core_rsp_valid[c]),
           .rsp_op      (core_rsp_op[c]),

@@ -116,6 +116,8 @@ package sp_top_tb_pkg;
   bit core_active_seen[CORE_SLOTS];
   int requests_dropped[CORE_SLOTS];
   bit snoop_hold[CORE_SLOTS];
+  int poisoned_wb_beats[CORE_SLOTS];
+  int poisoned_snoop_beats[CORE_SLOTS];
 
   // I/O master commands and results, indexed by node
   typedef enum int {
@@ -376,6 +378,7 @@ package sp_top_tb_pkg;
     int memory_version[line_addr_t];
     logic [2*CORE_SLOTS-1:0] holders[line_addr_t];
     string history[line_addr_t][$];
+    poison_t poisoned[line_addr_t];
     int checked_fills;
     int checked_loads;
     int checked_snoop_data;
@@ -385,6 +388,30 @@ package sp_top_tb_pkg;
     function line_data_t value(line_addr_t addr);
       if (latest.exists(addr)) return latest[addr];
       return memory_line(addr);
+    endfunction
+
+    // Poison of the newest value, per beat
+    function poison_t poison_of(line_addr_t addr);
+      if (poisoned.exists(addr)) return poisoned[addr];
+      return '0;
+    endfunction
+
+    // A test that poisons a line behind the model's back names the beats here
+    function void poison_source(line_addr_t addr, poison_t poison, string why);
+      poisoned[addr] = poison_of(addr) | poison;
+      note(addr, $sformatf("poisoned on beats %b (%s)", poisoned[addr], why));
+    endfunction
+
+    // Poison seen with data must be exactly the newest value's, since poison never turns into
+    // good data and good data never turns poisoned
+    function void check_poison(line_addr_t addr, poison_t poison, string what);
+      poison_t expected = poison_of(addr);
+      if ((expected & ~poison) != '0)
+        fail(addr, $sformatf("%s has poison %b, the line is poisoned on beats %b", what, poison,
+                             expected));
+      else if ((poison & ~expected) != '0)
+        fail(addr, $sformatf("%s has poison %b, the line is clean on beats %b", what, poison,
+                             ~expected));
     endfunction
 
     function void note(line_addr_t addr, string text);
@@ -484,6 +511,7 @@ package sp_top_tb_pkg;
            ));
       if (kind == CORE_FILL_DATA) begin
         void'(agrees(addr, data, poison, $sformatf("data fill to %s", slot_name(slot))));
+        check_poison(addr, poison, $sformatf("data fill to %s", slot_name(slot)));
         checked_fills++;
       end else if (state_of(addr, slot) != STATE_S) begin
         fail(addr, $sformatf(
@@ -506,16 +534,17 @@ package sp_top_tb_pkg;
       set_state(addr, slot, STATE_M);
     endfunction
 
-    function void load(int slot, line_addr_t addr, line_data_t data);
+    function void load(int slot, line_addr_t addr, line_data_t data, poison_t poison);
       if (state_of(addr, slot) == STATE_I)
         fail(addr, $sformatf("load by %s, which does not hold it", slot_name(slot)));
-      void'(agrees(addr, data, '0, $sformatf("load by %s", slot_name(slot))));
+      void'(agrees(addr, data, poison, $sformatf("load by %s", slot_name(slot))));
+      check_poison(addr, poison, $sformatf("load by %s", slot_name(slot)));
       checked_loads++;
     endfunction
 
     // Snoop answer, with the dirty line when the core had one
     function void snoop_answer(int slot, line_addr_t addr, core_snp_op_e op, state_e state,
-                               bit has_data, line_data_t data);
+                               bit has_data, line_data_t data, poison_t poison);
       note(addr, $sformatf(
            "%s answers %s with %s%s",
            slot_name(
@@ -532,7 +561,8 @@ package sp_top_tb_pkg;
            )
            ));
       if (has_data) begin
-        void'(agrees(addr, data, '0, $sformatf("snoop data from %s", slot_name(slot))));
+        void'(agrees(addr, data, poison, $sformatf("snoop data from %s", slot_name(slot))));
+        check_poison(addr, poison, $sformatf("snoop data from %s", slot_name(slot)));
         checked_snoop_data++;
       end
       set_state(addr, slot, state);
@@ -543,11 +573,12 @@ package sp_top_tb_pkg;
       set_state(addr, slot, STATE_I);
     endfunction
 
-    function void writeback(int slot, line_addr_t addr, line_data_t data);
+    function void writeback(int slot, line_addr_t addr, line_data_t data, poison_t poison);
       if (state_of(addr, slot) != STATE_M)
         fail(addr, $sformatf(
              "WbDirty from %s in %s", slot_name(slot), state_name(state_of(addr, slot))));
-      void'(agrees(addr, data, '0, $sformatf("WbDirty data from %s", slot_name(slot))));
+      void'(agrees(addr, data, poison, $sformatf("WbDirty data from %s", slot_name(slot))));
+      check_poison(addr, poison, $sformatf("WbDirty data from %s", slot_name(slot)));
       drop(slot, addr, "WbDirty");
     endfunction
 
@@ -555,9 +586,14 @@ package sp_top_tb_pkg;
     function void memory_write(int node, line_addr_t addr, line_data_t data, byte_mask_t mask,
                                poison_t poison);
       int index = -1;
-      note(addr, $sformatf("memory write at node %0d, mask %h", node, mask));
+      note(addr, $sformatf("memory write at node %0d, mask %h, poison %b", node, mask, poison));
       checked_memory_writes++;
-      if (poison != '0 || mask != '1) return;
+      if (mask != '1) return;
+      if (poison != '0) begin
+        void'(io_write_seen(addr, data, poison));
+        check_poison(addr, poison, $sformatf("memory write at node %0d", node));
+        return;
+      end
       if (!versions.exists(addr)) versions[addr].push_back(value(addr));
       for (int i = versions[addr].size() - 1; i >= 0; i--) begin
         if (versions[addr][i] == data) begin
@@ -566,6 +602,13 @@ package sp_top_tb_pkg;
         end
       end
       if (index < 0 && io_write_seen(addr, data, '0)) index = versions[addr].size() - 1;
+
+      // A clean write of the newest value, or of data no version held, must not drop poison
+      if ((index < 0 || index == versions[addr].size() - 1) && poison_of(addr) != '0) begin
+        fail(addr, $sformatf("memory write at node %0d is clean, the line is poisoned on beats %b",
+                             node, poison_of(addr)));
+        return;
+      end
       if (index < 0) begin
         fail(addr, "memory written with a value the line never held");
         return;
@@ -620,6 +663,15 @@ package sp_top_tb_pkg;
     endfunction
 
     function void apply_io_write(io_write_t write, string why);
+      poison_t poison = poison_of(write.addr);
+
+      // Clear the poison of every beat that the write covers whole
+      for (int beat = 0; beat < BEATS_PER_LINE; beat++)
+      if (write.mask[beat*BEAT_BYTES+:BEAT_BYTES] == '1) poison[beat] = 1'b0;
+      if (poison != poison_of(write.addr))
+        note(write.addr, $sformatf("I/O write leaves poison %b", poison));
+      if (poison == '0) poisoned.delete(write.addr);
+      else poisoned[write.addr] = poison;
       add_version(write.addr, merged(write.addr, write.data, write.mask));
       note(write.addr, $sformatf(
            "I/O write ordered (%s), version %0d", why, versions[write.addr].size() - 1));
@@ -764,9 +816,28 @@ package sp_top_tb_pkg;
            ));
     endfunction
 
+    // Answer of one I/O read beat, SLVERR exactly when its half of the line is poisoned both at
+    // the read's issue and now, with no I/O write of the line in flight
+    function void io_read_answer(int node, line_addr_t addr, int beat, logic [1:0] resp,
+                                 poison_t at_issue);
+      bit now = poison_of(addr)[beat];
+      if (io_pending_for(addr) != 0 || now != at_issue[beat]) return;
+      if (now && resp == AXI_OKAY)
+        fail(addr, $sformatf("I/O read at node %0d answered OKAY on poisoned beat %0d", node, beat));
+      else if (!now && resp == AXI_SLVERR)
+        fail(addr, $sformatf("I/O read at node %0d answered SLVERR on clean beat %0d", node, beat));
+    endfunction
+
     // Restart from memory after a reset of the complex
     function void reset();
       io_pending.delete();
+
+      // Keep the poison that memory holds, which is all that is left after the reset
+      poisoned.delete();
+      for (int node = 0; node < MAX_NODES; node++)
+      foreach (mem_poison[node][addr]) if (mem_poison[node][addr] != '0)
+        poisoned[addr] = mem_poison[node][addr];
+      foreach (mem_read_error[addr]) poisoned[addr] = '1;
       latest.delete();
       versions.delete();
       memory_version.delete();
