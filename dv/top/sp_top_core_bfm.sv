@@ -131,6 +131,9 @@ module sp_top_core_bfm
   logic wdata_valid_q;
   logic rsp_valid_q;
 
+  // Send every beat clean for now
+  always_comb wdata_poison = 1'b0;
+
   // No transfer leaves while the port is inactive
   assign req_valid   = req_valid_q && active;
   assign wdata_valid = wdata_valid_q && active;

@@ -180,6 +180,7 @@ module sp_top_tb
         .core_wdata_txn   (core_wdata_txn),
         .core_wdata_beat  (core_wdata_beat),
         .core_wdata_data  (core_wdata_data),
+        .core_wdata_poison(core_wdata_poison),
         .core_wdata_credit(core_wdata_credit),
         .core_rsp_valid   (core_rsp_valid),
         .core_rsp_op      (core_rsp_op),
