@@ -96,7 +96,9 @@ known issues.
      - Poison per beat travels on the ring, on WUSER and RUSER, and as a fixed
        uncorrectable pattern in the data array.
      - ``data_array_ecc`` (poisoned beats read back poisoned),
-       ``memport_errors``, ``top_err_poison``, ``top_err_data_ue``
+       ``memport_errors``, ``top_err_poison``, ``top_err_data_ue``.
+       ``top_poison_core_wb`` and ``top_poison_snoop`` (poison written back
+       and snooped from a core), with their standalone forms
    * - R8
      - A node reset alone loses passing messages and doubles its neighbour's
        credits. Cache off resets the writeback numbers. Cores keep credits

@@ -66,6 +66,12 @@ A store writes one 64-bit word of a line held in E or M with a value unique to
 the run (a global store count with the node and core numbers), and moves the
 line to M. A load compares the private copy with the reference model.
 
+The model keeps the poison of each beat of a line as its fill gave it, and
+sends it on ``core_wdata_poison`` with the line's WbDirty and snoop data. A
+store leaves the poison of its line as it was, because the other bytes of a
+poisoned beat are still bad, so poisoned data never becomes good data in a
+core. A test can pick the word that the next store writes.
+
 The model also checks the node side of the port. It flags more than four
 credits on any channel, a snoop without a snoop credit, a reused snoop id, more
 than four open snoops, a snoop for a line whose fill is not yet acknowledged, a
@@ -103,10 +109,21 @@ core of every node. It checks:
 
 - every data fill, load and snoop response with data against the newest value
   of the line, beat by beat, skipping poisoned beats;
+- the poison of every data fill, load, snoop response, WbDirty and full-line
+  memory write, and the answer of every served I/O read beat, against the
+  poison of the newest value. A poisoned beat stays poisoned until an I/O
+  write covers the whole beat, and a clean beat must never arrive poisoned;
 - one writer or many readers over every core of every node, on every state
   change, which covers every cycle;
 - every full-line memory write against the line's versions, which must hold the
   value and never write an older version over a newer one.
+
+A test that poisons a line behind the model's back names the beats to the
+model. The error tests do so for poison on ``RUSER``, for a memory read error
+(both beats) and for two flipped bits in a data array word (that beat). An I/O
+read beat must be answered SLVERR when its half of the line was poisoned both
+when the read was issued and when it completed, and OKAY when it was clean at
+both times, unless an I/O write of the line is in flight.
 
 An I/O write becomes part of a line's order when a reader first sees its data
 or when its write response arrives, whichever comes first, and every older
@@ -992,6 +1009,29 @@ fill, load and memory write as in every other test.
        another node and to the I/O port. In the four-node build a second line
        is read by another node through a snoop, and its poisoned data reaches
        memory the same way.
+     - errors table, R7
+   * - ``top_poison_core_wb``, ``top_sa_poison_core_wb``
+     - A line with poison on one ``RUSER`` beat is taken unique by a core,
+       which stores a word in each beat and writes the line back. The WbDirty
+       beats carry the poison on ``core_wdata_poison``, the array stores that
+       beat with inverted check bits, and a second core of the node hits it
+       poisoned. In the four-node build a core of another node then reads it
+       through a snoop of the writer's node, and the SnpRsp, the Data and the
+       memory write carry the poison. In the standalone build the line is
+       evicted, written to memory with the poison on ``WUSER`` and read back
+       poisoned. The I/O port answers SLVERR on the poisoned beat, and after a
+       full-line I/O write every reader sees the line clean.
+     - errors table, R7
+   * - ``top_poison_snoop``, ``top_sa_poison_snoop``
+     - A core holds a line with one poisoned beat in M after two stores, and
+       another core of its node reads it, so the core answers its snoop with
+       the data and ``core_wdata_poison``. A third core hits it poisoned, its
+       eviction writes the poison to memory, a later read and the I/O port
+       see it, and a full-line I/O write clears it. In the four-node build a
+       core of another node then reads a second line, held in M by a core,
+       with RdShared, and a third line with RdUnique. The SnpRsp and the Data
+       carry the poison, and so does the RdShared's memory write. A core of a
+       third node and the home's I/O port read each line poisoned.
      - errors table, R7
    * - ``top_err_dir_ue``, ``top_sa_err_dir_ue``
      - A directory double-bit error on a line shared by two cores and another

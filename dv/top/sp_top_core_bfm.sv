@@ -131,9 +131,6 @@ module sp_top_core_bfm
   logic wdata_valid_q;
   logic rsp_valid_q;
 
-  // Send every beat clean for now
-  always_comb wdata_poison = 1'b0;
-
   // No transfer leaves while the port is inactive
   assign req_valid   = req_valid_q && active;
   assign wdata_valid = wdata_valid_q && active;
@@ -690,6 +687,7 @@ module sp_top_core_bfm
   function automatic void do_store(line_addr_t addr);
     int word = $urandom_range(WORDS_PER_LINE - 1, 0);
     logic [WORD_BITS-1:0] value = store_word(NODE, CORE);
+    if (store_word_set[SLOT]) word = store_word_index[SLOT];
     ref_model.store(SLOT, addr, word, value);
 
     // Keep the beat's poison, because the store leaves its other bytes as they were

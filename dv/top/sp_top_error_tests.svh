@@ -183,8 +183,13 @@ class sp_top_error_tests extends sp_top_snoop_tests;
   static task automatic flip_data(int node, line_addr_t line, int way, int beat, int word,
                                   logic [DATA_WORD_BITS-1:0] bits);
     probe_word_t mask = '0;
+    poison_t poison = '0;
     mask[beat*DATA_BEAT_BITS+word*DATA_WORD_BITS+:DATA_WORD_BITS] = bits;
     ram_flip(data_ram(node, bank_of(line, SIZE), way / WAY_GROUP_WAYS), data_row(line, way), mask);
+
+    // Tell the model that two flipped bits poison the beat
+    poison[beat] = 1'b1;
+    if ($countones(bits) == 2) ref_model.poison_source(line, poison, "double-bit data error");
   endtask
 
   // Check that each beat of a stored line carries the normal or the inverted check bits
@@ -464,6 +469,8 @@ class sp_top_error_tests extends sp_top_snoop_tests;
     enable_interrupts();
     mem_poison[home][poisoned] = 2'b10;
     mem_read_error[failing] = 1;
+    ref_model.poison_source(poisoned, 2'b10, "RUSER");
+    ref_model.poison_source(failing, 2'b11, "memory read error");
 
     // Poisoned beat from memory to a core, over the ring
     start = cycle;

@@ -451,6 +451,8 @@ class sp_top_io_tests extends sp_top_regs_tests;
     irq_expected = 1;
     mem_poison[home_node(poisoned)][poisoned] = 2'b10;
     mem_read_error[failing] = 1;
+    ref_model.poison_source(poisoned, 2'b10, "RUSER");
+    ref_model.poison_source(failing, 2'b11, "memory read error");
 
     // Poisoned high half, SLVERR on its beat alone
     burst = io_burst(IO_READ, 1, byte_addr(poisoned), 2, 5, AXI_INCR);

@@ -2,7 +2,7 @@
 
 // Call every test through the last class of the chain. Verilator keeps a class method as a
 // function of its own, where it would inline a module task into every caller.
-typedef sp_top_snoop_off_tests all_tests;
+typedef sp_top_poison_tests all_tests;
 
 int seed;
 
@@ -334,6 +334,14 @@ initial begin
   if (test_name == "top_power_write_sequence" || test_name == "top_sa_power_write_sequence") begin
     test_matched = 1'b1;
     all_tests::test_power_write_sequence();
+  end
+  if (test_name == "top_poison_core_wb" || test_name == "top_sa_poison_core_wb") begin
+    test_matched = 1'b1;
+    all_tests::test_poison_core_wb();
+  end
+  if (test_name == "top_poison_snoop" || test_name == "top_sa_poison_snoop") begin
+    test_matched = 1'b1;
+    all_tests::test_poison_snoop();
   end
   if (!test_matched) begin
     tb_error($sformatf("unknown test %s", test_name));

@@ -119,6 +119,10 @@ package sp_top_tb_pkg;
   int poisoned_wb_beats[CORE_SLOTS];
   int poisoned_snoop_beats[CORE_SLOTS];
 
+  // A store writes this word instead of a random one while store_word_set is high
+  bit store_word_set[CORE_SLOTS];
+  int store_word_index[CORE_SLOTS];
+
   // I/O master commands and results, indexed by node
   typedef enum int {
     IO_READ,

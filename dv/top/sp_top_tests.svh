@@ -522,6 +522,8 @@ class sp_top_tests;
     start_complex();
     mem_poison[home_node(poisoned)][poisoned] = 2'b10;
     mem_read_error[failing] = 1;
+    ref_model.poison_source(poisoned, 2'b10, "RUSER");
+    ref_model.poison_source(failing, 2'b11, "memory read error");
     irq_expected = 1;
     issue(0, 6, CMD_RD_SHARED, poisoned);
     wait_idle();

@@ -101,6 +101,9 @@ TOP_RING_TESTS += top_err_poison top_err_data_ue top_err_dir_ue top_err_filter_u
 	top_err_corrected top_err_mem_write top_err_same_cycle top_err_protocol
 TOP_SA_TESTS += top_sa_err_poison top_sa_err_data_ue top_sa_err_dir_ue top_sa_err_tag_ue \
 	top_sa_err_corrected top_sa_err_mem_write top_sa_err_same_cycle top_sa_err_protocol
+# Poisoned lines written back and snooped from the cores
+TOP_RING_TESTS += top_poison_core_wb top_poison_snoop
+TOP_SA_TESTS += top_sa_poison_core_wb top_sa_poison_snoop
 # Snoop-class messages that are not snoops, at a node whose cache is off
 TOP_RING_TESTS += top_err_snoop_off
 top_err_snoop_off_TIMEOUT := 2400
