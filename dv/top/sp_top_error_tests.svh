@@ -147,9 +147,10 @@ class sp_top_error_tests extends sp_top_snoop_tests;
     return check;
   endfunction
 
-  // Way of a node's bank that holds a line, found by its data in the array
+  // Way of a node's bank that holds a line, found by its data in the array on every beat that is
+  // not poisoned
   static task automatic find_way(int node, line_addr_t line, output int way,
-                                 output probe_word_t row_bits);
+                                 output probe_word_t row_bits, input poison_t poison = '0);
     int bank = bank_of(line, SIZE);
     int set = set_of(line, SIZE);
     line_data_t expected = ref_model.value(line);
@@ -160,6 +161,7 @@ class sp_top_error_tests extends sp_top_snoop_tests;
         bit same = 1;
         ram_read(data_ram(node, bank, group), set * WAY_GROUP_WAYS + index, word);
         for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          if (poison[beat]) continue;
           for (int w = 0; w < 4; w++) begin
             if (word[beat*DATA_BEAT_BITS+w*DATA_WORD_BITS+:WORD_BITS] !=
                 expected[beat*BEAT_BITS+w*WORD_BITS+:WORD_BITS])

@@ -3,35 +3,6 @@
 localparam int POISON_SET = 48;
 
 class sp_top_poison_tests extends sp_top_snoop_off_tests;
-  // Way of a node's bank that holds a line, matched on its clean beats alone
-  static task automatic find_way_clean(int node, line_addr_t line, poison_t poison, output int way,
-                                       output probe_word_t row_bits);
-    int bank = bank_of(line, SIZE);
-    int set = set_of(line, SIZE);
-    line_data_t expected = ref_model.value(line);
-    way = -1;
-    for (int group = 0; group < WAY_GROUPS; group++) begin
-      for (int index = 0; index < WAY_GROUP_WAYS; index++) begin
-        probe_word_t word;
-        bit same = 1;
-        ram_read(data_ram(node, bank, group), set * WAY_GROUP_WAYS + index, word);
-        for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
-          if (poison[beat]) continue;
-          for (int w = 0; w < 4; w++) begin
-            if (word[beat*DATA_BEAT_BITS+w*DATA_WORD_BITS+:WORD_BITS] !=
-                expected[beat*BEAT_BITS+w*WORD_BITS+:WORD_BITS])
-              same = 0;
-          end
-        end
-        if (same) begin
-          way = group * WAY_GROUP_WAYS + index;
-          row_bits = word;
-        end
-      end
-    end
-    if (way < 0) tb_error($sformatf("node %0d: line %h not found in the data array", node, line));
-  endtask
-
   // Poison a memory line and tell the model
   static function automatic void poison_memory(int home, line_addr_t line, poison_t poison);
     mem_poison[home][line] = poison;
@@ -125,7 +96,7 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     check_errors("poisoned line written back by a core");
 
     // Stored in the array with the poison pattern on that beat
-    find_way_clean(writer, line, poison, way, row_bits);
+    find_way(writer, line, way, row_bits, poison);
     if (way >= 0) check_stored(writer, line, row_bits, poison);
     $display("[%0d] node %0d stores the written-back line %h in way %0d", cycle, writer, line, way);
 
