@@ -255,6 +255,15 @@ beats. A state of M in a fill means that the core holds the only current copy
 and must write the line back with WbDirty before it drops it. A core in E may
 write the line and then holds it in M.
 
+A core sets ``core_wdata_poison`` on every WbDirty or snoop data beat whose
+copy is poisoned, which is every beat that its fill delivered with
+``core_fill_poison`` or with ``core_fill_error``. A store to a poisoned beat
+leaves it poisoned, because the bytes that the store did not write are still
+bad, so only a line that the core takes again can come back clean. The node
+keeps the poison with the beat in the data array, the writeback buffer, the
+ring and memory, as the errors section of the protocol describes, and reports
+nothing for it.
+
 EvictClean tells the node that the core has dropped a clean line. It is a
 hint that the node can drop, so the node may still count the core as a holder
 and snoop it later.
