@@ -206,7 +206,6 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
 
 Weaknesses found and not yet fixed:
-- The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench and none at the top level: `bank_wb_full` covers the writeback buffer reservation and `bank_worker_slot` the answer queue slot kept for the snoop worker.
