@@ -51,13 +51,13 @@ module sp_top_io_bfm
   localparam int SIZE_BEAT = $clog2(IO_LANES);
 
   typedef struct {
-    io_burst_t burst;
-    int        serial;
-    int        first_version[line_addr_t];
-    poison_t   poison_at_issue[line_addr_t];
-    io_beat_t  data[$];
+    io_burst_t  burst;
+    int         serial;
+    int         first_version[line_addr_t];
+    poison_t    poison_at_issue[line_addr_t];
+    io_beat_t   data[$];
     logic [1:0] resp[$];
-    int        beats;
+    int         beats;
   } open_t;
 
   typedef struct {
@@ -174,8 +174,8 @@ module sp_top_io_bfm
                    expected
                    ));
         if (io_expected_resp(burst) != AXI_OKAY && rdata != '0)
-          io_error($sformatf("read of %h (ID %0d) beat %0d has data with its error", burst.addr,
-                             rid, beat));
+          io_error($sformatf(
+                   "read of %h (ID %0d) beat %0d has data with its error", burst.addr, rid, beat));
         if (rlast != (reads[rid][0].beats == burst.len))
           io_error($sformatf("RLAST %0d on beat %0d of %0d, ID %0d", rlast, beat, burst.len, rid));
         if (reads[rid][0].beats == burst.len) begin
@@ -207,8 +207,8 @@ module sp_top_io_bfm
     if (burst.kind == IO_WRITE && awvalid && !awready) return;
     if (stall_now()) return;
     serial++;
-    open.burst = burst;
-    open.beats = 0;
+    open.burst  = burst;
+    open.beats  = 0;
     open.serial = serial;
     io_split(burst, burst.data, burst.strb, ops);
 
@@ -236,8 +236,8 @@ module sp_top_io_bfm
       awlock <= burst.lock;
       writes[burst.id].push_back(open);
       for (int beat = 0; beat < burst.len; beat++) begin
-        beats.push_back('{data: burst.data[beat], strb: burst.strb[beat], last: beat == burst.len - 1
-                        });
+        beats.push_back('{data: burst.data[beat], strb: burst.strb[beat],
+                        last: beat == burst.len - 1});
       end
       foreach (ops[i]) begin
         if (ops[i].mask != '0 && !burst.dropped && io_expected_resp(burst) == AXI_OKAY)

@@ -18,14 +18,14 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     wait_idle();
     expect_fill_poison(node, core, poison, 1'b0, "poisoned memory line taken unique");
     if (last_fill_state[slot] != STATE_E && last_fill_state[slot] != STATE_M)
-      fatal($sformatf("%s took line %h in %s", slot_name(slot), line,
-                      state_name(last_fill_state[slot])));
+      fatal($sformatf(
+            "%s took line %h in %s", slot_name(slot), line, state_name(last_fill_state[slot])));
 
     // Clear the poison of the stale memory copy, so that only the core's data can bring it back
     mem_poison[home].delete(line);
 
     // Store one word in the poisoned beat and one in the clean beat
-    store_word_set[slot] = 1;
+    store_word_set[slot]   = 1;
     store_word_index[slot] = poisoned_beat * WORDS_PER_LINE / BEATS_PER_LINE + 1;
     issue(node, core, CMD_STORE, line);
     wait_idle();
@@ -40,10 +40,12 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
   static function automatic void expect_memory_poison(int home, line_addr_t line, poison_t poison,
                                                       string what);
     poison_t stored = mem_poison[home].exists(line) ? mem_poison[home][line] : '0;
-    if (!mem_written(home, line)) tb_error($sformatf("%s: line %h not written to memory", what, line));
+    if (!mem_written(home, line))
+      tb_error($sformatf("%s: line %h not written to memory", what, line));
     else if (stored != poison)
-      tb_error($sformatf("%s: line %h written to memory with poison %b, expected %b", what, line,
-                         stored, poison));
+      tb_error(
+          $sformatf(
+          "%s: line %h written to memory with poison %b, expected %b", what, line, stored, poison));
   endfunction
 
   // Read by the I/O port of a node, SLVERR on the poisoned beats, logged at that node
@@ -91,8 +93,13 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     issue(writer, 0, CMD_WB_DIRTY, line);
     wait_idle();
     if (poisoned_wb_beats[slot] != 1)
-      fatal($sformatf("%s sent %0d poisoned writeback beats, expected 1", slot_name(slot),
-                      poisoned_wb_beats[slot]));
+      fatal($sformatf(
+            "%s sent %0d poisoned writeback beats, expected 1",
+            slot_name(
+                slot
+            ),
+            poisoned_wb_beats[slot]
+            ));
     check_errors("poisoned line written back by a core");
 
     // Stored in the array with the poison pattern on that beat
@@ -130,8 +137,9 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     // The I/O port answers SLVERR on the poisoned beat
     io_read_poisoned(io_node, 1, line, poison, "line read by the I/O port");
     overwrite_line(io_node, reader, 4, line);
-    $display("[%0d] core writeback kept the poison of line %h through the array, %s and the I/O port",
-             cycle, line, pick(reader != writer, "the ring", "memory"));
+    $display(
+        "[%0d] core writeback kept the poison of line %h through the array, %s and the I/O port",
+        cycle, line, pick(reader != writer, "the ring", "memory"));
   endtask
 
   // ---------------------------------------------------------------------
@@ -150,8 +158,13 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     issue(node, 1, CMD_READ, line);
     wait_idle();
     if (poisoned_snoop_beats[slot] != 1)
-      fatal($sformatf("%s sent %0d poisoned snoop beats, expected 1", slot_name(slot),
-                      poisoned_snoop_beats[slot]));
+      fatal($sformatf(
+            "%s sent %0d poisoned snoop beats, expected 1",
+            slot_name(
+                slot
+            ),
+            poisoned_snoop_beats[slot]
+            ));
     expect_fill_poison(node, 1, poison, 1'b0, "line snooped from another core of the node");
     check_errors("local snoop of a poisoned line");
 
@@ -192,10 +205,16 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     issue(requester, 5, CMD_LOAD, line);
     wait_idle();
     if (poisoned_snoop_beats[slot] != 1)
-      fatal($sformatf("%s: %s sent %0d poisoned snoop beats, expected 1", kind, slot_name(slot),
-                      poisoned_snoop_beats[slot]));
-    expect_fill_poison(requester, 5, poison, 1'b0, $sformatf("%s of a line held poisoned by a core",
-                                                             kind));
+      fatal($sformatf(
+            "%s: %s sent %0d poisoned snoop beats, expected 1",
+            kind,
+            slot_name(
+                slot
+            ),
+            poisoned_snoop_beats[slot]
+            ));
+    expect_fill_poison(requester, 5, poison, 1'b0, $sformatf(
+                       "%s of a line held poisoned by a core", kind));
     check_ring_data(line, owner, home, poison, 1'b0, start, MSG_SNP_RSP);
     check_ring_data(line, home, requester, poison, 1'b0, start, MSG_DATA);
     if (!take_unique) expect_memory_poison(home, line, poison, "snoop data for a RdShared");

@@ -411,11 +411,11 @@ package sp_top_tb_pkg;
     function void check_poison(line_addr_t addr, poison_t poison, string what);
       poison_t expected = poison_of(addr);
       if ((expected & ~poison) != '0)
-        fail(addr, $sformatf("%s has poison %b, the line is poisoned on beats %b", what, poison,
-                             expected));
+        fail(addr, $sformatf(
+             "%s has poison %b, the line is poisoned on beats %b", what, poison, expected));
       else if ((poison & ~expected) != '0)
-        fail(addr, $sformatf("%s has poison %b, the line is clean on beats %b", what, poison,
-                             ~expected));
+        fail(addr, $sformatf(
+             "%s has poison %b, the line is clean on beats %b", what, poison, ~expected));
     endfunction
 
     function void note(line_addr_t addr, string text);
@@ -609,8 +609,13 @@ package sp_top_tb_pkg;
 
       // A clean write of the newest value, or of data no version held, must not drop poison
       if ((index < 0 || index == versions[addr].size() - 1) && poison_of(addr) != '0) begin
-        fail(addr, $sformatf("memory write at node %0d is clean, the line is poisoned on beats %b",
-                             node, poison_of(addr)));
+        fail(addr, $sformatf(
+             "memory write at node %0d is clean, the line is poisoned on beats %b",
+             node,
+             poison_of(
+                 addr
+             )
+             ));
         return;
       end
       if (index < 0) begin
@@ -656,7 +661,7 @@ package sp_top_tb_pkg;
       if (!versions.exists(addr)) versions[addr].push_back(latest[addr]);
       io_writes_started++;
       io_pending.push_back('{node: node, id: id, addr: addr, data: data, mask: mask,
-                             serial: serial, number: io_writes_started});
+                           serial: serial, number: io_writes_started});
       note(addr, $sformatf("I/O write from node %0d ID %0d accepted, mask %h", node, id, mask));
     endfunction
 
@@ -735,8 +740,16 @@ package sp_top_tb_pkg;
         end
         if (!ready) continue;
         chosen.push_back(index);
-        if (io_search(merge_into(line, io_pending[index].data, io_pending[index].mask), data, mask,
-                      candidates, depth - 1, chosen))
+        if (io_search(
+                merge_into(
+                    line, io_pending[index].data, io_pending[index].mask
+                ),
+                data,
+                mask,
+                candidates,
+                depth - 1,
+                chosen
+            ))
           return 1;
         void'(chosen.pop_back());
       end
@@ -824,10 +837,11 @@ package sp_top_tb_pkg;
     // the read's issue and now, with no I/O write of the line in flight
     function void io_read_answer(int node, line_addr_t addr, int beat, logic [1:0] resp,
                                  poison_t at_issue);
-      bit now = poison_of(addr)[beat];
+      bit now = poison_of(addr) [beat];
       if (io_pending_for(addr) != 0 || now != at_issue[beat]) return;
       if (now && resp == AXI_OKAY)
-        fail(addr, $sformatf("I/O read at node %0d answered OKAY on poisoned beat %0d", node, beat));
+        fail(addr, $sformatf("I/O read at node %0d answered OKAY on poisoned beat %0d", node, beat
+             ));
       else if (!now && resp == AXI_SLVERR)
         fail(addr, $sformatf("I/O read at node %0d answered SLVERR on clean beat %0d", node, beat));
     endfunction
@@ -839,8 +853,8 @@ package sp_top_tb_pkg;
       // Keep the poison that memory holds, which is all that is left after the reset
       poisoned.delete();
       for (int node = 0; node < MAX_NODES; node++)
-      foreach (mem_poison[node][addr]) if (mem_poison[node][addr] != '0)
-        poisoned[addr] = mem_poison[node][addr];
+      foreach (mem_poison[node][addr])
+      if (mem_poison[node][addr] != '0) poisoned[addr] = mem_poison[node][addr];
       foreach (mem_read_error[addr]) poisoned[addr] = '1;
       latest.delete();
       versions.delete();
