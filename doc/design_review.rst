@@ -103,7 +103,9 @@ known issues.
      - ``data_array_ecc`` (poisoned beats read back poisoned),
        ``memport_errors``, ``top_err_poison``, ``top_err_data_ue``,
        ``coreport_basic`` and ``coreport_snoop`` (``core_wdata_poison`` reaches
-       the bank and the engine), ``engine_random``, ``bank_poison``
+       the bank and the engine), ``engine_random``, ``bank_poison``.
+       ``top_poison_core_wb`` and ``top_poison_snoop`` (poison written back
+       and snooped from a core), with their standalone forms
    * - R8
      - A node reset alone loses passing messages and doubles its neighbour's
        credits. Cache off resets the writeback numbers. Cores keep credits

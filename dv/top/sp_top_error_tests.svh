@@ -147,9 +147,10 @@ class sp_top_error_tests extends sp_top_snoop_tests;
     return check;
   endfunction
 
-  // Way of a node's bank that holds a line, found by its data in the array
+  // Way of a node's bank that holds a line, found by its data in the array on every beat that is
+  // not poisoned
   static task automatic find_way(int node, line_addr_t line, output int way,
-                                 output probe_word_t row_bits);
+                                 output probe_word_t row_bits, input poison_t poison = '0);
     int bank = bank_of(line, SIZE);
     int set = set_of(line, SIZE);
     line_data_t expected = ref_model.value(line);
@@ -160,6 +161,7 @@ class sp_top_error_tests extends sp_top_snoop_tests;
         bit same = 1;
         ram_read(data_ram(node, bank, group), set * WAY_GROUP_WAYS + index, word);
         for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          if (poison[beat]) continue;
           for (int w = 0; w < 4; w++) begin
             if (word[beat*DATA_BEAT_BITS+w*DATA_WORD_BITS+:WORD_BITS] !=
                 expected[beat*BEAT_BITS+w*WORD_BITS+:WORD_BITS])
@@ -183,8 +185,13 @@ class sp_top_error_tests extends sp_top_snoop_tests;
   static task automatic flip_data(int node, line_addr_t line, int way, int beat, int word,
                                   logic [DATA_WORD_BITS-1:0] bits);
     probe_word_t mask = '0;
+    poison_t poison = '0;
     mask[beat*DATA_BEAT_BITS+word*DATA_WORD_BITS+:DATA_WORD_BITS] = bits;
     ram_flip(data_ram(node, bank_of(line, SIZE), way / WAY_GROUP_WAYS), data_row(line, way), mask);
+
+    // Tell the model that two flipped bits poison the beat
+    poison[beat] = 1'b1;
+    if ($countones(bits) == 2) ref_model.poison_source(line, poison, "double-bit data error");
   endtask
 
   // Check that each beat of a stored line carries the normal or the inverted check bits
@@ -464,6 +471,8 @@ class sp_top_error_tests extends sp_top_snoop_tests;
     enable_interrupts();
     mem_poison[home][poisoned] = 2'b10;
     mem_read_error[failing] = 1;
+    ref_model.poison_source(poisoned, 2'b10, "RUSER");
+    ref_model.poison_source(failing, 2'b11, "memory read error");
 
     // Poisoned beat from memory to a core, over the ring
     start = cycle;

@@ -267,8 +267,8 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
 
 Weaknesses found and not yet fixed:
-- The top-level core model sends every write data beat with `core_wdata_poison` low, so poison from the cores is checked only in the core port, engine and bank testbenches (`coreport_basic`, `coreport_snoop`, `engine_random`, `bank_poison`) and by the bound checkers, and no top-level test follows a poisoned core line to another node or to memory.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
+- An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench (`bank_wb_full` for the writeback buffer reservation, `bank_worker_slot` for the answer queue slot kept for the snoop worker) and one at the top level that reaches the case through the node's ports (`top_snp_wb_full`, `top_snp_worker_slot`).
 - The specification bounds the wait of a reserved request in transactions on its line (at most eight others), as the home agent's bound checker does, and gives no bound in cycles. `top_retry_starvation` therefore checks the transaction count and only prints the cycles from reservation to grant (at most 371 in its run, 209 on average over 63 reservations).
