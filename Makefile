@@ -221,11 +221,15 @@ ORFS_CORES ?= $(shell nproc)
 ORFS_FLAGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	SP_ROOT=$(CURDIR) NUM_CORES=$(ORFS_CORES)
 
+# A unit synthesized alone gets a folder of its own, so that unit runs can go side by side
+SP_TOP ?= sp_node
+SYNTH_DIR = $(BUILD_DIR)/syn/$(if $(filter sp_node,$(SP_TOP)),full,$(SP_TOP))
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/syn/full
-	cd $(BUILD_DIR)/syn/full && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full synth-report
-	cd $(BUILD_DIR)/syn/full && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full run \
+	@mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full synth-report
+	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full run \
 		RUN_SCRIPT=$(CURDIR)/syn/report_units.tcl RUN_LOG_NAME_STEM=1_3_units
 
 pnr:
