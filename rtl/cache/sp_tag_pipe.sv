@@ -423,8 +423,22 @@ module sp_tag_pipe
       .way_pending         (way_pending)
   );
 
+  // Match the writeback buffer a stage early
+  // Only entries already valid are matched here, because a free entry's address is stale. An
+  // entry that the buffer fills during this cycle holds a line of the bank that pushed it, and
+  // this bank's own push shows in victim_hold_addr[1] at the decide stage, so nothing is lost.
+  logic [FULL_WB_ENTRIES-1:0] wb_match_c;
+  logic [FULL_WB_ENTRIES-1:0] wb_match_d;
+
+  always_comb begin
+    for (int e = 0; e < FULL_WB_ENTRIES; e++) begin
+      wb_match_c[e] = wb_entry_valid[e] && (wb_entry_addr[e] == op_c.addr);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    look_d <= look_c;
+    look_d     <= look_c;
+    wb_match_d <= wb_match_c;
   end
 
   // ---------------------------------------------------------------------
@@ -453,8 +467,9 @@ module sp_tag_pipe
   always_comb begin
     wb_held     = 1'b0;
     victim_held = 1'b0;
+    // Drop entries freed since the compare stage
     for (int e = 0; e < FULL_WB_ENTRIES; e++) begin
-      if (wb_entry_valid[e] && (wb_entry_addr[e] == op_d.addr)) begin
+      if (wb_entry_valid[e] && wb_match_d[e]) begin
         wb_held = 1'b1;
       end
     end
