@@ -221,14 +221,16 @@ ORFS_CORES ?= $(shell nproc)
 ORFS_FLAGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	SP_ROOT=$(CURDIR) NUM_CORES=$(ORFS_CORES)
 
-# A unit synthesized alone gets a folder of its own, so that unit runs can go side by side
+# A unit synthesized alone gets a folder of its own, so that unit runs can go side by side. The
+# flow's own metrics report is skipped, because syn/report_units.tcl gives every figure and the
+# metrics step took as long as the synthesis of a unit.
 SP_TOP ?= sp_node
 SYNTH_DIR = $(BUILD_DIR)/syn/$(if $(filter sp_node,$(SP_TOP)),full,$(SP_TOP))
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full synth-report
+	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full synth
 	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full run \
 		RUN_SCRIPT=$(CURDIR)/syn/report_units.tcl RUN_LOG_NAME_STEM=1_3_units
 
