@@ -31,6 +31,12 @@ module sp_tag_pipe_checker
     input logic victim_reserve,
     input logic victim_free,
 
+    input logic                             writeback_match,
+    input logic       [FULL_WB_ENTRIES-1:0] wb_entry_valid,
+    input line_addr_t [FULL_WB_ENTRIES-1:0] wb_entry_addr,
+    input logic       [                1:0] victim_hold_valid,
+    input line_addr_t [                1:0] victim_hold_addr,
+
     input logic walk_valid
 );
 
@@ -106,6 +112,28 @@ module sp_tag_pipe_checker
   assert property (@(posedge clk) disable iff (rst) victim_reserve |-> victim_free)
   else $error("victim register reserved while taken");
 
+  // The writeback match registered in the compare stage agrees with the entries and the victim
+  // register as they stand in the decide stage
+  logic writeback_now;
+
+  always_comb begin
+    writeback_now = 1'b0;
+    for (int e = 0; e < FULL_WB_ENTRIES; e++) begin
+      if (wb_entry_valid[e] && (wb_entry_addr[e] == op_d.addr)) begin
+        writeback_now = 1'b1;
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      if (victim_hold_valid[h] && (victim_hold_addr[h] == op_d.addr)) begin
+        writeback_now = 1'b1;
+      end
+    end
+  end
+
+  writeback_early :
+  assert property (@(posedge clk) disable iff (rst) op_d.valid |-> writeback_match == writeback_now)
+  else $error("registered writeback match differs from the entries");
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -130,6 +158,11 @@ bind sp_tag_pipe sp_tag_pipe_checker #(
     .queue_free_count  (queue_free_count),
     .victim_reserve    (victim_reserve),
     .victim_free       (victim_free),
+    .writeback_match   (writeback_match),
+    .wb_entry_valid    (wb_entry_valid),
+    .wb_entry_addr     (wb_entry_addr),
+    .victim_hold_valid (victim_hold_valid),
+    .victim_hold_addr  (victim_hold_addr),
     .walk_valid        (walk_valid)
 );
 `endif
