@@ -3,6 +3,18 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Tie the build strap of a unit synthesized alone
+# sp_node drives ring_enable from its RING_EN parameter, so the port is a constant in the node and
+# its paths do not exist there. A unit synthesized alone sees it as a port with the unit budget.
+if {$::env(DESIGN_NAME) ne "sp_node"} {
+  set strap [get_ports -quiet ring_enable]
+  if {[llength $strap] > 0} {
+    set ring_value [expr {[string match "*_ring_*" $::env(DESIGN_NICKNAME)] ? 1 : 0}]
+    set_case_analysis $ring_value $strap
+    puts "units: ring_enable set to $ring_value"
+  }
+}
+
 # Cells and area
 puts "units: cell usage"
 report_cell_usage -verbose
@@ -126,6 +138,11 @@ foreach {label patterns} $units {
 # Worst path into the output ports
 puts "units: worst setup path to an output port"
 report_checks -path_delay max -to [all_outputs] -format full -fields {fanout cap slew}
+
+# Paths from an input to an output have logic of neighbours on both sides in the node
+puts "units: input to output paths"
+report_checks -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
+  -group_path_count 20 -endpoint_path_count 1 -format end
 
 puts "units: summary"
 foreach line $summary {
