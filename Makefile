@@ -49,7 +49,7 @@ MODEL_TARGETS ?= $(shell sed -n 's/^\(model-[A-Za-z0-9_-]*\):.*/\1/p' model/mode
 # Mutants with an equivalence proof in formal/equiv
 EQUIV_MUTANTS := $(sort $(patsubst formal/equiv/%.eqy,%,$(wildcard formal/equiv/M*.eqy)))
 
-.PHONY: help lint elab test perf model mutants equiv synth pnr clean \
+.PHONY: help lint elab test perf model mutants equiv synth synth-join pnr clean \
 	$(addprefix equiv-,$(EQUIV_MUTANTS)) \
 	$(addprefix lint-,$(COMBINATIONS) lib) $(addprefix elab-,$(COMBINATIONS) lib) \
 	$(foreach t,$(LINT_TOOLS),$(addsuffix -$(t),$(addprefix lint-,$(COMBINATIONS))))
@@ -233,6 +233,19 @@ synth:
 	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full synth
 	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full run \
 		RUN_SCRIPT=$(CURDIR)/syn/report_units.tcl RUN_LOG_NAME_STEM=1_3_units
+
+# Time units synthesized alone across their joined ports, with OpenSTA at the slow corner
+SYNTH_JOIN_DIR = $(BUILD_DIR)/syn/join/$(JOIN)
+
+synth-join:
+	@test -n "$(JOIN)" || { echo "synth-join: set JOIN to a file name in syn/joins"; exit 1; }
+	@mkdir -p $(SYNTH_JOIN_DIR)
+	python3 syn/join_units.py syn/joins/$(JOIN).txt $(CURDIR)/$(BUILD_DIR)/syn $(SYNTH_JOIN_DIR)
+	cd $(SYNTH_JOIN_DIR) && SP_ROOT=$(CURDIR) SP_LIBS="$$($(MAKE) -s $(ORFS_FLAGS) SP_SIZE=full \
+		print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+		sta -no_splash -exit $(CURDIR)/syn/time_joined.tcl | tee time_joined.log
+	@grep -q '^joined: done' $(SYNTH_JOIN_DIR)/time_joined.log || \
+		{ echo "synth-join: the timing script did not finish"; exit 1; }
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
