@@ -65,6 +65,7 @@ help:
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
 	@echo "  equiv    eqy proofs of the mutants waived as equivalent"
 	@echo "  synth    ORFS synthesis and timing at full size"
+	@echo "  synth-join  timing of units synthesized alone, joined at their ports (JOIN=name)"
 	@echo "  pnr      ORFS place and route at layout size"
 	@echo "  clean    remove build/"
 	@echo "  <test>   one test by name: $(TEST_TARGETS) $(PERF_TARGETS)"

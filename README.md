@@ -68,7 +68,7 @@ make lint elab test
 | `make equiv` | The eqy proofs that the two waived mutants are equivalent |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, outside CI |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
-| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7: synthesis and timing at full size, place and route at two banks of 256 KiB from the same config (`syn/config.mk`), outside CI. `make synth SP_TOP=<unit> SP_TOP_PARAMS="..."` synthesizes one unit alone against `syn/unit.sdc` |
+| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7: synthesis and timing at full size, place and route at two banks of 256 KiB from the same config (`syn/config.mk`), outside CI. `make synth SP_TOP=<unit> SP_TOP_PARAMS="..."` synthesizes one unit alone against `syn/unit.sdc`, and `make synth-join JOIN=<name>` times units synthesized alone across their joined ports |
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
 still runs and is reported, but it does not fail `make test`. CI
@@ -161,10 +161,48 @@ lookups.
 
 ### Synthesis
 
-`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` synthesized one
-cache bank of the ring build at full size against `syn/unit.sdc`, with one
-clock at 2222 ps and a 550 ps budget on every input. Timing is before
-placement, with ideal clocks.
+You can synthesize one unit of the ring build alone at full size with
+`make synth SP_TOP=<module> SP_TOP_PARAMS="<parameters>"`. The unit is timed
+against `syn/unit.sdc`, with one clock at 2222 ps and 550 ps outside the unit
+on every input and output. Each unit has its own folder, `build/syn/<module>`,
+so two units can run side by side, and its report is
+`logs/asap7/<module>_ring_full/base/1_3_units.log` in that folder. Timing is
+before placement, with ideal clocks, at the slow corner. The unit report ties
+`ring_enable` to 1, because `sp_node` drives that port from `RING_EN`.
+
+| Unit | Make target | Cells | Flops | Macros | Worst setup slack | Worst path |
+|---|---|---|---|---|---|---|
+| Ring stop | `make synth SP_TOP=sp_ring_stop` | 245,606 | 46,446 | none | +635.4 ps | `node_id[1]` to `eject_req.data[316]` |
+| Message router | `make synth SP_TOP=sp_msg_router SP_TOP_PARAMS="RING_EN 1"` | 52,644 | 9,914 | none | +530.8 ps | `home_rsp_out.hdr[227]` to `cache_rsp_out.ready` |
+| Core ports and response crossbar | `make synth SP_TOP=sp_core_ports` | 404,465 | 68,625 | none | −591.5 ps | `quiesce` to `gen_port[0].u_port/u_snoop/credits[1]` |
+| Coherence engine | `make synth SP_TOP=sp_coherence_engine` | 37,694 | 10,493 | none | +319.2 ps | `bank_engine[0].request_addr[10]` to `gate_enable` |
+| Writeback buffer | `make synth SP_TOP=sp_wb_buffer` | 26,650 | 977 | 12 `fakeregfile_32x46` | −69.6 ps | `bank_wb[4].take_addr[2]` to `bank_wb[3].done_addr[30]` |
+| Cache agent | `make synth SP_TOP=sp_cache_agent` | 47,688 | 4,650 | none | +279.4 ps | `request_stamped[171]` to `gen_home[3].u_queue/slot_addr[79]` |
+| Snoop responder | `make synth SP_TOP=sp_snoop_responder` | 1,963 | 53 | none | +835.8 ps | `cache_ready` to `err[121]` |
+| Snoop handler | `make synth SP_TOP=sp_snoop_handler` | 15,741 | 752 | none | +620.1 ps | `bank_rsp[6].valid` to `bank_rsp[7].ready` |
+| Cache bank 0 | `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` | not run on this tree, see below | | | | |
+| Home agent and snoop filter | `make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"` | not run | | | | |
+| Memory port | `make synth SP_TOP=sp_mem_port SP_TOP_PARAMS="RING_EN 1"` | 52,535 | 9,316 | none | +815.9 ps | `read_wait_writes[49]` to `m_axi_araddr[10]` |
+| I/O port | `make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"` | 121,224 | 13,092 | none | +177.7 ps | `s_axi_wvalid` to `u_trackers/g_tracker[7].u_tracker/data[419]` |
+| Registers | `make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"` | 22,891 | 2,040 | none | +196.3 ps | `u_errors/held[495]` to `u_errors/u_ue_log/log[48]` |
+| Power manager | `make synth SP_TOP=sp_power SP_TOP_PARAMS="BANKS 8"` | 354 | 47 | none | +936.5 ps | `flush_busy[1]` to `flush_req` |
+| Tag pipeline of bank 0 | `make synth SP_TOP=sp_tag_pipe SP_TOP_PARAMS="BANK 0 RING_EN 1"` | 41,355 | 1,434 | 20 `fakeregfile_128x64`, 32 `fakeram_256x64` | +93.1 ps | `trackers[1799]` to the write data of a directory macro |
+| Conflict queue of a bank | `make synth SP_TOP=sp_bank_conflict_queue` | 3,136 | 600 | none | +937.0 ps | `select_eligible[1]` to `select_oldest[1]` |
+
+Cells are counted by the flow's cell usage report, macros included. The ring
+stop's worst paths start at `node_id`, a strap that is set before reset ends
+and has a 1,100 ps budget in `syn/constraint.sdc`. The coherence engine's
+`gate_enable` is not used in `sp_node`. The worst paths of the writeback
+buffer, the message router and the snoop handler run from an input to an
+output, so they are listed with the paths across unit boundaries below. The
+tag pipeline was synthesized alone to check the decide stage without the
+whole bank. Its inputs carry the 550 ps
+budget, although the miss trackers drive `trackers` from their own flops.
+
+The bank figures below were measured with
+`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` on the tree
+before the writeback buffer match moved to the compare stage, and they have
+not been taken again since.
 
 | Figure | Measured |
 |---|---|
@@ -176,26 +214,72 @@ placement, with ideal clocks.
 | Worst setup slack, fast corner | +764.6 ps |
 | Worst hold slack | −2.7 ps at the slow corner, −42.3 ps at the fast corner |
 
-The worst setup slack of each unit in the bank, in ps: tag pipeline +83.2,
-miss trackers +333.8, conflict queue +337.4, snoop +399.3, error logging
-+453.8, data array +464.5, input +573.2, engine port +683.4, victim +744.2,
-flush walker +872.8, response queue +919.0, clock gate +1,160.6, reset walker
-+1,856.0. The worst path into an output port has +126.2 ps. The worst paths
-of most units start at the writeback buffer's addresses (`wb.entry_addr`),
-whose compare in the tag pipeline's decide stage feeds most of the bank's
-decisions. Hold is repaired after clock tree synthesis, which was not run.
+The worst setup slack of each unit in the bank, in ps, was: tag pipeline
++83.2, miss trackers +333.8, conflict queue +337.4, snoop +399.3, error
+logging +453.8, data array +464.5, input +573.2, engine port +683.4, victim
++744.2, flush walker +872.8, response queue +919.0, clock gate +1,160.6,
+reset walker +1,856.0. The worst path into an output port had +126.2 ps. The
+worst paths of most units started at the writeback buffer's addresses
+(`wb.entry_addr`), whose compare in the decide stage fed most of the bank's
+decisions. The tag pipeline now compares the writeback buffer entries with
+the line in its compare stage and registers the match. The decide stage
+only drops entries freed in between. A line that enters the buffer in that
+cycle can only be this bank's own push, which the decide stage still sees in
+the victim register (`victim_hold_addr[1]`). Hold is repaired after clock tree
+synthesis, which was not run.
 
 The data array registers its request in flops of each way group, so that no
 request net reaches all 60 data macros, and it returns the decoded row
 without a register, so a read still takes two cycles. The bank registers
 every error report before it merges them, so an error reaches the registers
-two cycles after it is found.
+two cycles after it is found. In the bank run above, a read's data reached
+the response queue 1,233 ps into the cycle and, with the queue bypassed, the
+bank's response output after 1,220 ps (+401.8 ps against the output budget).
+The crossbar writes each line into its bank's output buffer, so that path
+ends in the crossbar and does not reach the core outputs.
 
+#### Paths across unit boundaries
+
+The 550 ps budgets hold only for a path that is registered on one side of
+each unit boundary that it crosses. A path from an input to an output of a
+unit has a neighbour's logic on both sides. These paths were found in the
+unit reports, which list the input-to-output paths of each unit, and in the
+RTL. You can time units across their ports with
+`make synth-join JOIN=<name>`, which joins the netlists of the units listed
+in `syn/joins/<name>.txt` at their interface ports and times them with
+OpenSTA at the slow corner, with the clock of `syn/unit.sdc`. Its log is
+`build/syn/join/<name>/time_joined.log`. The ports left open are not timed
+there, so each joined row gives the worst path from a flop to a flop
+through the joined ports. The netlists are those of the unit runs above, with
+no floorplan and no wire between the units. Paths into a bank could not be
+timed across, because the bank was not synthesized on this tree, and their
+rows give the neighbour's own input-to-output figure.
+
+| Path | Units | Slack | Timed by |
+|---|---|---|---|
+| A snoop take of one bank (`take_valid`, `take_addr` from the tag pipeline's flops) through the buffer's entry match and the send arbitration to another bank's `done` and its conflict queue | tag pipeline, writeback buffer, conflict queue | +489.8 ps | `make synth-join JOIN=take` |
+| The buffer's entries (`entry_valid`) through the same logic to a bank's `done` and its conflict queue | writeback buffer, conflict queue | +432.5 ps | `make synth-join JOIN=take` |
+| The take answer (`take_hit`, `take_allow`, `take_data`) back into the tag pipeline | writeback buffer, tag pipeline | +982.4 ps | `make synth-join JOIN=take` |
+| The take request into the buffer's take arbiter | tag pipeline, writeback buffer | +1,496.4 ps | `make synth-join JOIN=take` |
+| The power manager's `quiesce` through a core port's return buffer room and both crossbar arbiters into port 0's snoop hold | power manager, core ports | −76.6 ps | `make synth-join JOIN=core` |
+| The core ports' `quiesced` into the power manager | core ports, power manager | +1,084.7 ps | `make synth-join JOIN=core` |
+| Core snoops and their answers between the coherence engine and the core ports (`snoop`) | coherence engine, core ports | +1,205.4 ps | `make synth-join JOIN=core` |
+| WBs from the writeback buffer into the cache agent (`wb_out` and its `ready`) | writeback buffer, cache agent | +531.6 ps | `make synth-join JOIN=messages` |
+| The cache agent's requests and responses through the router's steering and arbitration and back to their `ready` | cache agent, message router | +1,225.3 ps | `make synth-join JOIN=messages` |
+| Responses and snoops from the router to the cache agent and the snoop responder | message router, cache agent, snoop responder | +1,400.3 ps | `make synth-join JOIN=messages` |
+| Snoops and answers between the snoop responder, the snoop handler and the cache agent, from the writeback buffer's entries through the agent's `ready` | writeback buffer, cache agent, snoop responder, snoop handler | +739.5 ps | `make synth-join JOIN=messages` |
+| The data array's decoded row through the response queue bypass (`rsp`) into the crossbar's output buffers | cache bank, core ports | not timed across | bank not synthesized on this tree |
+| A bank's request to the cache agent and its `ready` (`bank_req[b].valid` to `bank_req[b].ready` in the agent) | cache bank, cache agent | not timed across, +675.5 ps in the agent alone | `make synth SP_TOP=sp_cache_agent` |
+| A bank's snoop answer and its `ready` (`bank_rsp[b].valid` to `bank_rsp[b+1].ready` in the handler) | cache bank, snoop handler | not timed across, +620.1 ps in the handler alone | `make synth SP_TOP=sp_snoop_handler` |
+| A bank's engine request and its `ready` (`bank_engine[b].request_*` to `request_ready`) | cache bank, coherence engine | not timed across, +700.1 ps in the engine alone | `make synth SP_TOP=sp_coherence_engine` |
+| A bank's `flush_busy` to the power manager's `flush_req` | cache bank, power manager | not timed across, +936.5 ps in the power manager alone | `make synth SP_TOP=sp_power` |
+| The home agent's, the I/O port's and the ring stop's messages through the router back to their `ready` | home agent, I/O port, ring stop, message router | not timed across, +530.8 ps in the router alone | `make synth SP_TOP=sp_msg_router` |
 ## Known issues
 
 Not built or not measured:
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
-- `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 17 minutes with Yosys at 420 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. The one bank that was timed, with `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`, meets 2222 ps before placement with +83.2 ps, and that margin is thin. The path runs from the writeback buffer addresses through the tag pipeline's decide stage into a directory macro, and placement will add wire to it. The data array returns its decoded read data without a register, so a read's data arrives at the response queue 1,233 ps into the cycle. When the queue is bypassed it reaches the bank's response output after 1,220 ps, which leaves +401.8 ps against the unit's 550 ps output budget. The crossbar and core port behind that output were not timed with it.
+- `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made. The units are timed alone instead, and the paths that cross unit boundaries are timed on joined unit netlists (see the synthesis results).
+- The bank and the home agent were not synthesized on this tree, so the home agent has no figure and the bank figures are from the tree before the writeback match moved to the compare stage. On this tree the tag pipeline alone has +93.1 ps, below the 222 ps (10% of the period) that placement is expected to need. That path runs from the miss tracker state (`trackers`) through the snoop decision and the directory encoder into a directory macro, with the unit's 550 ps budget on `trackers`. In the bank those signals come from the miss trackers' own flops, so the bank figure should be larger, but it has not been measured.
 - `make pnr` has to run below bank level. One bank is 161,514 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
 - `make elab` counts 289,301 elaborated cells for the ring build at full size, 111,274 at layout size and 93,987 for the standalone build at layout size. The standalone count at full size was last 273,380, before the writeback buffer moved into a RAM.
 - The gating figure leaves out the home agent's 21,565 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.6%.
@@ -206,6 +290,9 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
 
 Weaknesses found and not yet fixed:
+- The core ports and response crossbar fail timing. Alone they have −591.5 ps (`make synth SP_TOP=sp_core_ports`), and joined with the power manager, whose flop drives `quiesce`, the same path has −76.6 ps (`make synth-join JOIN=core`). It runs from `quiesce` through a port's error completion request and its return buffer room (`take_room`), through both arbiters of the response crossbar (each core picks a bank, then each bank picks a core), and back into port 0, where the line being taken (`txn_filling`) holds off snoops to its line in the same cycle. The crossbar needs a register between its arbitration and the return buffers, with the snoop hold taken from that register. No fix has been made yet.
+- Two units meet 2222 ps alone with less than the 222 ps (10% of the period) that placement is expected to need. The I/O port has +177.7 ps from `s_axi_wvalid` into the write data of an I/O tracker (`make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"`), and the registers have +196.3 ps from the held error reports into the uncorrectable error log (`make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"`). Neither has been changed yet.
+- The unit report of the core ports stopped with a Tcl error ("extra characters after close-quote") after the path report of its last endpoint group, so its log has no summary and no list of input-to-output paths. The figures in the table were read from the part written before the error. The report also sorts endpoints by instance names used as glob patterns, so instances whose names hold brackets (`gen_home[0].u_queue` in the cache agent) show no endpoints, and their endpoints are counted in the unit's last group.
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
