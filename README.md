@@ -73,10 +73,18 @@ make lint elab test
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
 still runs and is reported, but it does not fail `make test`. CI
-(`.ci/run`) runs `make test`, with `make lint elab equiv` beside it at a
-lower priority and the mutant table at the lowest. It prints the time of each
-step, build and test, and closes with one `N passed, N failed` line for the
-tests and mutants together.
+(`.ci/run`) runs `make test`, with `make lint elab` beside it at a lower
+priority. It prints the time of each step, build and test, and closes with
+one `N passed, N failed` line. `make elab` reads both builds at layout size,
+and `make elab-full` reads them at full size. The full-size source is still
+linted in CI and read by `make synth`.
+
+These targets are not part of CI, because on a two-core machine they would
+take CI past its time limit: `make mutants`, `make equiv`, `make elab-full`,
+`make formal`, `make coverage`, `make model` and `make perf`. Run `make
+mutants` and `make equiv` after any RTL change, and `make elab-full` after
+any change to the full-size parameters. Their last whole results are given
+below and in the known issues.
 
 `make test` runs the four-node tests in a make of their own with one job per
 core, slowest first, because that build is the longest. A second make runs the
