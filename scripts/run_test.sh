@@ -19,15 +19,20 @@ timeout --kill-after=10 "$time_limit" "$@" 2>&1 | tee "$dir/run.log"
 status=${PIPESTATUS[0]}
 echo "time $test_name: $(($(date +%s) - started)) s"
 
-# A target that runs another test through +test reports that test's line under its own name
-reported=$test_name
-for arg in "$@"; do
-  case $arg in
-    +test=*) reported=${arg#+test=} ;;
-  esac
-done
-own=$(grep -E "^(PASS|FAIL) $reported(:|$)" "$dir/run.log" | tail -n 1 |
-  sed -E "s/^(PASS|FAIL) $reported/\1 $test_name/" || true)
+# A target that runs another test through +test may report that test's line, which counts
+# under the target's own name
+own=$(grep -E "^(PASS|FAIL) $test_name(:|$)" "$dir/run.log" | tail -n 1 || true)
+if [ -z "$own" ]; then
+  for arg in "$@"; do
+    case $arg in
+      +test=*) reported=${arg#+test=} ;;
+    esac
+  done
+  if [ -n "${reported:-}" ]; then
+    own=$(grep -E "^(PASS|FAIL) $reported(:|$)" "$dir/run.log" | tail -n 1 |
+      sed -E "s/^(PASS|FAIL) $reported/\1 $test_name/" || true)
+  fi
+fi
 
 # A timeout or a non-zero exit overrides whatever the test printed
 if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
