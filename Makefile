@@ -64,8 +64,8 @@ help:
 	@echo "  formal   SymbiYosys proofs of the ring stop and the miss trackers"
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
 	@echo "  equiv    eqy proofs of the mutants waived as equivalent"
-	@echo "  synth    ORFS synthesis and timing at full size"
-	@echo "  pnr      ORFS place and route at layout size"
+	@echo "  synth    ORFS synthesis and timing, SP_TOP=<unit> and SYNTH_SIZE=layout for one unit"
+	@echo "  pnr      ORFS place and route of one unit at layout size, SP_TOP=<unit>"
 	@echo "  clean    remove build/"
 	@echo "  <test>   one test by name: $(TEST_TARGETS) $(PERF_TARGETS)"
 
@@ -215,23 +215,31 @@ equiv: $(addprefix equiv-,$(EQUIV_MUTANTS))
 $(addprefix equiv-,$(EQUIV_MUTANTS)): equiv-%:
 	@scripts/equiv.sh $*
 
-# ORFS runs from a folder of its own under build/syn
+# ORFS runs in a folder of its own for each top and size under build/syn
 # On a shared machine, set ORFS_CORES lower than the core count to leave room for other builds.
 ORFS_CORES ?= $(shell nproc)
+SP_TOP ?= sp_node
+SP_TOP_PARAMS ?=
+SYNTH_SIZE ?= full
 ORFS_FLAGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	SP_ROOT=$(CURDIR) NUM_CORES=$(ORFS_CORES)
+	SP_ROOT=$(CURDIR) NUM_CORES=$(ORFS_CORES) SP_TOP=$(SP_TOP) SP_TOP_PARAMS="$(SP_TOP_PARAMS)"
+SYNTH_DIR = $(BUILD_DIR)/syn/$(SP_TOP)_$(SYNTH_SIZE)
+PNR_DIR = $(BUILD_DIR)/syn/$(SP_TOP)_layout
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/syn/full
-	cd $(BUILD_DIR)/syn/full && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full synth-report
-	cd $(BUILD_DIR)/syn/full && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full run \
+	@mkdir -p $(SYNTH_DIR)
+	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=$(SYNTH_SIZE) synth-report
+	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=$(SYNTH_SIZE) run \
 		RUN_SCRIPT=$(CURDIR)/syn/report_units.tcl RUN_LOG_NAME_STEM=1_3_units
 
+# Lay out one unit at a time, because the whole node does not fit in memory
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/syn/layout
-	cd $(BUILD_DIR)/syn/layout && $(MAKE) $(ORFS_FLAGS) SP_SIZE=layout
+	@test "$(SP_TOP)" != sp_node || { echo "pnr: name a unit with SP_TOP=<unit>"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	cd $(PNR_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=layout
+	scripts/pnr_report.sh $(PNR_DIR)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -22,4 +22,8 @@ set_output_delay -clock clk -min 40 $unit_outputs
 
 # Reset paths before placement
 # The reset net is not buffered until placement, so only data pins are timed here.
-set_false_path -from [get_ports rst]
+# A unit without a reset port, such as an array, has no exception to set.
+set unit_reset [get_ports -quiet rst]
+if {[llength $unit_reset] > 0} {
+  set_false_path -from $unit_reset
+}
