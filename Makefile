@@ -238,6 +238,8 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test "$(SP_TOP)" != sp_node || { echo "pnr: name a unit with SP_TOP=<unit>"; exit 1; }
 	@mkdir -p $(PNR_DIR)
+	@echo 'make pnr SP_TOP=$(SP_TOP)$(if $(SP_TOP_PARAMS), SP_TOP_PARAMS="$(SP_TOP_PARAMS)")' \
+		> $(PNR_DIR)/make_target
 	cd $(PNR_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=layout
 	scripts/pnr_report.sh $(PNR_DIR)
 

@@ -42,6 +42,7 @@ else
   export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 endif
 export PRE_CTS_TCL = $(SP_ROOT)/syn/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(SP_ROOT)/syn/report_corners.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 
