@@ -3,7 +3,14 @@
 # Same clock as the node
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# A unit below a clock gate, such as a ring output, also takes the gated clock as a port. It is
+# given the node clock's period and edges, because the gate only removes pulses.
+set gated_port [get_ports -quiet gated_clk]
+if {[llength $gated_port] > 0} {
+  create_clock -name gated_clk -period $clk_period $gated_port
+}
+set_clock_uncertainty 50 [all_clocks]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 2 [all_outputs]
