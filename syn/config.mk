@@ -41,7 +41,7 @@ else
   export SDC_FILE = $(SP_ROOT)/syn/unit.sdc
   export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 endif
-export PRE_CTS_TCL = $(SP_ROOT)/syn/time_reset.tcl
+export PRE_CTS_TCL = $(SP_ROOT)/syn/pre_cts.tcl
 export POST_FINAL_REPORT_TCL = $(SP_ROOT)/syn/report_corners.tcl
 
 export SYNTH_HDL_FRONTEND = slang

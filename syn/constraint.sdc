@@ -71,7 +71,7 @@ sp_port_delay in  {node_id* test_enable rst} 1100 $in_min
 # The reset nets are not buffered until placement, so their unbuffered fanout would hide every
 # data path. Only data pins are timed here. The exceptions cover the external reset and the cache
 # domain reset (rst_cache), which the power manager also asserts from its own flop during cache
-# off. syn/time_reset.tcl removes both before clock tree synthesis, once placement has buffered
+# off. syn/pre_cts.tcl removes both before clock tree synthesis, once placement has buffered
 # the reset nets, so routing times them.
 set_false_path -from [get_ports rst]
 set sp_cache_reset [get_nets -quiet rst_cache]
