@@ -68,7 +68,8 @@ make lint elab test
 | `make equiv` | The eqy proofs that the two waived mutants are equivalent |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, outside CI |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
-| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7: synthesis and timing at full size, place and route at two banks of 256 KiB from the same config (`syn/config.mk`), outside CI. `make synth SP_TOP=<unit> SP_TOP_PARAMS="..."` synthesizes one unit alone against `syn/unit.sdc` |
+| `make synth` | OpenROAD-flow-scripts on ASAP7, outside CI: synthesis and timing of the node at full size. `make synth SP_TOP=<unit> SP_TOP_PARAMS="..."` synthesizes one unit alone against `syn/unit.sdc`, and `SYNTH_SIZE=layout` takes the layout size |
+| `make pnr SP_TOP=<unit>` | Place and route of one unit at layout size (two banks of 256 KiB) from the same config (`syn/config.mk`) and `syn/unit.sdc`, outside CI, closing with the unit's row of the layout table |
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
 still runs and is reported, but it does not fail `make test`. CI
@@ -191,12 +192,75 @@ without a register, so a read still takes two cycles. The bank registers
 every error report before it merges them, so an error reaches the registers
 two cycles after it is found.
 
+### Layout
+
+`make pnr SP_TOP=<unit> SP_TOP_PARAMS="..."` lays out one unit at layout size
+with the stock flow, from `syn/config.mk` and `syn/unit.sdc`, in a build
+folder of its own (`build/syn/<unit>_layout`). Setup is timed at the slow
+corner (WC) and hold at the fast corner (BC), and the flow repairs both at
+both corners. Every port has a maximum delay of 550 ps and a minimum of 40 ps.
+Up to placement they are timed from the ideal clock edge. From clock tree
+synthesis on, `syn/pre_cts.tcl` times them from the clock pin of one of the
+unit's own flops, because the neighbouring units hang on the same clock tree.
+Timed from the ideal edge, every port path into a macro saw the whole
+insertion delay of the macro clock (about 400 ps at BC) as hold skew, and
+hold repair ran out of buffers. The flow stops on an unrouted net, and its
+finish stage writes the slack by corner and the power at WC to
+`6_corners.rpt`. `make pnr` closes with the unit's row of the table below, and
+`scripts/pnr_report.sh build/syn/<unit>_layout ...` prints the rows of
+several finished layouts. The script fails on a missing report or an
+unparsed line.
+
+A layout on this machine must stay at or below about 45,000 standard cells,
+because its 24 GB are shared with other builds. The whole node is therefore
+not laid out. The candidates were synthesized alone
+at layout size first, each with the make target given beside it.
+
+| Unit | Standard cells | Macros | Make target |
+|---|---|---|---|
+| Tag pipeline (`sp_tag_pipe`, bank 0) | 59,668 | 16 `fakeram_256x64`, 8 `fakeregfile_128x64` | `make synth SP_TOP=sp_tag_pipe SP_TOP_PARAMS="BANK 0 RING_EN 1" SYNTH_SIZE=layout` |
+| Tag, directory and replacement arrays (`sp_tag_pipe_array`) | 27,922 | 16 `fakeram_256x64`, 8 `fakeregfile_128x64` | `make pnr SP_TOP=sp_tag_pipe_array`, synthesis step |
+| Data array (`sp_data_array`) | 24,085 | 144 `fakeram_256x64` | `make synth SP_TOP=sp_data_array SYNTH_SIZE=layout` |
+| Ring stop (`sp_ring_stop`) | 245,606 | none | `make synth SP_TOP=sp_ring_stop SYNTH_SIZE=layout` |
+| Ring stop output link (`sp_ring_output`), one of two | 27,077 | none | the same run |
+| Home agent with snoop filter (`sp_home_agent`) | 275,059 | 412 `fakeram7_64x28` | `make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1" SYNTH_SIZE=layout` |
+| Snoop filter (`sp_snoop_filter`) | 46,828 | 412 `fakeram7_64x28` | the same run |
+
+The tag pipeline is too large for one layout, so its arrays are laid out
+alone, and the data array is a separate unit. The bank's worst path runs from
+the writeback buffer addresses (`wb.entry_addr`) through the decide stage into
+a directory macro. Only its last stretch lies inside the array layout, where
+it enters through a port with a 550 ps budget. In the tag pipeline's own
+synthesis above, that path has +300.4 ps into the directory macro before
+placement, and the worst path of the pipeline, +69.0 ps, runs from
+`wb_entry_addr` to the `decide_err` output without a flop.
+
+No layout had finished when this release was made. The layout of the tag
+arrays (`make pnr SP_TOP=sp_tag_pipe_array`) passed global routing, and the
+flow's metrics of that stage give the figures below. Timing there is the worst
+over both corners. Detailed routing, the DRC count and the figures by corner
+(`scripts/pnr_report.sh`) were not reached.
+
+| Figure | After global routing |
+|---|---|
+| Standard cells | 36,091, with 1,862 hold buffers from clock tree synthesis and 20 from global routing |
+| Macros | 24 |
+| Area | 17,690 µm², utilization 31% |
+| Worst setup slack | +326.0 ps, total negative slack 0 |
+| Worst hold slack | −0.06 ps at one endpoint |
+| Peak memory of one flow step | 1.5 GB (global routing) |
+
+The data array, the ring stop's output link and the snoop filter were not laid
+out, because layouts run one at a time and the tag arrays took the time that
+this release had.
+
 ## Known issues
 
 Not built or not measured:
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_layout`, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing.
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). One full-size bank then synthesizes in 17 minutes with Yosys at 420 MB (see the synthesis results). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made, so the node has no slack figure. The one bank that was timed, with `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`, meets 2222 ps before placement with +83.2 ps, and that margin is thin. The path runs from the writeback buffer addresses through the tag pipeline's decide stage into a directory macro, and placement will add wire to it. The data array returns its decoded read data without a register, so a read's data arrives at the response queue 1,233 ps into the cycle. When the queue is bypassed it reaches the bank's response output after 1,220 ps, which leaves +401.8 ps against the unit's 550 ps output budget. The crossbar and core port behind that output were not timed with it.
-- `make pnr` has to run below bank level. One bank is 161,514 standard cells against the roughly 60,000 that ASAP7 layout fits in 18 GB, so layout must take units such as the tag pipeline with its array (about 43,000 cells), the bank input (36,000) and the snoop unit (21,000). The current `make pnr` target places the whole node at layout size and will not fit.
+- `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) would fit, and its clocks are in `syn/unit.sdc`, but it was not laid out in the time that this release had. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
+- The layout of the tag arrays (`make pnr SP_TOP=sp_tag_pipe_array`) has not finished. In its first attempt the ports were timed from the ideal clock edge after clock tree synthesis, and hold repair stopped at the flow's buffer limit after 6,854 buffers with −299.5 ps left at a directory macro's write enable. In the second, with the ports timed from one of the unit's flops, hold repair needed 1,862 buffers and global routing closed with +326.0 ps of setup slack and −0.06 ps of hold slack at one endpoint. Its runs were stopped four times, in macro placement, global placement, global routing and detailed routing, because the machine had less than 2 GB of memory left to other builds. The flow resumes at the stage that was stopped, so the same `make pnr` command goes on from detailed routing. In the clock tree of the first attempt the macro clock pins came about 140 ps later than the flop clock pins at BC and 170 to 220 ps later at WC, so most hold buffers sit on the macro inputs.
 - `make elab` counts 289,301 elaborated cells for the ring build at full size, 111,274 at layout size and 93,987 for the standalone build at layout size. The standalone count at full size was last 273,380, before the writeback buffer moved into a RAM.
 - The gating figure leaves out the home agent's 21,565 flops on the free clock (filter pipeline, writeback slots, ingress) and the coherence engine's entry gates. Counted with those home flops, the share would be about 88.6%.
 - `make perf_gating` has not been run on a build that carries this tree's flop counts. Its figure in the results table follows from a run with the earlier counts, as the note under the table explains.
