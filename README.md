@@ -213,8 +213,8 @@ unparsed line.
 
 A layout on this machine must stay at or below about 45,000 standard cells,
 because its 24 GB are shared with other builds. The whole node is therefore
-not laid out. The candidates were synthesized alone
-at layout size first, each with the make target given beside it.
+not laid out. The candidates were synthesized alone at layout size first,
+each with the make target given beside it.
 
 | Unit | Standard cells | Macros | Make target |
 |---|---|---|---|
