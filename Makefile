@@ -65,9 +65,9 @@ help:
 	@echo "  formal   SymbiYosys proofs of the ring stop and the miss trackers"
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
 	@echo "  equiv    eqy proofs of the mutants waived as equivalent"
-	@echo "  synth    ORFS synthesis and timing at full size"
+	@echo "  synth    ORFS synthesis and timing, SP_TOP=<unit> and SYNTH_SIZE=layout for one unit"
 	@echo "  synth-join  timing of units synthesized alone, joined at their ports (JOIN=name)"
-	@echo "  pnr      ORFS place and route at layout size"
+	@echo "  pnr      ORFS place and route of one unit at layout size, SP_TOP=<unit>"
 	@echo "  clean    remove build/"
 	@echo "  <test>   one test by name: $(TEST_TARGETS) $(PERF_TARGETS)"
 
@@ -227,23 +227,24 @@ equiv: $(addprefix equiv-,$(EQUIV_MUTANTS))
 $(addprefix equiv-,$(EQUIV_MUTANTS)): equiv-%:
 	@scripts/equiv.sh $*
 
-# ORFS runs from a folder of its own under build/syn
+# ORFS runs in a folder of its own for each top and size under build/syn
 # On a shared machine, set ORFS_CORES lower than the core count to leave room for other builds.
 ORFS_CORES ?= $(shell nproc)
-ORFS_FLAGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	SP_ROOT=$(CURDIR) NUM_CORES=$(ORFS_CORES)
-
-# A unit synthesized alone gets a folder of its own, so that unit runs can go side by side. The
-# flow's own metrics report is skipped, because syn/report_units.tcl gives every figure and the
-# metrics step took as long as the synthesis of a unit.
 SP_TOP ?= sp_node
-SYNTH_DIR = $(BUILD_DIR)/syn/$(if $(filter sp_node,$(SP_TOP)),full,$(SP_TOP))
+SP_TOP_PARAMS ?=
+SYNTH_SIZE ?= full
+ORFS_FLAGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	SP_ROOT=$(CURDIR) NUM_CORES=$(ORFS_CORES) SP_TOP=$(SP_TOP) SP_TOP_PARAMS="$(SP_TOP_PARAMS)"
+SYNTH_DIR = $(BUILD_DIR)/syn/$(SP_TOP)_$(SYNTH_SIZE)
+PNR_DIR = $(BUILD_DIR)/syn/$(SP_TOP)_layout
 
+# The flow's own metrics report is skipped, because syn/report_units.tcl gives every figure and
+# the metrics step took as long as the synthesis of a unit.
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full synth
-	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=full run \
+	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=$(SYNTH_SIZE) synth
+	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=$(SYNTH_SIZE) run \
 		RUN_SCRIPT=$(CURDIR)/syn/report_units.tcl RUN_LOG_NAME_STEM=1_3_units
 
 # Time units synthesized alone across their joined ports, with OpenSTA at the slow corner
@@ -259,10 +260,15 @@ synth-join:
 	@grep -q '^joined: done' $(SYNTH_JOIN_DIR)/time_joined.log || \
 		{ echo "synth-join: the timing script did not finish"; exit 1; }
 
+# Lay out one unit at a time, because the whole node does not fit in memory
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/syn/layout
-	cd $(BUILD_DIR)/syn/layout && $(MAKE) $(ORFS_FLAGS) SP_SIZE=layout
+	@test "$(SP_TOP)" != sp_node || { echo "pnr: name a unit with SP_TOP=<unit>"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@echo 'make pnr SP_TOP=$(SP_TOP)$(if $(SP_TOP_PARAMS), SP_TOP_PARAMS="$(SP_TOP_PARAMS)")' \
+		> $(PNR_DIR)/make_target
+	cd $(PNR_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=layout
+	scripts/pnr_report.sh $(PNR_DIR)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -58,7 +58,7 @@ def main():
     netlists = {}
     ports = {}
     for instance, module in instances:
-        netlists[instance] = f'{syn_dir}/{module}/results/asap7/{module}_ring_full/base/1_2_yosys.v'
+        netlists[instance] = f'{syn_dir}/{module}_full/results/asap7/{module}_ring_full/base/1_2_yosys.v'
         print(f'join_units: reading {module} for {instance}')
         ports[instance] = read_ports(module, netlists[instance])
 
