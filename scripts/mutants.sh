@@ -4,7 +4,8 @@
 # Usage: mutants.sh draw <unit> <count> <file>...
 #        mutants.sh run [unit]
 #        mutants.sh apply [unit], then mutants.sh report [unit] once make test has run
-# TEST=<name> on a draw fills the catching-test column of the new rows.
+# TEST=<name> on a draw fills the catching-test column of the new rows. MATCH=<regex> on a draw
+# keeps only the lines whose text matches it, to draw among the lines of one change.
 # MUTANT_JOBS (default 2) and MUTANT_TIMEOUT (seconds, default 1800) control a run. MUTANT_WAIT
 # (seconds, default 0) is how long a row waits for its test's result on the unchanged tree.
 set -euo pipefail
@@ -189,7 +190,7 @@ draw() {
 
   local drawn=$work/draw
   mkdir -p "$drawn"
-  candidates "$@" > "$drawn/all.tsv"
+  candidates "$@" | awk -F '\t' -v pattern="${MATCH:-}" 'pattern == "" || $5 ~ pattern' > "$drawn/all.tsv"
 
   # Leave out lines that the table already holds
   awk -F '\t' 'NR == FNR { if ($0 !~ /^#/ && $1 != "id") taken[$3 "\t" $4] = 1; next }
