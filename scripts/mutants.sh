@@ -2,8 +2,9 @@
 # Draw one-line RTL faults into the mutant table, or run the table
 #
 # Usage: mutants.sh draw <unit> <count> <file>...
-#        mutants.sh run [unit]
-#        mutants.sh apply [unit], then mutants.sh report [unit] once make test has run
+#        mutants.sh run [selection]
+#        mutants.sh apply [selection], then mutants.sh report [selection] once make test has run
+# A selection lists units or row ids, separated by commas (core_port,M038), and is all rows if empty.
 # TEST=<name> on a draw fills the catching-test column of the new rows. MATCH=<regex> on a draw
 # keeps only the lines whose text matches it, to draw among the lines of one change.
 # MUTANT_JOBS (default 2) and MUTANT_TIMEOUT (seconds, default 1800) control a run. MUTANT_WAIT
@@ -314,11 +315,13 @@ run_one() {
   rm -rf "$tree"
 }
 
-# Pick the rows of one unit, or all rows
+# Pick the rows of the units or row ids in a comma-separated list, or all rows
 select_rows() {
-  local unit=${1:-}
+  local selection=${1:-}
   mkdir -p "$work"
-  awk -F '\t' -v unit="$unit" '$0 !~ /^#/ && $1 != "id" && NF >= 7 && (unit == "" || $2 == unit)' \
+  awk -F '\t' -v selection="$selection" '
+    BEGIN { count = split(selection, names, ","); for (i = 1; i <= count; i++) wanted[names[i]] = 1 }
+    $0 !~ /^#/ && $1 != "id" && NF >= 7 && (count == 0 || ($2 in wanted) || ($1 in wanted))' \
     "$table" > "$work/rows.tsv"
 }
 
@@ -433,7 +436,7 @@ case ${1:-} in
     report
     ;;
   *)
-    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [unit]" >&2
+    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [selection]" >&2
     exit 2
     ;;
 esac
