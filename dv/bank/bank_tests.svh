@@ -1061,6 +1061,39 @@ task automatic test_snoop_resend();
 endtask
 
 // ---------------------------------------------------------------------
+// Snoop held in the cycle of its tracker's Retry
+
+task automatic test_snoop_release();
+  snoop_answer_t answer;
+  int            txn;
+  line_addr_t    line;
+
+  retry_pct         = 100;
+  max_retries       = 1;
+  home_delay_min    = 60;
+  home_delay_max    = 60;
+  cfg.retry_backoff = 8'd2;
+
+  // Sweep the snoop across the Retry, one line per offset
+  $display("[%0d] SnpShared sent 40 to 100 cycles after a RdShared that is retried", cycle);
+  for (int offset = 40; offset <= 100; offset++) begin
+    line = make_line(400 + offset, 'h231);
+    start_request(3, CORE_RD_SHARED, line, 1'b0, txn);
+    repeat (offset) @(posedge clk);
+    send_snoop(line, 1'b0, offset);
+    wait_snoop_answer(line, 2000, answer);
+    finish_request(3, txn);
+    drain(5000);
+  end
+
+  // Check that one lookup met the release
+  $display("  %0d snoops held in the cycle of their tracker's release", held_on_release);
+  require(held_on_release > 0, "a snoop held in the cycle of its tracker's release");
+  snoop_answers.delete();
+  report_counts();
+endtask
+
+// ---------------------------------------------------------------------
 // Writeback buffer full: no WB leaves, yet every home answer is taken
 
 task automatic test_wb_full();

@@ -175,6 +175,7 @@ module tb_bank;
   longint latency_sum;
   int     home_requests;
   int     retries_sent;
+  int     held_on_release;
   int     evictions;
   int     writebacks;
   int     clean_reports;
@@ -1138,6 +1139,12 @@ module tb_bank;
   // Clean victims and error reports
 
   task automatic monitor_step();
+    // Count snoops held in the cycle that their tracker is released
+    if (u_bank.u_snoop.decide_valid && (u_bank.u_snoop.decide_outcome == SNOOP_HOLD) &&
+        u_bank.u_snoop.release_tracker[u_bank.u_snoop.decide_tracker]) begin
+      held_on_release++;
+    end
+
     if (clean_victim_valid) begin
       line_addr_t line;
       line = clean_victim_addr;
@@ -1483,6 +1490,7 @@ module tb_bank;
       "bank_gate":      test_gate();
       "bank_snoops":    test_snoops();
       "bank_snoop_resend": test_snoop_resend();
+      "bank_snoop_release": test_snoop_release();
       "bank_wb_full":   test_wb_full();
       "bank_flush":     test_flush();
       "bank_wb_take":   test_wb_take();

@@ -28,6 +28,7 @@ bank_lru_RUN := full +TEST=bank_lru +SEED=1
 bank_gate_RUN := full +TEST=bank_gate +SEED=1
 bank_snoops_RUN := full +TEST=bank_snoops +SEED=1
 bank_snoop_resend_RUN := full +TEST=bank_snoop_resend +SEED=1
+bank_snoop_release_RUN := full +TEST=bank_snoop_release +SEED=1
 bank_wb_full_RUN := full +TEST=bank_wb_full +SEED=1
 bank_misses_layout_RUN := layout +TEST=bank_misses +SEED=2
 bank_flush_RUN := full +TEST=bank_flush +SEED=1
@@ -40,7 +41,7 @@ BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate b
 BANK_TESTS += bank_wb_full
 BANK_TESTS += bank_flush
 BANK_TESTS += bank_wb_take bank_worker_slot
-BANK_TESTS += bank_snoop_resend
+BANK_TESTS += bank_snoop_resend bank_snoop_release
 BANK_TESTS += bank_poison
 
 # A failed build leaves no binary, and every test of that configuration then reports it
