@@ -64,7 +64,7 @@ help:
 	@echo "  model    Murphi models checked with rumur"
 	@echo "  formal   SymbiYosys proofs of the ring stop and the miss trackers"
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
-	@echo "  equiv    eqy proofs of the mutants waived as equivalent"
+	@echo "  equiv    eqy proofs of the mutants shown equivalent"
 	@echo "  synth    ORFS synthesis and timing at full size"
 	@echo "  pnr      ORFS place and route at layout size"
 	@echo "  clean    remove build/"

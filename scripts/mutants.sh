@@ -386,13 +386,14 @@ report() {
     esac
   done
 
-  # A waived row counts only while its equivalence proof passes. A proof that has already run
-  # (make equiv) is read from its result, and any other is run here.
+  # A surviving row counts only while its equivalence proof passes, whether or not it carries a
+  # waiver. A proof that has already run (make equiv) is read from its result, and any other is
+  # run here.
   local killed=0 open=0 id row_unit file line old new waiver status proof
   while IFS=$'\t' read -r id row_unit file line old new test_name waiver; do
     status=$(cat "$work/$id/status" 2> /dev/null || echo "no result")
     proof=""
-    if [ "$status" != killed ] && [ -n "$waiver" ]; then
+    if [ "$status" != killed ] && { [ -n "$waiver" ] || [ -f "formal/equiv/$id.eqy" ]; }; then
       [ -f "build/equiv/$id/result" ] || scripts/equiv.sh "$id" > /dev/null 2>&1 < /dev/null || true
       proof=$(head -n 1 "build/equiv/$id/result" 2> /dev/null || echo "FAIL equiv $id: no result")
       echo "$proof"
@@ -401,6 +402,9 @@ report() {
       killed=$((killed + 1))
     elif [ -n "$waiver" ] && [ "${proof%% *}" = PASS ]; then
       echo "$id $row_unit $file:$line $status, waived: $waiver"
+      killed=$((killed + 1))
+    elif [ "${proof%% *}" = PASS ]; then
+      echo "$id $row_unit $file:$line $status, proved equivalent by make equiv-$id"
       killed=$((killed + 1))
     else
       echo "$id $row_unit $file:$line $status against $test_name${waiver:+, waiver not proved}"
