@@ -220,7 +220,7 @@ model:
 mutants:
 	@scripts/mutants.sh run
 
-# Equivalence proofs of the waived mutants
+# Equivalence proofs of the mutants shown equivalent
 equiv: $(addprefix equiv-,$(EQUIV_MUTANTS))
 
 $(addprefix equiv-,$(EQUIV_MUTANTS)): equiv-%:

@@ -351,6 +351,12 @@ Verification
        takes 40 cycles (the resend must be RdUnique), and a SnpShared that
        meets a RdShared in Backoff. The resend must be taken on ``home_req``
        after the SnpRsp is taken on ``snoop_rsp``
+   * - ``bank_snoop_release``
+     - One bank at full size. A SnpShared is sent 40 to 100 cycles after a
+       RdShared miss of its line whose request takes a Retry, one line per
+       offset, so that at least one lookup is held (T7) in the cycle that the
+       Retry releases its tracker. Every snoop must be answered within 2,000
+       cycles, and the test fails if no lookup met the release
    * - ``snoop_responder_unit``
      - The responder alone, with a handler model that answers after up to 12
        cycles and random backpressure on every channel. Snoops and other

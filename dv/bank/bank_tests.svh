@@ -1082,6 +1082,11 @@ task automatic test_snoop_release();
     repeat (offset) @(posedge clk);
     send_snoop(line, 1'b0, offset);
     wait_snoop_answer(line, 2000, answer);
+
+    // Stop at a lost answer, because its tracker then waits for the SnpRsp forever
+    if (errors != 0) begin
+      break;
+    end
     finish_request(3, txn);
     drain(5000);
   end
