@@ -41,7 +41,7 @@ and the formal proofs are in `doc/formal.rst`.
 | Data array controller | built, unit test, top |
 | Writeback buffer and cache agent | built, unit tests, top |
 | Coherence engine (core snoops, back-invalidation) | built, unit tests, top |
-| Remote snoop handler and always-on snoop responder | built, bank tests `bank_snoops`, `bank_snoop_resend`, `bank_wb_take` and `bank_worker_slot`, responder test `snoop_responder_unit`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
+| Remote snoop handler and always-on snoop responder | built, bank tests `bank_snoops`, `bank_snoop_resend`, `bank_snoop_release`, `bank_wb_take` and `bank_worker_slot`, responder test `snoop_responder_unit`, top-level snoop tests, `top_sa_snp_init` for the responder during the tag walk |
 | Home agent, snoop filter and memory port, home pipeline clock gate | built, home testbench, memory port tests, top |
 | I/O coherence port | built, unit tests `io_random` and `io_reset`, top-level I/O tests in both builds |
 | Registers (APB, settings, error counters and logs, interrupt) and C header | built, unit tests `regs_unit` and `regs_unit_layout`, top test `top_regs` |
@@ -65,7 +65,7 @@ make lint elab test
 | `make test` | Every unit and top-level test on fixed seeds, assertions on, random initial state, closing with `N passed, N failed` |
 | `make perf` | The figures in the results table |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests |
-| `make equiv` | The eqy proofs that the two waived mutants are equivalent |
+| `make equiv` | The eqy proofs of the mutants that are equivalent to the RTL (`make equiv-M006` for one) |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, outside CI |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
 | `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent, for up to three hours in 4 GB each, outside `make model` and CI |
@@ -73,10 +73,10 @@ make lint elab test
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
 still runs and is reported, but it does not fail `make test`. CI
-(`.ci/run`) runs `make test`, with `make lint elab equiv` beside it at a
-lower priority and the mutant table at the lowest. It prints the time of each
-step, build and test, and closes with one `N passed, N failed` line for the
-tests and mutants together.
+(`.ci/run`) runs `make test`, with `make lint elab` beside it at a lower
+priority. It prints the time of each step, build and test, and closes with the
+tests' `N passed, N failed` line. `make mutants`, `make equiv`, `make elab-full`
+and `make formal` run from their own targets outside CI.
 
 `make test` runs the four-node tests in a make of their own with one job per
 core, slowest first, because that build is the longest. A second make runs the
@@ -99,12 +99,38 @@ Their tests are static tasks of classes, one class per file, because Verilator
 keeps a class method as a function of its own and inlines a module task into
 every caller.
 
-The mutant table holds 33 one-line faults, each a deliberate test bug applied
-to a copy of the tree: the 30 first drawn across the units, less M005, M027,
-M028 and M029, whose lines are gone, and the rows drawn later for the data
-array, the I/O port, the registers, the flush walker and the power manager. Two (M006 and M008)
-are waived as equivalent, each proved so by eqy (`make equiv`), and CI passes
-only when every other row is killed by its test.
+The mutant table holds 47 one-line faults, each a deliberate test bug applied
+to a copy of the tree. Rows M001 to M037 are the 30 first drawn across the
+units, less M005, M027, M028 and M029, whose lines are gone, and the rows drawn
+later for the data array, the I/O port, the registers, the flush walker and
+the power manager. M040 to M051 give two more rows each to the coherence
+engine, the snoop handler, the I/O port, the registers, the flush walker and
+the power manager, so that every unit of the status table has at least three.
+M038 was drawn among the lines that carry core write data poison and M039
+among the lines of the home pipeline gate. Two rows (M006 and M008) are waived
+as equivalent, and M047 is equivalent without a waiver. Each of the three has
+an eqy proof (`make equiv`). `make mutants` passes only when every other row is
+killed by its test and every proof passes.
+
+`make mutants` is not part of CI. It runs from its own target, takes about an
+hour on a loaded 8-core machine, and must be run again after any change to the
+RTL, because a row whose line has moved no longer applies. You can run a
+selection with `scripts/mutants.sh run core_port,M042`, which takes units and
+row ids. Its last whole run was part of the CI run given under known issues,
+on the 33 rows of that time, and every row was killed or waived, but M006's
+proof ran out of time. The rows run since then are listed below, and the rows
+of the tag pipeline, miss tracker and memory port units have not run since
+their RTL last changed.
+
+| Rows | Make target or command | Result |
+|---|---|---|
+| M038 to M051, the new rows | `scripts/mutants.sh run M038,M039,...,M051` | 9 killed, and M042, M047, M048, M049 and M051 survived |
+| M042 against `bank_snoop_release`, written for it | M042 alone, planted in a copy as `scripts/mutants.sh` plants it | killed, because one snoop had no answer within 2,000 cycles (the unchanged tree passes, with one lookup held in the cycle of its tracker's release) |
+| M047, equivalent | `make equiv-M047` | passed in 865 s on 2 jobs at a load of 27 |
+| Earlier rows of the core port, data array, coherence engine, home agent and ring stop | `scripts/mutants.sh apply M001,M002,M003,M004,M006,M037,M015,M016,M021,M022,M023,M024,M010,M019,M020` | 14 killed, and M006 survived as its waiver expects |
+| M006, equivalent | `make equiv-M006` | not finished after 23 minutes at a load of 27, so M006 is not proved on this tree |
+
+M048, M049 and M051 still survive, so `make mutants` fails on this tree. They are listed under known issues.
 
 ## Results
 
@@ -206,6 +232,9 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
 
 Weaknesses found and not yet fixed:
+- Three mutant rows survive their tests and have neither a killing test nor a proof, so `make mutants` fails on them. M048 inverts `if (pass_issue)` in the flush walker (`rtl/cache/sp_bank_flush.sv`), so its set counter steps while no pass issues and holds while one does. Reading the RTL, a sweep then repeats a set while passes issue back to back and skips sets in a stall longer than one cycle, and `bank_flush` keeps its lines in few enough sets that the skipped ones may be empty. This was not confirmed by a run, and no test was written for it. A flush under traffic of ways with lines in most sets, with every line read back afterwards, should catch it.
+- M049 resets the flush walker's `noted_valid` to ones. It is not equivalent, because a tag lookup can fail several ways at once (`fail_ways`) while only one of them (`fail_way`) has its set noted, and with the fault the walk leaves unreported a tag double-bit error in such a way at the set left in its `noted_set` register, which has no reset. A test must fail two ways in one lookup and then meet a second error at that set, which `bank_flush` does not do, and no such test was written.
+- M051 resets the power manager's `flush_groups` to ones. It is equivalent by reading the RTL, because every step that sets `flush_arm` or enters `STEP_FLUSH` also loads `flush_groups`, and the banks read it only with `flush_req`. Its eqy proof is not done. A proof through a wrapper that passes `flush_groups` only with `flush_req` failed, because eqy matched `flush_req`, an output of the power manager, and took it as a free input of the partition. A proof must derive `flush_req` inside that partition.
 - The top-level core model sends every write data beat with `core_wdata_poison` low, so poison from the cores is checked only in the core port, engine and bank testbenches (`coreport_basic`, `coreport_snoop`, `engine_random`, `bank_poison`) and by the bound checkers, and no top-level test follows a poisoned core line to another node or to memory.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
@@ -219,7 +248,7 @@ Weaknesses found and not yet fixed:
 - The class-ordering proof (`make formal_ring_order`) is still a bounded check of 38 cycles, which covers little more than the first marked pair after reset. abc pdr did not close it in runs of 47 and 25 minutes. The injection bound of 33 cycles holds only under its assumption that the downstream stop returns a credit of each class every 4 cycles. The tracker proofs take snoops from free inputs rather than from the bank's snoop unit. `make formal` is not part of CI. Its last run passed all eight tasks in 1,293 s on a loaded machine (see `doc/formal.rst`).
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
-- CI misses its aim of ten minutes. The last whole run of `.ci/run`, on a clean clone on 8 cores with a second four-node build beside it at the lowest priority for its second half, took 2,200 s. Its steps ran side by side: lint 464 s, tests 1,830 s (185 passed and the one listed failure), elab 1,868 s, the mutants 2,193 s and the equivalence proofs 1,801 s. The four-node testbench now builds in 759 s (279 s of verilation and 431 s of compile, against about 40 minutes before its tests became static class tasks), and the full-size elaboration of the ring build is now the longest step. That run failed, because M006's equivalence proof ran into its limit of 1,800 s at a lower priority, while every other mutant was killed or waived with its proof passing. CI now runs the proofs at the tests' priority with an hour each. `make equiv-M006` then passed in 8 minutes on a lightly loaded machine, and `.ci/run` has not been run in full since that change. The steps that stand beside the four-node chain were measured before on the same 8-core machine, each with its own make target, at the load average given.
+- CI misses its aim of ten minutes. The last whole run of `.ci/run`, on a clean clone on 8 cores with a second four-node build beside it at the lowest priority for its second half, took 2,200 s. Its steps ran side by side: lint 464 s, tests 1,830 s (185 passed and the one listed failure), elab 1,868 s, the mutants 2,193 s and the equivalence proofs 1,801 s. The four-node testbench now builds in 759 s (279 s of verilation and 431 s of compile, against about 40 minutes before its tests became static class tasks), and the full-size elaboration of the ring build is now the longest step. That run failed, because M006's equivalence proof ran into its limit of 1,800 s at a lower priority, while every other mutant was killed or waived with its proof passing. The proofs, like the mutant table, have since left CI and run from `make equiv`, with 30 minutes each (`EQUIV_TIMEOUT`). `make equiv-M006` then passed in 8 minutes on a lightly loaded machine, and `.ci/run` has not been run in full since that change. The steps that stand beside the four-node chain were measured before on the same 8-core machine, each with its own make target, at the load average given.
 
 | Step | Make target | Wall time | Jobs | Load average |
 |---|---|---|---|---|
