@@ -64,7 +64,7 @@ help:
 	@echo "  model    Murphi models checked with rumur"
 	@echo "  formal   SymbiYosys proofs of the ring stop and the miss trackers"
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
-	@echo "  equiv    eqy proofs of the mutants waived as equivalent"
+	@echo "  equiv    eqy proofs of the mutants shown equivalent"
 	@echo "  synth    ORFS synthesis and timing, SP_TOP=<unit> and SYNTH_SIZE=layout for one unit"
 	@echo "  synth-join  timing of units synthesized alone, joined at their ports (JOIN=name)"
 	@echo "  pnr      ORFS place and route of one unit at layout size, SP_TOP=<unit>"
@@ -221,7 +221,7 @@ model:
 mutants:
 	@scripts/mutants.sh run
 
-# Equivalence proofs of the waived mutants
+# Equivalence proofs of the mutants shown equivalent
 equiv: $(addprefix equiv-,$(EQUIV_MUTANTS))
 
 $(addprefix equiv-,$(EQUIV_MUTANTS)): equiv-%:

@@ -2,9 +2,11 @@
 # Draw one-line RTL faults into the mutant table, or run the table
 #
 # Usage: mutants.sh draw <unit> <count> <file>...
-#        mutants.sh run [unit]
-#        mutants.sh apply [unit], then mutants.sh report [unit] once make test has run
-# TEST=<name> on a draw fills the catching-test column of the new rows.
+#        mutants.sh run [selection]
+#        mutants.sh apply [selection], then mutants.sh report [selection] once make test has run
+# A selection lists units or row ids, separated by commas (core_port,M038), and is all rows if empty.
+# TEST=<name> on a draw fills the catching-test column of the new rows. MATCH=<regex> on a draw
+# keeps only the lines whose text matches it, to draw among the lines of one change.
 # MUTANT_JOBS (default 2) and MUTANT_TIMEOUT (seconds, default 1800) control a run. MUTANT_WAIT
 # (seconds, default 0) is how long a row waits for its test's result on the unchanged tree.
 set -euo pipefail
@@ -189,7 +191,7 @@ draw() {
 
   local drawn=$work/draw
   mkdir -p "$drawn"
-  candidates "$@" > "$drawn/all.tsv"
+  candidates "$@" | awk -F '\t' -v pattern="${MATCH:-}" 'pattern == "" || $5 ~ pattern' > "$drawn/all.tsv"
 
   # Leave out lines that the table already holds
   awk -F '\t' 'NR == FNR { if ($0 !~ /^#/ && $1 != "id") taken[$3 "\t" $4] = 1; next }
@@ -313,11 +315,13 @@ run_one() {
   rm -rf "$tree"
 }
 
-# Pick the rows of one unit, or all rows
+# Pick the rows of the units or row ids in a comma-separated list, or all rows
 select_rows() {
-  local unit=${1:-}
+  local selection=${1:-}
   mkdir -p "$work"
-  awk -F '\t' -v unit="$unit" '$0 !~ /^#/ && $1 != "id" && NF >= 7 && (unit == "" || $2 == unit)' \
+  awk -F '\t' -v selection="$selection" '
+    BEGIN { count = split(selection, names, ","); for (i = 1; i <= count; i++) wanted[names[i]] = 1 }
+    $0 !~ /^#/ && $1 != "id" && NF >= 7 && (count == 0 || ($2 in wanted) || ($1 in wanted))' \
     "$table" > "$work/rows.tsv"
 }
 
@@ -382,13 +386,14 @@ report() {
     esac
   done
 
-  # A waived row counts only while its equivalence proof passes. A proof that has already run
-  # (make equiv) is read from its result, and any other is run here.
+  # A surviving row counts only while its equivalence proof passes, whether or not it carries a
+  # waiver. A proof that has already run (make equiv) is read from its result, and any other is
+  # run here.
   local killed=0 open=0 id row_unit file line old new waiver status proof
   while IFS=$'\t' read -r id row_unit file line old new test_name waiver; do
     status=$(cat "$work/$id/status" 2> /dev/null || echo "no result")
     proof=""
-    if [ "$status" != killed ] && [ -n "$waiver" ]; then
+    if [ "$status" != killed ] && { [ -n "$waiver" ] || [ -f "formal/equiv/$id.eqy" ]; }; then
       [ -f "build/equiv/$id/result" ] || scripts/equiv.sh "$id" > /dev/null 2>&1 < /dev/null || true
       proof=$(head -n 1 "build/equiv/$id/result" 2> /dev/null || echo "FAIL equiv $id: no result")
       echo "$proof"
@@ -397,6 +402,9 @@ report() {
       killed=$((killed + 1))
     elif [ -n "$waiver" ] && [ "${proof%% *}" = PASS ]; then
       echo "$id $row_unit $file:$line $status, waived: $waiver"
+      killed=$((killed + 1))
+    elif [ "${proof%% *}" = PASS ]; then
+      echo "$id $row_unit $file:$line $status, proved equivalent by make equiv-$id"
       killed=$((killed + 1))
     else
       echo "$id $row_unit $file:$line $status against $test_name${waiver:+, waiver not proved}"
@@ -432,7 +440,7 @@ case ${1:-} in
     report
     ;;
   *)
-    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [unit]" >&2
+    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [selection]" >&2
     exit 2
     ;;
 esac
