@@ -71,6 +71,8 @@ TOP_RING_TESTS += top_regs
 TOP_RING_TESTS += top_io_read_rows top_io_write_rows top_io_owned_partial top_io_partial_sharers \
 	top_io_posted_rounds top_io_retry top_io_bursts top_io_axi_special top_io_poison \
 	top_io_random top_io_random_seed2 top_io_reset
+# The burst test runs for about 850 s on a loaded machine, so it gets the long wall-clock limit
+top_io_bursts_TIMEOUT := 2400
 TOP_SA_TESTS += top_sa_io_read_rows top_sa_io_write_rows top_sa_io_bursts top_sa_io_axi_special \
 	top_sa_io_poison top_sa_io_random top_sa_io_reset
 TOP_SA_TESTS += top_sa_snp_init
