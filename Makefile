@@ -28,6 +28,14 @@ VERILATOR_FLAGS = --binary --timing --assert -Wall -Wno-fatal -x-initial unique 
 	-j $(VERILATOR_JOBS) rtl/lint_waivers.vlt
 SIM_FLAGS := +verilator+rand+reset+2
 
+# Coverage builds add Verilator's line, branch, toggle and user coverage to every build, and
+# run_test.sh then writes each test's coverage data beside its result
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user
+export SP_COVERAGE := 1
+endif
+export SP_TEST_ROOT := $(BUILD_DIR)/test
+
 # Unit testbenches simulate for seconds, so they compile the evaluation code at -O1 and the
 # rest at -O0, which builds much faster than Verilator's -Os and runs nearly as fast. The
 # top-level builds choose their own levels.
@@ -49,7 +57,7 @@ MODEL_TARGETS ?= $(shell sed -n 's/^\(model-[A-Za-z0-9_-]*\):.*/\1/p' model/mode
 # Mutants with an equivalence proof in formal/equiv
 EQUIV_MUTANTS := $(sort $(patsubst formal/equiv/%.eqy,%,$(wildcard formal/equiv/M*.eqy)))
 
-.PHONY: help lint elab test perf model mutants equiv synth pnr clean \
+.PHONY: help lint elab test perf coverage model mutants equiv synth pnr clean \
 	$(addprefix equiv-,$(EQUIV_MUTANTS)) \
 	$(addprefix lint-,$(COMBINATIONS) lib) $(addprefix elab-,$(COMBINATIONS) lib) \
 	$(foreach t,$(LINT_TOOLS),$(addsuffix -$(t),$(addprefix lint-,$(COMBINATIONS))))
@@ -60,6 +68,7 @@ help:
 	@echo "  elab     Yosys elaboration of the synthesis view, structural checks"
 	@echo "  test     unit and top-level tests, closing with 'N passed, N failed'"
 	@echo "  perf     performance measurements"
+	@echo "  coverage unit and top-level tests with coverage, per-unit figures"
 	@echo "  model    Murphi models checked with rumur"
 	@echo "  formal   SymbiYosys proofs of the ring stop and the miss trackers"
 	@echo "  mutants  planted faults from dv/mutants/mutants.tsv against their tests"
@@ -201,6 +210,43 @@ perf: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@rm -f $(foreach t,$(PERF_TARGETS),$(BUILD_DIR)/test/$(t)/result)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(PERF_TARGETS) || true
 	@scripts/summary.sh dv/known_issues.txt $(PERF_TARGETS)
+
+# Coverage runs the tests again in builds of their own under build/coverage, unit tests first,
+# then the standalone top, then the four nodes, and merges the data of every test. The stages
+# are targets of their own, so a build can run alone (for example under a memory lock).
+COVERAGE_BUILD_DIR := $(BUILD_DIR)/coverage
+COVERAGE_MAKE = $(MAKE) --no-print-directory -k -O COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD_DIR)
+COVERAGE_STAGES := coverage-unit coverage-top-sa coverage-top-ring
+
+.PHONY: $(COVERAGE_STAGES) coverage-report coverage-build-sa coverage-build-ring
+
+coverage:
+	@start=$$(date +%s); \
+	for stage in $(COVERAGE_STAGES); do $(MAKE) --no-print-directory $$stage || true; done; \
+	$(call step_time,coverage)
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-unit:
+	@$(COVERAGE_MAKE) $(COVERAGE_BUILD_DIR)/gen/sp_node_regs_pkg.sv
+	@$(COVERAGE_MAKE) -j $(JOBS) $(addprefix group-,$(UNIT_GROUPS)) || true
+	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(UNIT_TESTS)
+
+coverage-build-sa:
+	@$(COVERAGE_MAKE) top_sa_build
+
+coverage-build-ring:
+	@$(COVERAGE_MAKE) top_ring_build
+
+coverage-top-sa: coverage-build-sa
+	@$(COVERAGE_MAKE) -j $(JOBS) $(TOP_SA_TESTS) || true
+	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(TOP_SA_TESTS)
+
+coverage-top-ring: coverage-build-ring
+	@$(COVERAGE_MAKE) -j $(JOBS) $(RING_TEST_ORDER) || true
+	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(TOP_RING_TESTS)
+
+coverage-report:
+	@scripts/coverage.py $(COVERAGE_BUILD_DIR)
 
 model:
 	@if [ -z "$(strip $(MODEL_TARGETS))" ]; then echo "model: no model targets"; exit 1; fi

@@ -2,16 +2,22 @@
 # Run one test binary and record its result
 #
 # Usage: run_test.sh <test> <timeout-seconds> <command> [args...]
-# The result line goes to build/test/<test>/result.
+# The result line goes to build/test/<test>/result, or under SP_TEST_ROOT when it is set.
 set -uo pipefail
 
 test_name=$1
 time_limit=$2
 shift 2
 
-dir=build/test/$test_name
+dir=${SP_TEST_ROOT:-build/test}/$test_name
 mkdir -p "$dir"
 rm -f "$dir/result"
+
+# Coverage builds write their data beside the result
+if [ -n "${SP_COVERAGE:-}" ]; then
+  rm -f "$dir/coverage.dat"
+  set -- "$@" "+verilator+coverage+file+$dir/coverage.dat"
+fi
 
 # Keep the simulator's own output on screen and in the log
 started=$(date +%s)

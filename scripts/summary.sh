@@ -18,7 +18,7 @@ reason_of() {
 }
 
 for test_name in "$@"; do
-  result_file=build/test/$test_name/result
+  result_file=${SP_TEST_ROOT:-build/test}/$test_name/result
   if [ -f "$result_file" ]; then
     result=$(head -n 1 "$result_file")
   else
