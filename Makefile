@@ -28,10 +28,10 @@ VERILATOR_FLAGS = --binary --timing --assert -Wall -Wno-fatal -x-initial unique 
 	-j $(VERILATOR_JOBS) rtl/lint_waivers.vlt
 SIM_FLAGS := +verilator+rand+reset+2
 
-# Coverage builds add Verilator's line, branch, toggle and user coverage to every build, and
-# run_test.sh then writes each test's coverage data beside its result
+# Coverage builds add Verilator's line, branch, toggle and user coverage and the checkers' cover
+# groups (SP_COVER) to every build, and run_test.sh writes each test's data beside its result
 ifeq ($(COVERAGE),1)
-VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user
+VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user +define+SP_COVER
 export SP_COVERAGE := 1
 endif
 export SP_TEST_ROOT := $(BUILD_DIR)/test

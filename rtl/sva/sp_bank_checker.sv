@@ -69,7 +69,22 @@ module sp_bank_checker
     input logic                                        snoop_lookup,
     input snoop_outcome_e                              snoop_outcome,
     input tracker_index_t                              snoop_decide_tracker,
-    input line_addr_t                                  snoop_decide_addr
+    input line_addr_t                                  snoop_decide_addr,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Snoop lookup and flush state read by the cover groups
+    input logic                                        lookup_snoop,
+    input logic                                        lookup_hit,
+    input dir_t                                        lookup_dir,
+    input logic                                        lookup_inv,
+    input logic                                        lookup_held,
+    input logic                                        lookup_backoff,
+    input logic                                        lookup_wb_held,
+    input home_state_e                                 lookup_home,
+    input logic                                        lookup_error,
+    input way_mask_t                                   walk_ways,
+    input logic                                        queue_full
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam logic [1:0] ENTRY_WAIT = 2'd0;
@@ -239,6 +254,108 @@ module sp_bank_checker
       );
   end
 
+`ifdef SP_COVER
+  // Snoop handler rows at the lookup, apart from lookups that replay after a tag error
+  typedef enum logic [3:0] {
+    SNOOP_ROW_NONE,
+    SNOOP_ROW_S1,
+    SNOOP_ROW_S2,
+    SNOOP_ROW_S3,
+    SNOOP_ROW_S4,
+    SNOOP_ROW_S5,
+    SNOOP_ROW_S6,
+    SNOOP_ROW_S7,
+    SNOOP_ROW_S8,
+    SNOOP_ROW_S9
+  } snoop_row_e;
+
+  snoop_row_e snoop_row;
+  logic       snoop_before_fill;
+  logic       held_released_backoff;
+  logic       held_released_fill;
+  logic       victim_in_walk;
+  logic [SNOOP_ENTRIES-1:0][2:0] snoop_state_q;
+
+  // Classify the snoop lookup of this cycle
+  always_comb begin
+    snoop_row = SNOOP_ROW_NONE;
+    if (lookup_snoop && !lookup_error) begin
+      if (lookup_held) begin
+        snoop_row = SNOOP_ROW_S1;
+      end else if (lookup_wb_held) begin
+        snoop_row = SNOOP_ROW_S3;
+      end else if (!lookup_hit) begin
+        snoop_row = SNOOP_ROW_S2;
+      end else begin
+        case (lookup_dir.state)
+          STATE_S: snoop_row = lookup_inv ? SNOOP_ROW_S5 : SNOOP_ROW_S4;
+          STATE_E: snoop_row = lookup_inv ? SNOOP_ROW_S7 : SNOOP_ROW_S6;
+          STATE_M: snoop_row = lookup_inv ? SNOOP_ROW_S9 : SNOOP_ROW_S8;
+          default: snoop_row = SNOOP_ROW_NONE;
+        endcase
+      end
+    end
+    snoop_before_fill = lookup_snoop && !lookup_error && lookup_held && lookup_home == HOME_SENT;
+  end
+
+  // Find held snoops released, by the state of their tracker
+  always_ff @(posedge clk) begin
+    snoop_state_q <= snoop_state;
+  end
+
+  always_comb begin
+    held_released_backoff = 1'b0;
+    held_released_fill = 1'b0;
+    for (int i = 0; i < SNOOP_ENTRIES; i++) begin
+      if (snoop_state_q[i] == 3'd3 && snoop_state[i] != 3'd3) begin
+        if (trackers[snoop_tracker[i]].home == HOME_BACKOFF) held_released_backoff = 1'b1;
+        else held_released_fill = 1'b1;
+      end
+    end
+  end
+
+  // Find a tracker whose victim sits in a way being walked
+  always_comb begin
+    victim_in_walk = 1'b0;
+    for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+      if (trackers[t].busy && trackers[t].victim != VICTIM_NONE && walk_ways[trackers[t].way])
+        victim_in_walk = 1'b1;
+    end
+  end
+
+  covergroup bank_snoop_rows_cg @(posedge clk iff !rst);
+    row: coverpoint snoop_row {
+      bins s1 = {SNOOP_ROW_S1};
+      bins s2 = {SNOOP_ROW_S2};
+      bins s3 = {SNOOP_ROW_S3};
+      bins s4 = {SNOOP_ROW_S4};
+      bins s5 = {SNOOP_ROW_S5};
+      bins s6 = {SNOOP_ROW_S6};
+      bins s7 = {SNOOP_ROW_S7};
+      bins s8 = {SNOOP_ROW_S8};
+      bins s9 = {SNOOP_ROW_S9};
+    }
+  endgroup
+
+  // Requester rows seen in the bank, corner cases and full resources
+  covergroup bank_events_cg @(posedge clk iff !rst);
+    t6_held_snoop_on_retry: coverpoint held_released_backoff {bins hit = {1'b1};}
+    t7_snoop_held: coverpoint lookup_snoop && lookup_held {bins hit = {1'b1};}
+    t10_snoop_in_backoff: coverpoint lookup_snoop && !lookup_error && lookup_backoff {
+      bins hit = {1'b1};
+    }
+    t11_held_snoop_after_fill: coverpoint held_released_fill {bins hit = {1'b1};}
+    t12_protocol_error: coverpoint err_valid && err_kind == ERR_PROTOCOL {bins hit = {1'b1};}
+    snoop_before_fill_case: coverpoint snoop_before_fill {bins hit = {1'b1};}
+    way_shutdown_victim_case: coverpoint victim_in_walk {bins hit = {1'b1};}
+    trackers_full: coverpoint &tracker_busy {bins hit = {1'b1};}
+    conflict_queue_full: coverpoint queue_full {bins hit = {1'b1};}
+  endgroup
+
+  bank_snoop_rows_cg bank_snoop_rows = new();
+  bank_events_cg     bank_events = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -297,6 +414,17 @@ bind sp_bank sp_bank_checker u_sp_bank_checker (
     .snoop_lookup      (snoop_decide_valid),
     .snoop_outcome     (snoop_outcome),
     .snoop_decide_tracker(snoop_tracker),
-    .snoop_decide_addr (snoop_addr[snoop_decide_index])
+    .snoop_decide_addr (snoop_addr[snoop_decide_index]),
+    .lookup_snoop      (u_pipe.u_snoop.lookup),
+    .lookup_hit        (u_pipe.u_snoop.hit),
+    .lookup_dir        (u_pipe.u_snoop.hit_dir),
+    .lookup_inv        (u_pipe.u_snoop.op.snoop_inv),
+    .lookup_held       (u_pipe.u_snoop.line_held),
+    .lookup_backoff    (u_pipe.u_snoop.line_backoff),
+    .lookup_wb_held    (u_pipe.u_snoop.wb_held),
+    .lookup_home       (u_pipe.u_snoop.line_home),
+    .lookup_error      ((|u_pipe.u_snoop.tag_ue) || u_pipe.u_snoop.tag_ce || u_pipe.u_snoop.dir_ue),
+    .walk_ways         (walk_ways),
+    .queue_full        (u_pipe.queue_free_count == '0)
 );
 `endif

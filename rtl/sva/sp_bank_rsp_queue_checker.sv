@@ -22,6 +22,14 @@ module sp_bank_rsp_queue_checker
   assert property (@(posedge clk) disable iff (rst) count <= COUNT_BITS'(RSP_QUEUE_DEPTH))
   else $error("bank response queue count out of range");
 
+`ifdef SP_COVER
+  covergroup bank_rsp_queue_events_cg @(posedge clk iff !rst);
+    response_queue_full: coverpoint count == COUNT_BITS'(RSP_QUEUE_DEPTH) {bins hit = {1'b1};}
+  endgroup
+
+  bank_rsp_queue_events_cg bank_rsp_queue_events = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS

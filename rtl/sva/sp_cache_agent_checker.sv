@@ -139,6 +139,62 @@ module sp_cache_agent_checker
     end
   end
 
+`ifdef SP_COVER
+  logic request_sent;
+  logic answer_taken;
+
+  assign request_sent = req_valid && req_ready;
+  assign answer_taken = rsp_valid_q && rsp_drain;
+
+  // Requester rows, by the message the cache agent sends or takes
+  covergroup agent_rows_cg @(posedge clk iff !rst);
+    t1_t2_t3_first_send: coverpoint req_hdr.msg_type iff (request_sent && req_hdr.retry_count == '0) {
+      bins t1_read_shared = {MSG_RD_SHARED};
+      bins t2_read_unique = {MSG_RD_UNIQUE};
+      bins t3_upgrade = {MSG_UPGRADE};
+    }
+    t9_resend: coverpoint req_hdr.msg_type iff (request_sent && req_hdr.retry_count != '0) {
+      bins read_shared = {MSG_RD_SHARED};
+      bins read_unique = {MSG_RD_UNIQUE};
+      bins upgrade = {MSG_UPGRADE};
+    }
+    t9_reserved_resend: coverpoint request_sent && req_hdr.reserved {bins hit = {1'b1};}
+    answer: coverpoint rsp_hdr_q.msg_type iff (answer_taken) {
+      bins t4_data = {MSG_DATA};
+      bins t5_grant_e = {MSG_GRANT_E};
+      bins t6_retry = {MSG_RETRY};
+    }
+    t8_failed: coverpoint answer_taken && rsp_hdr_q.msg_type == MSG_COMP && rsp_hdr_q.error {
+      bins hit = {1'b1};
+    }
+    t4_granted: coverpoint rsp_hdr_q.state iff (answer_taken && rsp_hdr_q.msg_type == MSG_DATA) {
+      bins shared = {STATE_S};
+      bins exclusive = {STATE_E};
+      bins modified = {STATE_M};
+    }
+  endgroup
+
+  agent_rows_cg agent_rows = new();
+`endif
+
+`ifdef SP_COVER
+  logic victim_queue_full;
+
+  always_comb begin
+    victim_queue_full = 1'b0;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (&queue_slot_valid[n]) victim_queue_full = 1'b1;
+    end
+  end
+
+  covergroup agent_queues_cg @(posedge clk iff !rst);
+    victim_queue_full: coverpoint victim_queue_full {bins hit = {1'b1};}
+    request_queue_full: coverpoint request_fifo_count == 2'd2 {bins hit = {1'b1};}
+  endgroup
+
+  agent_queues_cg agent_queues = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS

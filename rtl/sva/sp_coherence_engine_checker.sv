@@ -296,6 +296,52 @@ module sp_coherence_engine_checker
     else $error("second core returned dirty data for one line");
   end
 
+`ifdef SP_COVER
+  logic answer_shared;
+  logic answer_invalid;
+  logic answer_data;
+  logic inv_sent;
+  logic shared_sent;
+  logic empty_request;
+
+  // Fold the core answers of this cycle
+  always_comb begin
+    answer_shared = 1'b0;
+    answer_invalid = 1'b0;
+    answer_data = 1'b0;
+    inv_sent = 1'b0;
+    shared_sent = 1'b0;
+    empty_request = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (request_valid[b] && request_ready[b] && request_cores[b] == '0) empty_request = 1'b1;
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (response_valid[c] && response_ready[c]) begin
+        if (response_has_data[c]) answer_data = 1'b1;
+        else if (response_state[c] == STATE_S) answer_shared = 1'b1;
+        else answer_invalid = 1'b1;
+      end
+      if (snoop_valid[c] && snoop_ready[c]) begin
+        if (snoop_op[c] == CORE_SNP_INV) inv_sent = 1'b1;
+        else shared_sent = 1'b1;
+      end
+    end
+  end
+
+  // Core answers, snoops sent and a full table
+  covergroup engine_rows_cg @(posedge clk iff !rst);
+    answer_state_s: coverpoint answer_shared {bins hit = {1'b1};}
+    answer_state_i: coverpoint answer_invalid {bins hit = {1'b1};}
+    answer_with_data: coverpoint answer_data {bins hit = {1'b1};}
+    snoop_inv_sent: coverpoint inv_sent {bins hit = {1'b1};}
+    snoop_shared_sent: coverpoint shared_sent {bins hit = {1'b1};}
+    empty_core_set: coverpoint empty_request {bins hit = {1'b1};}
+    entries_full: coverpoint &entry_valid {bins hit = {1'b1};}
+  endgroup
+
+  engine_rows_cg engine_rows = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS

@@ -30,8 +30,11 @@ module sp_core_port_checker
     input core_txn_t    core_rsp_txn,
     input logic         core_rsp_credit,
 
-    input logic       core_snp_valid,
-    input line_addr_t core_snp_addr,
+    input logic         core_snp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input core_snp_op_e core_snp_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input line_addr_t   core_snp_addr,
     input logic       core_snp_credit,
 
     input logic            core_fill_valid,
@@ -277,6 +280,36 @@ module sp_core_port_checker
       end
     end
   end
+
+`ifdef SP_COVER
+  logic [TXNS-1:0] upgrade_out;
+  logic            inv_meets_upgrade;
+
+  // Mark upgrades until their fill
+  always_ff @(posedge clk) begin
+    if (rst || !core_active) begin
+      upgrade_out <= '0;
+    end else begin
+      if (core_fill_valid) upgrade_out[core_fill_txn] <= 1'b0;
+      if (allocate) upgrade_out[core_req_txn] <= core_req_op == CORE_UPGRADE;
+    end
+  end
+
+  always_comb begin
+    inv_meets_upgrade = 1'b0;
+    for (int t = 0; t < TXNS; t++) begin
+      if (core_snp_valid && core_snp_op == CORE_SNP_INV && upgrade_out[t] &&
+          txn_addr[t] == core_snp_addr)
+        inv_meets_upgrade = 1'b1;
+    end
+  end
+
+  covergroup core_port_events_cg @(posedge clk iff !rst);
+    invalidation_meets_upgrade: coverpoint inv_meets_upgrade {bins hit = {1'b1};}
+  endgroup
+
+  core_port_events_cg core_port_events = new();
+`endif
 
 endmodule
 

@@ -39,6 +39,14 @@ module sp_core_return_checker
   assert property (@(posedge clk) disable iff (rst) local_valid |-> local_request)
   else $error("error completion written without a request");
 
+`ifdef SP_COVER
+  covergroup core_return_events_cg @(posedge clk iff !rst);
+    return_buffer_full: coverpoint count == COUNT_BITS'(DEPTH) {bins hit = {1'b1};}
+  endgroup
+
+  core_return_events_cg core_return_events = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS

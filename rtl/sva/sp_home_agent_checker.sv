@@ -52,7 +52,22 @@ module sp_home_agent_checker
     input logic                          decide_busy,
     input logic                          decide_unknown,
     input filter_entry_t                 decide_entry,
-    input err_report_t                   err
+    input err_report_t                   err,
+
+    // Decision and response input state read by the cover groups
+    input logic                          decide_answer_valid,
+    input msg_hdr_t                      decide_answer,
+    input logic                          resv_mine,
+    input logic                          resv_blocked,
+    input logic                          resv_take,
+    input logic                          resv_release,
+    input logic [TRACKER_BITS:0]         free_trackers,
+    input logic                          slot_free_valid,
+    input logic                          answer_full,
+    input logic                          rsp_accept,
+    input logic                          wb_merge,
+    input logic                          wb_slot_busy,
+    input logic                          snoop_expected
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -283,6 +298,153 @@ module sp_home_agent_checker
       err.valid |-> err.kind inside {ERR_FILTER_CE, ERR_FILTER_UE, ERR_PROTOCOL})
   else $error("home reported kind %0d", err.kind);
 
+`ifdef SP_COVER
+  // Protocol table rows of the home, by decision and by response input
+  typedef enum logic [4:0] {
+    ROW_NONE,
+    ROW_H1,
+    ROW_H2,
+    ROW_H3,
+    ROW_H4,
+    ROW_H5,
+    ROW_H6,
+    ROW_H7,
+    ROW_H8,
+    ROW_H9,
+    ROW_H10,
+    ROW_H11,
+    ROW_H12,
+    ROW_H13,
+    ROW_H14,
+    ROW_H15,
+    ROW_H16,
+    ROW_H17,
+    ROW_H18,
+    ROW_H19,
+    ROW_H20,
+    ROW_H21,
+    ROW_H22
+  } home_row_e;
+
+  // Name the row of an accepted request from its filter entry
+  function automatic home_row_e accepted_row(home_req_t req, filter_entry_t entry);
+    node_id_t node;
+    mask_t    others;
+    logic     owner_self;
+    node = req.requester.node;
+    others = entry.present & ~(mask_t'(1) << node);
+    owner_self = entry.owned && (entry.owner == node) && !req.requester.io;
+    if (owner_self) return ROW_H6;
+    case (req.msg_type)
+      MSG_RD_SHARED: return entry.owned ? ROW_H3 : (others != '0 ? ROW_H2 : ROW_H1);
+      MSG_RD_UNIQUE: return entry.owned ? ROW_H7 : (others != '0 ? ROW_H5 : ROW_H4);
+      MSG_UPGRADE: return (entry.present[node] && !entry.owned) ? ROW_H8 : ROW_H9;
+      MSG_RD_ONCE: return entry.owned ? ROW_H11 : ROW_H10;
+      MSG_WR_FULL: return ROW_H12;
+      MSG_WR_PTL: return ROW_H13;
+      default: return ROW_NONE;
+    endcase
+  endfunction
+
+  // Find another requester's upgrade holding the line
+  function automatic logic upgrade_held(line_addr_t addr, agent_id_t requester);
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (trackers[i].valid && trackers[i].addr == addr && trackers[i].kind == TRK_UPGRADE &&
+          trackers[i].requester != requester)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  home_row_e decision_row;
+  home_row_e response_row;
+  logic      decide_request;
+  logic      decide_retry;
+  logic      upgrade_cross;
+  logic      partial_owned_elsewhere;
+
+  // Classify the decision of this cycle
+  always_comb begin
+    decide_request = decide_op.valid && decide_op.kind == OP_REQUEST;
+    decide_retry = decide_answer_valid && decide_answer.msg_type == MSG_RETRY;
+    decision_row = ROW_NONE;
+    if (decide_request && alloc_valid) begin
+      decision_row = accepted_row(decide_op.req, RING_EN ? decide_entry : '0);
+    end else if (decide_request && decide_retry) begin
+      decision_row = (decide_busy || resv_blocked) ? ROW_H14 : ROW_H15;
+    end else if (RING_EN && decide_op.valid && decide_op.kind == OP_WB) begin
+      decision_row = (decide_entry.owned && decide_entry.owner == decide_op.node) ? ROW_H16 :
+          ROW_H17;
+    end
+    upgrade_cross = decide_request && decide_op.req.msg_type == MSG_UPGRADE &&
+        upgrade_held(decide_op.addr, decide_op.req.requester);
+    partial_owned_elsewhere = decide_request && alloc_valid && RING_EN &&
+        decide_op.req.msg_type == MSG_WR_PTL && decide_entry.owned &&
+        decide_entry.owner != decide_op.req.requester.node;
+  end
+
+  // Classify the response input of this cycle
+  always_comb begin
+    response_row = ROW_NONE;
+    if (rsp_accept && rsp_hdr.msg_type == MSG_WB && wb_merge) begin
+      response_row = ROW_H18;
+    end else if (rsp_valid && !rsp_ready && rsp_hdr.msg_type == MSG_WB && wb_slot_busy) begin
+      response_row = ROW_H19;
+    end else if (rsp_accept && rsp_hdr.msg_type == MSG_SNP_RSP) begin
+      response_row = snoop_expected ? ROW_H20 : ROW_H21;
+    end else if (rsp_accept && rsp_hdr.msg_type != MSG_WB) begin
+      response_row = ROW_H21;
+    end
+  end
+
+  covergroup home_rows_cg @(posedge clk iff !rst);
+    decision: coverpoint decision_row {
+      bins h1 = {ROW_H1};
+      bins h2 = {ROW_H2};
+      bins h3 = {ROW_H3};
+      bins h4 = {ROW_H4};
+      bins h5 = {ROW_H5};
+      bins h6 = {ROW_H6};
+      bins h7 = {ROW_H7};
+      bins h8 = {ROW_H8};
+      bins h9 = {ROW_H9};
+      bins h10 = {ROW_H10};
+      bins h11 = {ROW_H11};
+      bins h12 = {ROW_H12};
+      bins h13 = {ROW_H13};
+      bins h14 = {ROW_H14};
+      bins h15 = {ROW_H15};
+      bins h16 = {ROW_H16};
+      bins h17 = {ROW_H17};
+    }
+    response: coverpoint response_row {
+      bins h18 = {ROW_H18};
+      bins h19 = {ROW_H19};
+      bins h20 = {ROW_H20};
+      bins h21 = {ROW_H21};
+    }
+    reserved_grant: coverpoint decide_request && alloc_valid && resv_mine {bins h22 = {1'b1};}
+  endgroup
+
+  // Corner cases, retry and reservation, full resources
+  covergroup home_events_cg @(posedge clk iff !rst);
+    upgrade_crossing: coverpoint upgrade_cross {bins hit = {1'b1};}
+    partial_write_owned_elsewhere: coverpoint partial_owned_elsewhere {bins hit = {1'b1};}
+    retry_sent: coverpoint out_valid && out_ready && out_hdr.msg_type == MSG_RETRY {
+      bins hit = {1'b1};
+    }
+    reservation_taken: coverpoint resv_take {bins hit = {1'b1};}
+    reservation_released: coverpoint resv_release {bins hit = {1'b1};}
+    reserved_retry: coverpoint decide_request && decide_retry && resv_mine {bins hit = {1'b1};}
+    trackers_full: coverpoint free_trackers == '0 {bins hit = {1'b1};}
+    slots_full: coverpoint !slot_free_valid {bins hit = {1'b1};}
+    answers_full: coverpoint answer_full {bins hit = {1'b1};}
+  endgroup
+
+  home_rows_cg   home_rows = new();
+  home_events_cg home_events = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -330,6 +492,19 @@ bind sp_home_agent sp_home_agent_checker #(
     .decide_busy    (s3_busy),
     .decide_unknown (u_decide.unknown),
     .decide_entry   (u_decide.entry),
-    .err            (err)
+    .err            (err),
+    .decide_answer_valid(u_decide.answer_valid),
+    .decide_answer  (u_decide.answer),
+    .resv_mine      (resv_mine),
+    .resv_blocked   (resv_blocked),
+    .resv_take      (resv_take),
+    .resv_release   (resv_release),
+    .free_trackers  (free_trackers),
+    .slot_free_valid(slot_free_valid),
+    .answer_full    (answer_count >= ANSWER_COUNT_BITS'(RETRY_SLOTS)),
+    .rsp_accept     (rsp_accept),
+    .wb_merge       (wb_merge),
+    .wb_slot_busy   (slot_wb_hit),
+    .snoop_expected (snoop_expected)
 );
 `endif

@@ -49,7 +49,13 @@ module sp_io_port_checker
 
     // Only the state fields of each operation are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input io_op_t [IO_TRACKERS-1:0] ops
+    input io_op_t [IO_TRACKERS-1:0] ops,
+
+    // Answers and tracker state read by the cover groups
+    input logic             rsp_valid,
+    input msg_hdr_t         rsp_hdr,
+    input logic             protocol_error,
+    input io_tracker_mask_t trackers_free
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -168,6 +174,38 @@ module sp_io_port_checker
     end
   end
 
+`ifdef SP_COVER
+  logic request_sent;
+  logic answer_taken;
+
+  assign request_sent = req_valid && req_ready;
+  assign answer_taken = rsp_valid && rsp_ready;
+
+  // I/O agent rows, by the message sent or taken
+  covergroup io_rows_cg @(posedge clk iff !rst);
+    i1_request: coverpoint req_hdr.msg_type iff (request_sent && req_hdr.retry_count == '0) {
+      bins read_once = {MSG_RD_ONCE};
+      bins write_full = {MSG_WR_FULL};
+      bins write_partial = {MSG_WR_PTL};
+    }
+    i2_answer: coverpoint rsp_hdr.msg_type iff (answer_taken) {
+      bins data = {MSG_DATA};
+      bins comp = {MSG_COMP};
+    }
+    i3_retry: coverpoint answer_taken && rsp_hdr.msg_type == MSG_RETRY {bins hit = {1'b1};}
+    i4_resend: coverpoint req_hdr.msg_type iff (request_sent && req_hdr.retry_count != '0) {
+      bins read_once = {MSG_RD_ONCE};
+      bins write_full = {MSG_WR_FULL};
+      bins write_partial = {MSG_WR_PTL};
+    }
+    i5_unexpected: coverpoint protocol_error {bins hit = {1'b1};}
+    reserved_resend: coverpoint request_sent && req_hdr.reserved {bins hit = {1'b1};}
+    trackers_full: coverpoint trackers_free == '0 {bins hit = {1'b1};}
+  endgroup
+
+  io_rows_cg io_rows = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -207,6 +245,10 @@ bind sp_io_port sp_io_port_checker u_sp_io_port_checker (
     .req_load     (u_trackers.req_load),
     .send_reserved(u_trackers.send_reserved),
     .send_grant   (u_trackers.send_grant),
-    .ops          (ops)
+    .ops          (ops),
+    .rsp_valid    (io_rsp.valid),
+    .rsp_hdr      (io_rsp.hdr),
+    .protocol_error(protocol_error),
+    .trackers_free(u_trackers.free)
 );
 `endif

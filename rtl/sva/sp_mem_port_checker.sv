@@ -91,6 +91,16 @@ module sp_mem_port_checker
       err.valid |-> err.kind == ERR_MEM_READ || err.kind == ERR_MEM_WRITE)
   else $error("memory port reported kind %0d", err.kind);
 
+`ifdef SP_COVER
+  covergroup mem_port_events_cg @(posedge clk iff !rst);
+    write_queue_full: coverpoint &write_valid {bins hit = {1'b1};}
+    read_queue_full: coverpoint int'(read_count) == READ_QUEUE {bins hit = {1'b1};}
+    read_ids_all_out: coverpoint &read_outstanding {bins hit = {1'b1};}
+  endgroup
+
+  mem_port_events_cg mem_port_events = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS

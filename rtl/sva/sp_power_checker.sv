@@ -28,7 +28,16 @@ module sp_power_checker
     input logic cache_off,
     input logic cache_isolate,
     input logic rst_cache,
-    input logic ram_shutdown
+    input logic ram_shutdown,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Sequence step and cache domain activity read by the cover groups
+    input power_step_e            step,
+    input logic       [BANKS-1:0] bank_idle,
+    input logic                   engine_idle,
+    input logic                   agent_idle,
+    input logic                   handler_idle
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Nothing answers in reset
@@ -89,6 +98,33 @@ module sp_power_checker
   assert property (@(posedge clk) disable iff (rst) ram_shutdown == rst_cache)
   else $error("RAM shutdown differs from the held cache domain reset");
 
+`ifdef SP_COVER
+  logic traffic;
+
+  assign traffic = !(&bank_idle) || !engine_idle || !agent_idle || !handler_idle;
+
+  // Every sequence step with traffic still in the cache domain
+  covergroup power_sequences_cg @(posedge clk iff !rst);
+    sequence_step: coverpoint step {
+      bins quiesce = {STEP_QUIESCE};
+      bins flush = {STEP_FLUSH};
+      bins drain = {STEP_DRAIN};
+      bins stop = {STEP_STOP};
+      bins initialize = {STEP_INITIALIZE};
+      bins group_wake = {STEP_GROUP_WAKE};
+    }
+    activity: coverpoint traffic {bins busy = {1'b1};}
+    step_under_traffic: cross sequence_step, activity;
+    soc_request_in_sequence: coverpoint power_req_valid && busy {bins hit = {1'b1};}
+    soc_denied: coverpoint power_deny {bins hit = {1'b1};}
+    write_waits_for_sequence: coverpoint busy && !write_grant && power_req_valid {
+      bins hit = {1'b1};
+    }
+  endgroup
+
+  power_sequences_cg power_sequences = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -113,6 +149,11 @@ bind sp_power sp_power_checker #(
     .cache_off      (cache_off),
     .cache_isolate  (cache_isolate),
     .rst_cache      (rst_cache),
-    .ram_shutdown   (ram_shutdown)
+    .ram_shutdown   (ram_shutdown),
+    .step           (step),
+    .bank_idle      (bank_idle),
+    .engine_idle    (engine_idle),
+    .agent_idle     (agent_idle),
+    .handler_idle   (handler_idle)
 );
 `endif

@@ -243,6 +243,31 @@ module sp_ring_stop_checker
     else $error("class %0d ejection carries another class", c);
   end
 
+`ifdef SP_COVER
+  logic [NUM_CLASSES-1:0] out_of_credit;
+
+  // Find classes whose downstream slots are all taken on a live link
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      out_of_credit[c] = 1'b0;
+      for (int l = 0; l < LINKS; l++) begin
+        if (link_up[l] && credit_count[l][c] == '0) out_of_credit[c] = 1'b1;
+      end
+    end
+  end
+
+  covergroup ring_stop_events_cg @(posedge clk iff !rst);
+    request_slots_full: coverpoint out_of_credit[0] {bins hit = {1'b1};}
+    snoop_slots_full: coverpoint out_of_credit[1] {bins hit = {1'b1};}
+    response_slots_full: coverpoint out_of_credit[2] {bins hit = {1'b1};}
+    inject_waits_for_pass: coverpoint |(pick_pass & ~pick_inject) && |inject_valid {
+      bins hit = {1'b1};
+    }
+  endgroup
+
+  ring_stop_events_cg ring_stop_events = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS

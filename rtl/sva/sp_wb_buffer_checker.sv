@@ -180,6 +180,16 @@ module sp_wb_buffer_checker
   unsent_taken :
   cover property (@(posedge clk) disable iff (rst) (take_valid & take_hit) != '0);
 
+`ifdef SP_COVER
+  covergroup wb_buffer_events_cg @(posedge clk iff !rst);
+    entries_full: coverpoint &entry_valid {bins hit = {1'b1};}
+    reservation_refused: coverpoint (reserve_valid & ~reserve_allow) != '0 {bins hit = {1'b1};}
+    snoop_takes_entry: coverpoint (take_valid & take_hit) != '0 {bins hit = {1'b1};}
+  endgroup
+
+  wb_buffer_events_cg wb_buffer_events = new();
+`endif
+
 endmodule
 
 `ifndef SYNTHESIS
