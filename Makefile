@@ -226,7 +226,11 @@ coverage:
 	$(call step_time,coverage)
 	@$(MAKE) --no-print-directory coverage-report
 
+# Each stage first removes the data of its tests, so a test that no longer runs leaves none
+coverage_clear = rm -f $(foreach t,$(1),$(COVERAGE_BUILD_DIR)/test/$(t)/coverage.dat)
+
 coverage-unit:
+	@$(call coverage_clear,$(UNIT_TESTS))
 	@$(COVERAGE_MAKE) $(COVERAGE_BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@$(COVERAGE_MAKE) -j $(JOBS) $(addprefix group-,$(UNIT_GROUPS)) || true
 	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(UNIT_TESTS)
@@ -238,10 +242,12 @@ coverage-build-ring:
 	@$(COVERAGE_MAKE) top_ring_build
 
 coverage-top-sa: coverage-build-sa
+	@$(call coverage_clear,$(TOP_SA_TESTS))
 	@$(COVERAGE_MAKE) -j $(JOBS) $(TOP_SA_TESTS) || true
 	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(TOP_SA_TESTS)
 
 coverage-top-ring: coverage-build-ring
+	@$(call coverage_clear,$(TOP_RING_TESTS))
 	@$(COVERAGE_MAKE) -j $(JOBS) $(RING_TEST_ORDER) || true
 	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(TOP_RING_TESTS)
 

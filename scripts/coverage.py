@@ -136,8 +136,13 @@ def main():
         if kind in ("line", "branch"):
             for line in statement_lines(fields.get("S", "")):
                 points[(unit, "line", path, line, "", "")] += count
+
+        # Branches are Verilator's branch points and the line points of case items and if arms
+        arm = fields.get("o", "")
+        if kind == "line" and arm in ("case", "if", "elsif", "else"):
+            kind = "branch"
         if kind != "line":
-            key = (unit, kind, path, int(fields.get("l", "0")), fields.get("n", ""), fields.get("o", ""))
+            key = (unit, kind, path, int(fields.get("l", "0")), fields.get("n", ""), arm)
             points[key] += count
     if unmapped:
         print("FAIL coverage: design files with no unit: " + " ".join(sorted(unmapped)))

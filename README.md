@@ -64,11 +64,16 @@ make lint elab test
 | `make elab` | Yosys reads the synthesis view of each build and fails on a latch outside the clock-gate wrapper, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Every unit and top-level test on fixed seeds, assertions on, random initial state, closing with `N passed, N failed` |
 | `make perf` | The figures in the results table |
+| `make coverage` | Every unit and top-level test again in coverage builds under `build/coverage`, then line, branch and toggle figures per unit and the cover bins never hit, outside CI (see `doc/test_plan.rst`) |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make equiv` | The eqy proofs that the two waived mutants are equivalent |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, outside CI |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
 | `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7: synthesis and timing at full size, place and route at two banks of 256 KiB from the same config (`syn/config.mk`), outside CI. `make synth SP_TOP=<unit> SP_TOP_PARAMS="..."` synthesizes one unit alone against `syn/unit.sdc` |
+
+`make coverage` is not part of CI. Its builds carry Verilator's coverage
+counters and the checkers' cover groups, and on two cores the rebuild and the
+slower runs would take CI far past its time limit.
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
 still runs and is reported, but it does not fail `make test`. CI
