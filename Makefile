@@ -218,7 +218,7 @@ COVERAGE_BUILD_DIR := $(BUILD_DIR)/coverage
 COVERAGE_MAKE = $(MAKE) --no-print-directory -k -O COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD_DIR)
 COVERAGE_STAGES := coverage-unit coverage-top-sa coverage-top-ring
 
-.PHONY: $(COVERAGE_STAGES) coverage-report coverage-build-sa coverage-build-ring
+.PHONY: $(COVERAGE_STAGES) coverage-report coverage-report-unit coverage-build-sa coverage-build-ring
 
 coverage:
 	@start=$$(date +%s); \
@@ -253,6 +253,10 @@ coverage-top-ring: coverage-build-ring
 
 coverage-report:
 	@scripts/coverage.py $(COVERAGE_BUILD_DIR)
+
+# Figures of the unit tests alone
+coverage-report-unit:
+	@scripts/coverage.py $(COVERAGE_BUILD_DIR) $(UNIT_TESTS)
 
 model:
 	@if [ -z "$(strip $(MODEL_TARGETS))" ]; then echo "model: no model targets"; exit 1; fi

@@ -1052,6 +1052,225 @@ fill, load and memory write as in every other test.
 the other lines of the failed way. ``top_err_same_cycle`` and
 ``top_sa_err_same_cycle`` need a bank that reports every error of a cycle.
 
+Coverage
+--------
+
+``make coverage`` builds every unit and top-level testbench again with
+Verilator's line, branch, toggle and user coverage and the cover groups of the
+bound checkers (``+define+SP_COVER``), in builds of their own under
+``build/coverage``. The builds and the test lists are those of ``make test``,
+so a new test joins the coverage run without further work. The run has three
+stages, which you can also start one at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Runs
+   * - ``make coverage-unit``
+     - every unit test
+   * - ``make coverage-top-sa``
+     - the standalone top build and its tests
+   * - ``make coverage-top-ring``
+     - the four-node top build and its tests
+   * - ``make coverage-report``
+     - ``scripts/coverage.py``, which merges the data of every test that ran
+       with ``verilator_coverage --write``, annotates the sources with
+       ``verilator_coverage --annotate`` and prints the figures per unit
+
+The four-node coverage build needs more memory than the test build, so on a
+shared machine you should build it alone first (``make coverage-build-ring
+TOP_JOBS=2``). Every test writes ``coverage.dat`` beside its result in
+``build/coverage/test/<test>``. The merged data, the annotated sources and one
+list of uncovered points per unit are written to ``build/coverage``.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator reports three kinds of design points, and the script counts each
+source point once, as hit when any instance in any test hit it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Figure
+     - Counted
+   * - Lines
+     - Source lines inside the statements of Verilator's line and branch
+       points, which cover procedural blocks only. Continuous assignments carry
+       no line point and are not counted. A line is hit when any point whose
+       statements include it was hit.
+   * - Branches
+     - Every arm of every ``if`` and ``case`` in procedural code, and both arms
+       of every ``?:`` there. Verilator 5.052 gives an ``if`` with a plain
+       ``else`` two branch points (``if`` and ``else``, the ``else`` arm
+       present even when the source has none) and a ``?:`` two (``cond_then``
+       and ``cond_else``), while each ``case`` item and each arm of an
+       ``else if`` chain is a line point (``case``, ``if``, ``elsif``,
+       ``else``). The script counts both forms as branches, one per arm.
+   * - Toggles
+     - Each bit of every signal seen rising and falling. Printed for
+       information, with no target.
+   * - Cover bins
+     - Each bin of the cover groups below and each labelled ``cover property``.
+       A bin that no test hit is printed by name.
+
+A unit is a row of the status table in the README, matched by source file.
+The library wrappers and the node top, package and interfaces have no row of
+their own and are printed apart. Verilator's ``get_coverage()`` returns 0, so
+the figures come from the data files alone.
+
+.. list-table:: Sources left out of the design figures
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Sources
+     - Reason
+   * - ``rtl/sva/*``
+     - Bound checkers, which are not design logic
+   * - ``rtl/lib/sp_ram_*``
+     - RAM simulation models, replaced by the SRAM macros in synthesis
+   * - ``dv/*``, ``build/gen/*``
+     - Testbench code and the register package generated for it
+
+Cover groups
+~~~~~~~~~~~~
+
+The cover groups sit in the bound checkers and read signals only. They are
+compiled when ``SP_COVER`` is defined, which only the coverage builds do, so
+``make test`` and ``make lint`` do not see them. Rows are classified from the
+state that decides them, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Checker
+     - Group and bins
+     - Sampled when
+   * - ``sp_home_agent_checker``
+     - ``home_rows_cg``: ``decision`` bins ``h1`` to ``h17``,
+       ``response`` bins ``h18`` to ``h21``, ``reserved_grant.h22``
+     - H1 to H13 when the decide stage allocates a tracker, named from the
+       request type and the filter entry (the entry is taken as empty in the
+       standalone build). H14 when a request is retried for a busy or
+       reserved line, H15 for any other retry. H16 and H17 at a writeback
+       slot's decision. H18 when a WB merges into a tracker, H19 while a WB
+       waits for the slot that holds its line, H20 and H21 when a snoop
+       response is taken that a tracker expects or does not.
+   * - ``sp_home_agent_checker``
+     - ``home_events_cg``: ``upgrade_crossing``,
+       ``partial_write_owned_elsewhere``, ``retry_sent``,
+       ``reservation_taken``, ``reservation_released``, ``reserved_retry``,
+       ``trackers_full``, ``slots_full``, ``answers_full``
+     - An Upgrade decided while another requester's Upgrade holds the line.
+       A WrPtl accepted for a line that the filter shows owned by another
+       node. Retry, reservation and grant. No free home tracker, no free
+       writeback slot, a full answer queue.
+   * - ``sp_cache_agent_checker``
+     - ``agent_rows_cg``: T1 to T3 (first sends), T9 (resends, reserved
+       resends), T4 to T6 (Data, GrantE, Retry taken), T8 (Comp with
+       ``error``), the state granted by Data; ``agent_queues_cg``: victim
+       queue and request queue full
+     - A request leaves or an answer is taken by the cache agent
+   * - ``sp_bank_checker``
+     - ``bank_snoop_rows_cg``: ``s1`` to ``s9``
+     - A snoop lookup without a tag or directory error, named from the
+       tracker, writeback buffer and directory state of the line
+   * - ``sp_bank_checker``
+     - ``bank_events_cg``: T6, T7, T10, T11, T12, ``snoop_before_fill_case``,
+       ``way_shutdown_victim_case``, ``trackers_full``,
+       ``conflict_queue_full``
+     - A snoop held by a tracker that has sent its request and has no fill
+       yet. A tracker that holds a victim in a way the flush walker is
+       walking. A held snoop released while its tracker backs off (T6) or
+       after its fill (T11). All miss trackers of the bank busy.
+   * - ``sp_io_port_checker``
+     - ``io_rows_cg``: I1 by request type, I2 (Data, Comp), I3, I4 by
+       request type, I5, ``reserved_resend``, ``trackers_full``
+     - A request leaves or an answer is taken by the I/O port
+   * - ``sp_coherence_engine_checker``
+     - ``engine_rows_cg``: core answers S, I and with data, SnpInv and
+       SnpShared sent, a request with an empty core set, ``entries_full``
+     - A core answer or snoop is taken, or a bank request is accepted
+   * - ``sp_core_port_checker``
+     - ``core_port_events_cg.invalidation_meets_upgrade``
+     - A SnpInv reaches a core that has an Upgrade of that line without its
+       fill. The port cannot tell a back-invalidation from a SnpInv of a
+       remote home, so both count.
+   * - ``sp_power_checker``
+     - ``power_sequences_cg``: each sequence step crossed with traffic in the
+       cache domain, a SoC request during a sequence, a SoC deny
+     - Every cycle. Traffic means a bank, the engine, the cache agent or the
+       snoop handler is not idle.
+   * - ``sp_ring_stop_checker``
+     - ``ring_stop_events_cg``: no credit left for each class on a live link,
+       an injection waiting behind a passing message
+     - Every cycle
+   * - ``sp_wb_buffer_checker``, ``sp_mem_port_checker``,
+       ``sp_core_return_checker``, ``sp_bank_rsp_queue_checker``
+     - writeback buffer full and a refused reservation, memory write queue,
+       read queue and read IDs full, core return buffer full, bank response
+       queue full
+     - Every cycle
+
+Results
+~~~~~~~
+
+The figures below were measured with ``make coverage-report-unit`` on the data
+of the unit tests that had finished in ``make coverage-unit`` (the bank, home
+and router testbenches, 31 tests). The other unit testbenches were still
+building, so their units have no figure yet. Lines and branches are counted as
+described above.
+
+.. list-table:: Unit tests, ``make coverage-report-unit``
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Unit
+     - Lines
+     - Branches
+     - Toggles
+   * - Ring stop and message router (router only)
+     - 18/34, 52.9%
+     - 9/21, 42.9%
+     - 49.8%
+   * - Data array controller
+     - 32/32, 100%
+     - 16/16, 100%
+     - 93.5%
+   * - Coherence engine (bank engine port only)
+     - 90/90, 100%
+     - 38/38, 100%
+     - 80.3%
+   * - Remote snoop handler and snoop responder (bank part)
+     - 202/231, 87.4%
+     - 87/96, 90.6%
+     - 47.8%
+   * - Flush walker
+     - 159/169, 94.1%
+     - 45/48, 93.8%
+     - 57.8%
+   * - Tag pipeline, directory, miss trackers, bank clock gate
+     - 1168/1206, 96.8%
+     - 391/417, 93.8%
+     - 67.1%
+   * - Home agent, snoop filter and memory port
+     - 949/955, 99.4%
+     - 396/398, 99.5%
+     - 86.0%
+   * - Library wrappers
+     - 57/57, 100%
+     - 32/32, 100%
+     - 83.4%
+
+Of the 53 cover bins that these testbenches compile, 50 were hit. The three
+never hit were ``bank_events_cg.t10_snoop_in_backoff``,
+``bank_rsp_queue_events_cg.response_queue_full`` and
+``mem_port_events_cg.read_ids_all_out``.
+
 Tests not written yet
 ---------------------
 

@@ -93,6 +93,11 @@ def parse(path):
 def main():
     root = sys.argv[1] if len(sys.argv) > 1 else "build/coverage"
     inputs = sorted(glob.glob(os.path.join(root, "test", "*", "coverage.dat")))
+
+    # Named tests limit the merge to their own data
+    if len(sys.argv) > 2:
+        names = set(sys.argv[2:])
+        inputs = [p for p in inputs if os.path.basename(os.path.dirname(p)) in names]
     if not inputs:
         print(f"FAIL coverage: no coverage data under {root}/test")
         return 1

@@ -164,6 +164,24 @@ bank's response queue full would explain them, but the testbench cannot see
 that. A stored line is two requests (RdUnique and WbDirty) and costs two
 lookups.
 
+### Coverage
+
+`make coverage` reruns the tests in coverage builds and prints line, branch
+and toggle figures per unit, as defined in the Coverage section of
+`doc/test_plan.rst`, where the uncovered lines are listed. The aim is 90% of
+lines and branches. The figures below come from the unit tests alone (`make
+coverage-report-unit`), on the data of the 31 bank, home and router tests that
+had finished. The other units have no figure yet.
+
+| Unit | Lines | Branches | Make target |
+|---|---|---|---|
+| Message router (ring stop not in these tests) | 52.9% | 42.9% | `make coverage-report-unit` |
+| Data array controller | 100% | 100% | `make coverage-report-unit` |
+| Remote snoop handler, bank part | 87.4% | 90.6% | `make coverage-report-unit` |
+| Flush walker | 94.1% | 93.8% | `make coverage-report-unit` |
+| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 93.8% | `make coverage-report-unit` |
+| Home agent, snoop filter and memory port | 99.4% | 99.5% | `make coverage-report-unit` |
+
 ### Synthesis
 
 `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` synthesized one
