@@ -33,6 +33,10 @@ SIM_FLAGS := +verilator+rand+reset+2
 ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user +define+SP_COVER
 export SP_COVERAGE := 1
+
+# The four-node build with toggle coverage ran out of memory on a 24 GB machine, so it counts
+# lines, branches and cover bins only
+top_ring_build: VERILATOR_FLAGS := $(filter-out --coverage-toggle,$(VERILATOR_FLAGS))
 endif
 export SP_TEST_ROOT := $(BUILD_DIR)/test
 
