@@ -1271,13 +1271,15 @@ state that decides them, as listed below.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage-report-unit`` on the data
-of the unit tests that had finished in ``make coverage-unit`` (the bank, home
-and router testbenches, 31 tests). The other unit testbenches were still
-building, so their units have no figure yet. Lines and branches are counted as
-described above.
+The figures below were measured with ``make coverage-report`` on the merged
+data of 109 tests: every unit test except ``io_random``, ``io_reset`` and the
+three ``formal_*_sim`` harnesses, which had not finished, and all 41 tests of
+the standalone top. No four-node test ran, because the four-node coverage
+build did not complete. The builds were made from the tree of this branch
+before it merged main, whose RTL and bound checkers are the same as after the
+merge.
 
-.. list-table:: Unit tests, ``make coverage-report-unit``
+.. list-table:: Unit and standalone tests, ``make coverage-report``
    :header-rows: 1
    :widths: 46 18 18 18
 
@@ -1285,43 +1287,140 @@ described above.
      - Lines
      - Branches
      - Toggles
-   * - Ring stop and message router (router only)
-     - 18/34, 52.9%
-     - 9/21, 42.9%
-     - 49.8%
+   * - Ring stop and message router
+     - 182/202, 90.1%
+     - 91/105, 86.7%
+     - 93.5%
+   * - Core port interface and response crossbar
+     - 300/300, 100%
+     - 127/127, 100%
+     - 97.5%
+   * - Tag pipeline, directory, miss trackers, bank clock gate
+     - 1168/1206, 96.8%
+     - 395/417, 94.7%
+     - 76.9%
    * - Data array controller
      - 32/32, 100%
      - 16/16, 100%
-     - 93.5%
-   * - Coherence engine (bank engine port only)
-     - 90/90, 100%
-     - 38/38, 100%
-     - 80.3%
-   * - Remote snoop handler and snoop responder (bank part)
-     - 202/231, 87.4%
-     - 87/96, 90.6%
-     - 47.8%
-   * - Flush walker
-     - 159/169, 94.1%
-     - 45/48, 93.8%
-     - 57.8%
-   * - Tag pipeline, directory, miss trackers, bank clock gate
-     - 1168/1206, 96.8%
-     - 391/417, 93.8%
-     - 67.1%
+     - 100%
+   * - Writeback buffer and cache agent
+     - 236/236, 100%
+     - 83/83, 100%
+     - 90.0%
+   * - Coherence engine
+     - 191/191, 100%
+     - 70/70, 100%
+     - 96.3%
+   * - Remote snoop handler and snoop responder
+     - 240/267, 89.9%
+     - 111/118, 94.1%
+     - 58.1%
    * - Home agent, snoop filter and memory port
      - 949/955, 99.4%
      - 396/398, 99.5%
-     - 86.0%
+     - 87.9%
+   * - I/O coherence port
+     - 264/273, 96.7%
+     - 139/144, 96.5%
+     - 91.2%
+   * - Registers
+     - 197/197, 100%
+     - 58/58, 100%
+     - 73.9%
+   * - Flush walker
+     - 159/169, 94.1%
+     - 45/48, 93.8%
+     - 63.8%
+   * - Power manager
+     - 133/133, 100%
+     - 56/56, 100%
+     - 89.1%
    * - Library wrappers
-     - 57/57, 100%
+     - 59/59, 100%
      - 32/32, 100%
-     - 83.4%
+     - 95.8%
 
-Of the 53 cover bins that these testbenches compile, 50 were hit. The three
-never hit were ``bank_events_cg.t10_snoop_in_backoff``,
-``bank_rsp_queue_events_cg.response_queue_full`` and
-``mem_port_events_cg.read_ids_all_out``.
+The ring stop and message router misses the branch aim and the snoop handler
+misses the line aim by 0.1 points. Of the 116 cover bins and cover properties
+in these builds, 109 were hit. The seven never hit were
+``bank_rsp_queue_events_cg.response_queue_full``,
+``agent_rows_cg.t8_failed``, ``agent_rows_cg.t4_granted.shared``,
+``agent_rows_cg.t4_granted.modified``, ``io_rows_cg.i5_unexpected``,
+``mem_port_events_cg.read_ids_all_out`` and
+``wb_buffer_events_cg.reservation_refused``. The bins of the four-node
+tests (the ring stop's credit bins, the corner cases that need two nodes) have
+no result.
+
+Uncovered lines and branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points below were left uncovered by the run above, grouped by unit and
+cause. ``make coverage-report`` writes the full list with every line number to
+``build/coverage/report``. Points that only the four-node build reaches are
+marked as such, because the four-node coverage build did not complete (see the
+README's known issues).
+
+Ring stop and message router:
+
+- ``sp_msg_router.sv`` lines 73 to 83 and 101 to 108, the ``case`` items of
+  ``source_class``, ``sink_class`` and the sink choice. These functions are
+  called with constant source and sink numbers, so Verilator evaluates them
+  during elaboration and their points are never counted. The steering they
+  decide is checked by ``router_random_ring`` and ``router_random_standalone``.
+  Not counted by the tool.
+- ``sp_ring_input.sv`` lines 130 to 138, the rest of a message discarded after
+  its header was refused. Reachable but untested.
+
+Remote snoop handler and snoop responder:
+
+- ``sp_tag_pipe_snoop.sv`` lines 142 to 178, a tag double-bit, tag corrected
+  or directory double-bit error found by a snoop lookup, and line 221, a
+  finish pass that finds the answer queue full. Reachable but untested.
+- ``sp_bank_snoop.sv`` line 261, a worker pass that ends without an answer.
+  Reachable but untested.
+
+Tag pipeline, directory, miss trackers, bank clock gate:
+
+- ``sp_bank_conflict_queue.sv`` lines 97 to 100, the ``case`` items of
+  ``woken_by_event``. Verilator counts no point inside this function's
+  ``case`` of ``return`` statements, while the wake-ups it decides are checked
+  by ``bank_conflicts``. Not counted by the tool.
+- ``sp_miss_tracker_entry.sv`` line 118, a RdUnique or Upgrade granted S, and
+  line 360, the ``default`` arm over pass kinds. Unreachable: the home grants
+  only E or M to these requests (H4 to H9), and every pass kind has its own
+  arm.
+- ``sp_miss_tracker.sv`` lines 308 to 314, an answer that the tracker does not
+  expect (T12). Reachable but untested in this run.
+- ``sp_tag_pipe.sv`` lines 724 to 734, 809 and 1007 to 1013, the error
+  reports and recovery tracker of a snoop lookup. Reachable but untested, as
+  for the snoop handler above.
+- ``sp_miss_tracker_entry.sv`` lines 294, 340, 345 and 366, and
+  ``sp_tag_pipe_decide.sv`` lines 154, 211 and 339: a lost snoop on a tracker
+  that is not an Upgrade, a failed tracker that installs, an aborted pass
+  end, a merge into an installed tracker, and a decision without a response
+  slot or free tracker. Reachable but untested.
+
+Flush walker:
+
+- ``sp_bank_flush.sv`` line 182, the walk end waiting for a victim move, and
+  ``sp_tag_pipe_flush.sv`` lines 177 to 191, a directory double-bit error found
+  by the walker and a walker error report delayed by another. Reachable but
+  untested.
+
+Home agent, snoop filter and memory port:
+
+- ``sp_home_tracker_entry.sv`` line 177, memory data arriving after dirty or
+  owner data of a tracker. Reachable but untested.
+- ``sp_mem_port.sv`` lines 70 to 75, the ring-build arm of the memory port,
+  Reachable but untested in this run.
+
+I/O coherence port:
+
+- ``sp_io_port.sv`` lines 204 to 205, an answer the port does not expect (I5),
+  and ``sp_io_tracker.sv`` lines 85 to 86, a Comp for a read. Reachable but
+  untested in this run (``io_random`` and ``top_io_retry`` reach them).
+- ``sp_io_split.sv`` lines 75 to 79, a burst outside memory or of a type that
+  is not served. Reachable but untested in this run.
 
 Tests not written yet
 ---------------------

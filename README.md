@@ -168,19 +168,28 @@ lookups.
 
 `make coverage` reruns the tests in coverage builds and prints line, branch
 and toggle figures per unit, as defined in the Coverage section of
-`doc/test_plan.rst`, where the uncovered lines are listed. The aim is 90% of
-lines and branches. The figures below come from the unit tests alone (`make
-coverage-report-unit`), on the data of the 31 bank, home and router tests that
-had finished. The other units have no figure yet.
+`doc/test_plan.rst`, where the uncovered lines are listed with their causes.
+The aim is 90% of lines and branches. The figures below are from `make
+coverage-report` over 109 tests (the unit tests except `io_random`, `io_reset`
+and the three formal harnesses, and every standalone top test). No four-node
+test is included, see the known issues.
 
 | Unit | Lines | Branches | Make target |
 |---|---|---|---|
-| Message router (ring stop not in these tests) | 52.9% | 42.9% | `make coverage-report-unit` |
-| Data array controller | 100% | 100% | `make coverage-report-unit` |
-| Remote snoop handler, bank part | 87.4% | 90.6% | `make coverage-report-unit` |
-| Flush walker | 94.1% | 93.8% | `make coverage-report-unit` |
-| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 93.8% | `make coverage-report-unit` |
-| Home agent, snoop filter and memory port | 99.4% | 99.5% | `make coverage-report-unit` |
+| Ring stop and message router | 90.1% | 86.7% | `make coverage` |
+| Core port interface and response crossbar | 100% | 100% | `make coverage` |
+| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | `make coverage` |
+| Data array controller | 100% | 100% | `make coverage` |
+| Writeback buffer and cache agent | 100% | 100% | `make coverage` |
+| Coherence engine | 100% | 100% | `make coverage` |
+| Remote snoop handler and snoop responder | 89.9% | 94.1% | `make coverage` |
+| Home agent, snoop filter and memory port | 99.4% | 99.5% | `make coverage` |
+| I/O coherence port | 96.7% | 96.5% | `make coverage` |
+| Registers | 100% | 100% | `make coverage` |
+| Flush walker | 94.1% | 93.8% | `make coverage` |
+| Power manager | 100% | 100% | `make coverage` |
+
+Of the 116 cover bins in these builds, 109 were hit.
 
 ### Synthesis
 
@@ -228,6 +237,11 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `top_random_footprint` saw no filter eviction in its one run of two phases, and its third phase, with memory writes held at node 0, has not run yet. `top_dir_error_shared` failed in its one run through a fault of the test in its SnpInv half, which is corrected and has not run since. Its Upgrade half passed.
 - `perf_ring_messages_layout` misses its target with 2.90 messages per remote miss, and `perf_miss_bandwidth_layout` and `perf_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing, for the reasons given under the results table.
+
+Coverage gaps:
+- The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory.
+- The ring stop and message router misses the branch aim (86.7%) and the snoop handler the line aim (89.9%). Most of the misses are errors found by snoop lookups and router functions that Verilator folds at elaboration. The uncovered points and their causes are listed in `doc/test_plan.rst`. No test was added for the reachable ones yet.
+- Seven cover bins were never hit, among them T8 (a failed request), the S and M grants of Data at the cache agent, and I5 (an unexpected answer at the I/O port).
 
 Weaknesses found and not yet fixed:
 - The core write data channel carries no poison. A core that writes back a poisoned line, or answers a snoop with it, clears the poison, so design review R7 can recur through the cores. The specification does not cover it.
