@@ -1202,6 +1202,324 @@ fill, load and memory write as in every other test.
 the other lines of the failed way. ``top_err_same_cycle`` and
 ``top_sa_err_same_cycle`` need a bank that reports every error of a cycle.
 
+Coverage
+--------
+
+``make coverage`` builds every unit and top-level testbench again with
+Verilator's line, branch, toggle and user coverage and the cover groups of the
+bound checkers (``+define+SP_COVER``), in builds of their own under
+``build/coverage``. The builds and the test lists are those of ``make test``,
+so a new test joins the coverage run without further work. The run has three
+stages, which you can also start one at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Runs
+   * - ``make coverage-unit``
+     - every unit test
+   * - ``make coverage-top-sa``
+     - the standalone top build and its tests
+   * - ``make coverage-top-ring``
+     - the four-node top build and its tests
+   * - ``make coverage-report``
+     - ``scripts/coverage.py``, which merges the data of every test that ran
+       with ``verilator_coverage --write``, annotates the sources with
+       ``verilator_coverage --annotate`` and prints the figures per unit
+
+The four-node coverage build needs more memory than the test build, so on a
+shared machine you should build it alone first (``make coverage-build-ring
+TOP_JOBS=2``). Every test writes ``coverage.dat`` beside its result in
+``build/coverage/test/<test>``. The merged data, the annotated sources and one
+list of uncovered points per unit are written to ``build/coverage``.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator reports three kinds of design points, and the script counts each
+source point once, as hit when any instance in any test hit it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Figure
+     - Counted
+   * - Lines
+     - Source lines inside the statements of Verilator's line and branch
+       points, which cover procedural blocks only. Continuous assignments carry
+       no line point and are not counted. A line is hit when any point whose
+       statements include it was hit.
+   * - Branches
+     - Every arm of every ``if`` and ``case`` in procedural code, and both arms
+       of every ``?:`` there. Verilator 5.052 gives an ``if`` with a plain
+       ``else`` two branch points (``if`` and ``else``, the ``else`` arm
+       present even when the source has none) and a ``?:`` two (``cond_then``
+       and ``cond_else``), while each ``case`` item and each arm of an
+       ``else if`` chain is a line point (``case``, ``if``, ``elsif``,
+       ``else``). The script counts both forms as branches, one per arm.
+   * - Toggles
+     - Each bit of every signal seen rising and falling. Printed for
+       information, with no target.
+   * - Cover bins
+     - Each bin of the cover groups below and each labelled ``cover property``.
+       A bin that no test hit is printed by name.
+
+A unit is a row of the status table in the README, matched by source file.
+The library wrappers and the node top, package and interfaces have no row of
+their own and are printed apart. Verilator's ``get_coverage()`` returns 0, so
+the figures come from the data files alone.
+
+.. list-table:: Sources left out of the design figures
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Sources
+     - Reason
+   * - ``rtl/sva/*``
+     - Bound checkers, which are not design logic
+   * - ``rtl/lib/sp_ram_*``
+     - RAM simulation models, replaced by the SRAM macros in synthesis
+   * - ``dv/*``, ``build/gen/*``
+     - Testbench code and the register package generated for it
+
+Cover groups
+~~~~~~~~~~~~
+
+The cover groups sit in the bound checkers and read signals only. They are
+compiled when ``SP_COVER`` is defined, which only the coverage builds do, so
+``make test`` and ``make lint`` do not see them. Rows are classified from the
+state that decides them, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Checker
+     - Group and bins
+     - Sampled when
+   * - ``sp_home_agent_checker``
+     - ``home_rows_cg``: ``decision`` bins ``h1`` to ``h17``,
+       ``response`` bins ``h18`` to ``h21``, ``reserved_grant.h22``
+     - H1 to H13 when the decide stage allocates a tracker, named from the
+       request type and the filter entry (the entry is taken as empty in the
+       standalone build). H14 when a request is retried for a busy or
+       reserved line, H15 for any other retry. H16 and H17 at a writeback
+       slot's decision. H18 when a WB merges into a tracker, H19 while a WB
+       waits for the slot that holds its line, H20 and H21 when a snoop
+       response is taken that a tracker expects or does not.
+   * - ``sp_home_agent_checker``
+     - ``home_events_cg``: ``upgrade_crossing``,
+       ``partial_write_owned_elsewhere``, ``retry_sent``,
+       ``reservation_taken``, ``reservation_released``, ``reserved_retry``,
+       ``trackers_full``, ``slots_full``, ``answers_full``
+     - An Upgrade decided while another requester's Upgrade holds the line.
+       A WrPtl accepted for a line that the filter shows owned by another
+       node. Retry, reservation and grant. No free home tracker, no free
+       writeback slot, a full answer queue.
+   * - ``sp_cache_agent_checker``
+     - ``agent_rows_cg``: T1 to T3 (first sends), T9 (resends, reserved
+       resends), T4 to T6 (Data, GrantE, Retry taken), T8 (Comp with
+       ``error``), the state granted by Data; ``agent_queues_cg``: victim
+       queue and request queue full
+     - A request leaves or an answer is taken by the cache agent
+   * - ``sp_bank_checker``
+     - ``bank_snoop_rows_cg``: ``s1`` to ``s9``
+     - A snoop lookup without a tag or directory error, named from the
+       tracker, writeback buffer and directory state of the line
+   * - ``sp_bank_checker``
+     - ``bank_events_cg``: T6, T7, T10, T11, T12, ``snoop_before_fill_case``,
+       ``way_shutdown_victim_case``, ``trackers_full``,
+       ``conflict_queue_full``
+     - A snoop held by a tracker that has sent its request and has no fill
+       yet. A tracker that holds a victim in a way the flush walker is
+       walking. A held snoop released while its tracker backs off (T6) or
+       after its fill (T11). All miss trackers of the bank busy.
+   * - ``sp_io_port_checker``
+     - ``io_rows_cg``: I1 by request type, I2 (Data, Comp), I3, I4 by
+       request type, I5, ``reserved_resend``, ``trackers_full``
+     - A request leaves or an answer is taken by the I/O port
+   * - ``sp_coherence_engine_checker``
+     - ``engine_rows_cg``: core answers S, I and with data, SnpInv and
+       SnpShared sent, a request with an empty core set, ``entries_full``
+     - A core answer or snoop is taken, or a bank request is accepted
+   * - ``sp_core_port_checker``
+     - ``core_port_events_cg.invalidation_meets_upgrade``
+     - A SnpInv reaches a core that has an Upgrade of that line without its
+       fill. The port cannot tell a back-invalidation from a SnpInv of a
+       remote home, so both count.
+   * - ``sp_power_checker``
+     - ``power_sequences_cg``: each sequence step crossed with traffic in the
+       cache domain, a SoC request during a sequence, a SoC deny
+     - Every cycle. Traffic means a bank, the engine, the cache agent or the
+       snoop handler is not idle.
+   * - ``sp_ring_stop_checker``
+     - ``ring_stop_events_cg``: no credit left for each class on a live link,
+       an injection waiting behind a passing message
+     - Every cycle
+   * - ``sp_wb_buffer_checker``, ``sp_mem_port_checker``,
+       ``sp_core_return_checker``, ``sp_bank_rsp_queue_checker``
+     - writeback buffer full and a refused reservation, memory write queue,
+       read queue and read IDs full, core return buffer full, bank response
+       queue full
+     - Every cycle
+
+Results
+~~~~~~~
+
+The figures below were measured with ``make coverage-report`` on the merged
+data of 109 tests: every unit test except ``io_random``, ``io_reset`` and the
+three ``formal_*_sim`` harnesses, which had not finished, and all 41 tests of
+the standalone top. No four-node test ran, because the four-node coverage
+build did not complete. The builds were made from the tree of this branch
+before it merged main, whose RTL and bound checkers are the same as after the
+merge.
+
+.. list-table:: Unit and standalone tests, ``make coverage-report``
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Unit
+     - Lines
+     - Branches
+     - Toggles
+   * - Ring stop and message router
+     - 182/202, 90.1%
+     - 91/105, 86.7%
+     - 93.5%
+   * - Core port interface and response crossbar
+     - 300/300, 100%
+     - 127/127, 100%
+     - 97.5%
+   * - Tag pipeline, directory, miss trackers, bank clock gate
+     - 1168/1206, 96.8%
+     - 395/417, 94.7%
+     - 76.9%
+   * - Data array controller
+     - 32/32, 100%
+     - 16/16, 100%
+     - 100%
+   * - Writeback buffer and cache agent
+     - 236/236, 100%
+     - 83/83, 100%
+     - 90.0%
+   * - Coherence engine
+     - 191/191, 100%
+     - 70/70, 100%
+     - 96.3%
+   * - Remote snoop handler and snoop responder
+     - 240/267, 89.9%
+     - 111/118, 94.1%
+     - 58.1%
+   * - Home agent, snoop filter and memory port
+     - 949/955, 99.4%
+     - 396/398, 99.5%
+     - 87.9%
+   * - I/O coherence port
+     - 264/273, 96.7%
+     - 139/144, 96.5%
+     - 91.2%
+   * - Registers
+     - 197/197, 100%
+     - 58/58, 100%
+     - 73.9%
+   * - Flush walker
+     - 159/169, 94.1%
+     - 45/48, 93.8%
+     - 63.8%
+   * - Power manager
+     - 133/133, 100%
+     - 56/56, 100%
+     - 89.1%
+   * - Library wrappers
+     - 59/59, 100%
+     - 32/32, 100%
+     - 95.8%
+
+The ring stop and message router misses the branch aim and the snoop handler
+misses the line aim by 0.1 points. Of the 116 cover bins and cover properties
+in these builds, 109 were hit. The seven never hit were
+``bank_rsp_queue_events_cg.response_queue_full``,
+``agent_rows_cg.t8_failed``, ``agent_rows_cg.t4_granted.shared``,
+``agent_rows_cg.t4_granted.modified``, ``io_rows_cg.i5_unexpected``,
+``mem_port_events_cg.read_ids_all_out`` and
+``wb_buffer_events_cg.reservation_refused``. The bins of the four-node
+tests (the ring stop's credit bins, the corner cases that need two nodes) have
+no result.
+
+Uncovered lines and branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points below were left uncovered by the run above, grouped by unit and
+cause. ``make coverage-report`` writes the full list with every line number to
+``build/coverage/report``. Points that only the four-node build reaches are
+marked as such, because the four-node coverage build did not complete (see the
+README's known issues).
+
+Ring stop and message router:
+
+- ``sp_msg_router.sv`` lines 73 to 83 and 101 to 108, the ``case`` items of
+  ``source_class``, ``sink_class`` and the sink choice. These functions are
+  called with constant source and sink numbers, so Verilator evaluates them
+  during elaboration and their points are never counted. The steering they
+  decide is checked by ``router_random_ring`` and ``router_random_standalone``.
+  Not counted by the tool.
+- ``sp_ring_input.sv`` lines 130 to 138, the rest of a message discarded after
+  its header was refused. Reachable but untested.
+
+Remote snoop handler and snoop responder:
+
+- ``sp_tag_pipe_snoop.sv`` lines 142 to 178, a tag double-bit, tag corrected
+  or directory double-bit error found by a snoop lookup, and line 221, a
+  finish pass that finds the answer queue full. Reachable but untested.
+- ``sp_bank_snoop.sv`` line 261, a worker pass that ends without an answer.
+  Reachable but untested.
+
+Tag pipeline, directory, miss trackers, bank clock gate:
+
+- ``sp_bank_conflict_queue.sv`` lines 97 to 100, the ``case`` items of
+  ``woken_by_event``. Verilator counts no point inside this function's
+  ``case`` of ``return`` statements, while the wake-ups it decides are checked
+  by ``bank_conflicts``. Not counted by the tool.
+- ``sp_miss_tracker_entry.sv`` line 118, a RdUnique or Upgrade granted S, and
+  line 360, the ``default`` arm over pass kinds. Unreachable: the home grants
+  only E or M to these requests (H4 to H9), and every pass kind has its own
+  arm.
+- ``sp_miss_tracker.sv`` lines 308 to 314, an answer that the tracker does not
+  expect (T12). Reachable but untested in this run.
+- ``sp_tag_pipe.sv`` lines 724 to 734, 809 and 1007 to 1013, the error
+  reports and recovery tracker of a snoop lookup. Reachable but untested, as
+  for the snoop handler above.
+- ``sp_miss_tracker_entry.sv`` lines 294, 340, 345 and 366, and
+  ``sp_tag_pipe_decide.sv`` lines 154, 211 and 339: a lost snoop on a tracker
+  that is not an Upgrade, a failed tracker that installs, an aborted pass
+  end, a merge into an installed tracker, and a decision without a response
+  slot or free tracker. Reachable but untested.
+
+Flush walker:
+
+- ``sp_bank_flush.sv`` line 182, the walk end waiting for a victim move, and
+  ``sp_tag_pipe_flush.sv`` lines 177 to 191, a directory double-bit error found
+  by the walker and a walker error report delayed by another. Reachable but
+  untested.
+
+Home agent, snoop filter and memory port:
+
+- ``sp_home_tracker_entry.sv`` line 177, memory data arriving after dirty or
+  owner data of a tracker. Reachable but untested.
+- ``sp_mem_port.sv`` lines 70 to 75, the ring-build arm of the memory port,
+  Reachable but untested in this run.
+
+I/O coherence port:
+
+- ``sp_io_port.sv`` lines 204 to 205, an answer the port does not expect (I5),
+  and ``sp_io_tracker.sv`` lines 85 to 86, a Comp for a read. Reachable but
+  untested in this run (``io_random`` and ``top_io_retry`` reach them).
+- ``sp_io_split.sv`` lines 75 to 79, a burst outside memory or of a type that
+  is not served. Reachable but untested in this run.
+
 Tests not written yet
 ---------------------
 

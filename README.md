@@ -64,6 +64,7 @@ make lint elab test
 | `make elab` | Yosys reads the synthesis view of each build and fails on a latch outside the clock-gate wrapper, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Every unit and top-level test on fixed seeds, assertions on, random initial state, closing with `N passed, N failed` |
 | `make perf` | The figures in the results table |
+| `make coverage` | Every unit and top-level test again in coverage builds under `build/coverage`, then line, branch and toggle figures per unit and the cover bins never hit, outside CI (see `doc/test_plan.rst`) |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make equiv` | The eqy proofs of the mutants that are equivalent to the RTL (`make equiv-M006` for one) |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, outside CI |
@@ -71,6 +72,10 @@ make lint elab test
 | `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent, for up to three hours in 4 GB each, outside `make model` and CI |
 | `make synth` | OpenROAD-flow-scripts on ASAP7, outside CI: synthesis and timing of the node at full size. `make synth SP_TOP=<unit> SP_TOP_PARAMS="..."` synthesizes one unit alone against `syn/unit.sdc`, `SYNTH_SIZE=layout` takes the layout size, and `make synth-join JOIN=<name>` times units synthesized alone across their joined ports |
 | `make pnr SP_TOP=<unit>` | Place and route of one unit at layout size (two banks of 256 KiB) from the same config (`syn/config.mk`) and `syn/unit.sdc`, outside CI, closing with the unit's row of the layout table |
+
+`make coverage` is not part of CI. Its builds carry Verilator's coverage
+counters and the checkers' cover groups, and on two cores the rebuild and the
+slower runs would take CI far past its time limit.
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
 still runs and is reported, but it does not fail `make test`. CI
@@ -254,6 +259,33 @@ are second lookups of the same request. Replays of lookups that found the
 bank's response queue full would explain them, but the testbench cannot see
 that. A stored line is two requests (RdUnique and WbDirty) and costs two
 lookups.
+
+### Coverage
+
+`make coverage` reruns the tests in coverage builds and prints line, branch
+and toggle figures per unit, as defined in the Coverage section of
+`doc/test_plan.rst`, where the uncovered lines are listed with their causes.
+The aim is 90% of lines and branches. The figures below are from `make
+coverage-report` over 109 tests (the unit tests except `io_random`, `io_reset`
+and the three formal harnesses, and every standalone top test). No four-node
+test is included, see the known issues.
+
+| Unit | Lines | Branches | Make target |
+|---|---|---|---|
+| Ring stop and message router | 90.1% | 86.7% | `make coverage` |
+| Core port interface and response crossbar | 100% | 100% | `make coverage` |
+| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | `make coverage` |
+| Data array controller | 100% | 100% | `make coverage` |
+| Writeback buffer and cache agent | 100% | 100% | `make coverage` |
+| Coherence engine | 100% | 100% | `make coverage` |
+| Remote snoop handler and snoop responder | 89.9% | 94.1% | `make coverage` |
+| Home agent, snoop filter and memory port | 99.4% | 99.5% | `make coverage` |
+| I/O coherence port | 96.7% | 96.5% | `make coverage` |
+| Registers | 100% | 100% | `make coverage` |
+| Flush walker | 94.1% | 93.8% | `make coverage` |
+| Power manager | 100% | 100% | `make coverage` |
+
+Of the 116 cover bins in these builds, 109 were hit.
 
 ### Synthesis
 
@@ -448,6 +480,11 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `top_random_footprint` saw no filter eviction in its one run of two phases, and its third phase, with memory writes held at node 0, has not run yet. `top_dir_error_shared` failed in its one run through a fault of the test in its SnpInv half, which is corrected and has not run since. Its Upgrade half passed.
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
 - `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
+
+Coverage gaps:
+- The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory.
+- The ring stop and message router misses the branch aim (86.7%) and the snoop handler the line aim (89.9%). Most of the misses are errors found by snoop lookups and router functions that Verilator folds at elaboration. The uncovered points and their causes are listed in `doc/test_plan.rst`. No test was added for the reachable ones yet.
+- Seven cover bins were never hit, among them T8 (a failed request), the S and M grants of Data at the cache agent, and I5 (an unexpected answer at the I/O port).
 
 Weaknesses found and not yet fixed:
 - The core ports and response crossbar fail timing. Alone they have −591.5 ps (`make synth SP_TOP=sp_core_ports`), and joined with the power manager, whose flop drives `quiesce`, the same path has −76.6 ps (`make synth-join JOIN=core`). It runs from `quiesce` through a port's error completion request and its return buffer room (`take_room`), through both arbiters of the response crossbar (each core picks a bank, then each bank picks a core), and back into port 0, where the line being taken (`txn_filling`) holds off snoops to its line in the same cycle. The crossbar needs a register between its arbitration and the return buffers, with the snoop hold taken from that register. No fix has been made yet.
