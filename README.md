@@ -132,9 +132,8 @@ RTL, because a row whose line has moved no longer applies. You can run a
 selection with `scripts/mutants.sh run core_port,M042`, which takes units and
 row ids. Its last whole run was part of the CI run given under known issues,
 on the 33 rows of that time, and every row was killed or waived, but M006's
-proof ran out of time. The rows run since then are listed below, and the rows
-of the tag pipeline, miss tracker and memory port units have not run since
-their RTL last changed.
+proof ran out of time. The rows run since then are listed below. M008's proof
+was not run again on this tree.
 
 | Rows | Make target or command | Result |
 |---|---|---|
@@ -142,6 +141,7 @@ their RTL last changed.
 | M042 against `bank_snoop_release`, written for it | M042 alone, planted in a copy as `scripts/mutants.sh` plants it | killed, because one snoop had no answer within 2,000 cycles (the unchanged tree passes, with one lookup held in the cycle of its tracker's release) |
 | M047, equivalent | `make equiv-M047` | passed in 865 s on 2 jobs at a load of 27 |
 | Earlier rows of the core port, data array, coherence engine, home agent and ring stop | `scripts/mutants.sh apply M001,M002,M003,M004,M006,M037,M015,M016,M021,M022,M023,M024,M010,M019,M020` | 14 killed, and M006 survived as its waiver expects |
+| Rows of the tag pipeline, miss tracker and memory port units, after this release's RTL changes | `scripts/mutants.sh run M007,M009,M011,M012,M013,M014,M017,M018` | 8 killed |
 | M006, equivalent | `make equiv-M006` | not finished after 23 minutes at a load of 27, so M006 is not proved on this tree |
 
 M048, M049 and M051 still survive, so `make mutants` fails on this tree. They are listed under known issues.
@@ -177,11 +177,15 @@ says otherwise. Each was measured by the make target named beside it.
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
-The one-node hit, stream, I/O and gating figures of both builds were taken at
-full size on this release's tree before its last changes to the snoop resend,
-the data array request, the snoop responder, the top-level testbench and the
-miss trackers. The ring-message, miss-bandwidth and I/O read rows at layout
-size were taken on this release's tree. `make perf` has not been run to its end on the tree of this
+The one-node hit, stream and I/O figures of both builds were taken at full
+size on an earlier tree, before the last changes to the snoop resend, the data
+array request, the snoop responder, the top-level testbench, the miss trackers,
+the core write data poison and the tag pipeline's writeback match. The gating
+figures were taken with the home pipeline gate in place, before the poison
+path, the miss tracker hold and the timing change were merged. The
+ring-message, miss-bandwidth and I/O read rows at layout size were taken with
+the miss tracker change in place, before the poison path and the home gate
+were merged. `make perf` has not been run to its end on the tree of this
 release.
 
 The ring-message total holds at 0% and 10% stores and misses its target at
@@ -477,7 +481,6 @@ Not built or not measured:
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
-- `top_random_footprint` saw no filter eviction in its one run of two phases, and its third phase, with memory writes held at node 0, has not run yet. `top_dir_error_shared` failed in its one run through a fault of the test in its SnpInv half, which is corrected and has not run since. Its Upgrade half passed.
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
 - `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
 
@@ -487,6 +490,7 @@ Coverage gaps:
 - Seven cover bins were never hit, among them T8 (a failed request), the S and M grants of Data at the cache agent, and I5 (an unexpected answer at the I/O port).
 
 Weaknesses found and not yet fixed:
+- `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
 - The core ports and response crossbar fail timing. Alone they have −591.5 ps (`make synth SP_TOP=sp_core_ports`), and joined with the power manager, whose flop drives `quiesce`, the same path has −76.6 ps (`make synth-join JOIN=core`). It runs from `quiesce` through a port's error completion request and its return buffer room (`take_room`), through both arbiters of the response crossbar (each core picks a bank, then each bank picks a core), and back into port 0, where the line being taken (`txn_filling`) holds off snoops to its line in the same cycle. The crossbar needs a register between its arbitration and the return buffers, with the snoop hold taken from that register. No fix has been made yet.
 - Two units meet 2222 ps alone with less than the 222 ps (10% of the period) that placement is expected to need. The I/O port has +177.7 ps from `s_axi_wvalid` into the write data of an I/O tracker (`make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"`), and the registers have +196.3 ps from the held error reports into the uncorrectable error log (`make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"`). Neither has been changed yet.
 - The unit report of the core ports stopped with a Tcl error ("extra characters after close-quote") after the path report of its last endpoint group, so its log has no summary and no list of input-to-output paths. The figures in the table were read from the part written before the error. The report also sorts endpoints by instance names used as glob patterns, so instances whose names hold brackets (`gen_home[0].u_queue` in the cache agent) show no endpoints, and their endpoints are counted in the unit's last group.
@@ -506,19 +510,6 @@ Weaknesses found and not yet fixed:
 - The class-ordering proof (`make formal_ring_order`) is still a bounded check of 38 cycles, which covers little more than the first marked pair after reset. abc pdr did not close it in runs of 47 and 25 minutes. The injection bound of 33 cycles holds only under its assumption that the downstream stop returns a credit of each class every 4 cycles. The tracker proofs take snoops from free inputs rather than from the bank's snoop unit. `make formal` is not part of CI. Its last run passed all eight tasks in 1,293 s on a loaded machine (see `doc/formal.rst`).
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
-- CI misses its aim of ten minutes. The last whole run of `.ci/run`, on a clean clone on 8 cores with a second four-node build beside it at the lowest priority for its second half, took 2,200 s. Its steps ran side by side: lint 464 s, tests 1,830 s (185 passed and the one listed failure), elab 1,868 s, the mutants 2,193 s and the equivalence proofs 1,801 s. The four-node testbench now builds in 759 s (279 s of verilation and 431 s of compile, against about 40 minutes before its tests became static class tasks), and the full-size elaboration of the ring build is now the longest step. That run failed, because M006's equivalence proof ran into its limit of 1,800 s at a lower priority, while every other mutant was killed or waived with its proof passing. The proofs, like the mutant table, have since left CI and run from `make equiv`, with 30 minutes each (`EQUIV_TIMEOUT`). `make equiv-M006` then passed in 8 minutes on a lightly loaded machine, and `.ci/run` has not been run in full since that change. The steps that stand beside the four-node chain were measured before on the same 8-core machine, each with its own make target, at the load average given.
+- CI misses its aim of ten minutes. The last whole run of `.ci/run`, on a clean clone of this release with an empty HOME and pinned to six cores of the 8-core machine (`taskset -c 2-7`), took 1,794 s and closed with 198 passed and 0 failed. Its steps ran side by side: lint 231 s, elab 449 s and tests 1,787 s, with the four-node testbench built in 448 s (163 s of verilation and 255 s of compile) and the standalone one in 335 s. The run used 9,052 s of processor time, so on two cores it cannot take less than about 75 minutes, and the four-node build and its long tests make it longer. A run pinned to two cores (`taskset -c 0,1 bash .ci/run`) was started beside it and had not finished when this release was made: its lint step alone took 953 s. CI has not yet been measured on two cores to its end, so its aim of at most 90 minutes there is not shown. The run on the same machine before the mutants, the equivalence proofs and the full-size elaboration left CI took 2,200 s on 8 cores.
 
-| Step | Make target | Wall time | Jobs | Load average |
-|---|---|---|---|---|
-| Verilator lint, ring build at full size | `make lint-ring-full-verilator` | 139 s | 1 | 22 |
-| slang lint, ring build at full size | `make lint-ring-full-slang` | 13 s | 1 | 23 |
-| Whole lint step | `make lint` | 513 s | 8 | 28 |
-| Elaboration, ring build at full size (peak 4.4 GB) | `make elab-ring-full` | 500 s | 1 | 17 |
-| Bank testbench at full size, empty compiler cache | `make build/test/bank_tb_full/obj/sim` | 271 s | 2 | 25 |
-| The same build in a mutant's copy, shared cache | `make build/test/bank_tb_full/obj/sim` | 60 to 155 s | 2 | 29 |
-| The 69 unit tests in 37 build groups, compiler cache warm | `make test TOP_RING_TESTS= TOP_SA_TESTS= JOBS=3` | 155 s | 3 | 11 |
-| Two mutant rows against `bank_snoops`, both killed | `scripts/mutants.sh run snoop_handler` | 121 s | 2 | 28 |
-| Equivalence proof of M006 | `make equiv-M006` | 678 s | 4 | 28 |
-| Equivalence proof of M008 | `make equiv-M008` | 341 s | 2 | 33 |
-| Both proofs side by side, as in CI | `make -j 2 equiv` | 642 s | 2 × 4 | 14 |
 
