@@ -306,6 +306,8 @@ synth:
 	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=$(SYNTH_SIZE) synth
 	cd $(SYNTH_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=$(SYNTH_SIZE) run \
 		RUN_SCRIPT=$(CURDIR)/syn/report_units.tcl RUN_LOG_NAME_STEM=1_3_units
+	@grep -q '^units: done' $(SYNTH_DIR)/logs/asap7/$(SP_TOP)_$(or $(SP_BUILD),ring)_$(SYNTH_SIZE)/base/1_3_units.log || \
+		{ echo "synth: the unit report did not finish"; exit 1; }
 
 # Time units synthesized alone across their joined ports, with OpenSTA at the slow corner
 SYNTH_JOIN_DIR = $(BUILD_DIR)/syn/join/$(JOIN)

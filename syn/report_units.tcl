@@ -3,6 +3,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Write each line at once, so that the lines of this script keep their place among the reports
+fconfigure stdout -buffering line
+
 # Tie the build strap of a unit synthesized alone
 # sp_node drives ring_enable from its RING_EN parameter, so the port is a constant in the node and
 # its paths do not exist there. A unit synthesized alone sees it as a port with the unit budget.
@@ -49,8 +52,8 @@ foreach corner [sta::scenes] {
 }
 
 # Sort endpoints by unit
-# The first pattern that an endpoint's name matches takes it. Names below a kept unit use the
-# hierarchy separator of the netlist, and flattened library cells keep their dotted names.
+# In the node, the first pattern that an endpoint's name matches takes it. Names below a kept unit
+# use the hierarchy separator of the netlist, and flattened library cells keep their dotted names.
 set units {
   "tag pipeline"          {*u_bank/u_pipe/*}
   "data array"            {*u_bank/u_data/*}
@@ -69,45 +72,54 @@ set units {
   "registers"             {u_regs/*}
   "power manager"         {u_power/*}
 }
+set labels [dict keys $units]
 
 # Collect endpoints
 # The macro libraries describe their inputs as register inputs, so the macros are among these.
 set endpoints [get_pins [all_registers -edge_triggered -data_pins]]
-
-# A unit synthesized alone is sorted by its own instances
-if {$::env(DESIGN_NAME) ne "sp_node"} {
-  set units {}
-  foreach pin $endpoints {
-    set name [get_full_name $pin]
-    set slash [string first / $name]
-    set top_inst [string range $name 0 [expr {$slash - 1}]]
-    if {[llength [split $name /]] > 2 && ![dict exists $units $top_inst]} {
-      dict set units $top_inst "$top_inst/*"
-    }
-  }
-  dict set units "$::env(DESIGN_NAME), other" {*}
-}
 set unit_pins [dict create]
 set unsorted 0
-foreach pin $endpoints {
-  set name [get_full_name $pin]
-  set found 0
-  foreach {label patterns} $units {
-    foreach pattern $patterns {
-      if {[string match $pattern $name]} {
-        dict lappend unit_pins $label $pin
-        set found 1
+
+if {$::env(DESIGN_NAME) ne "sp_node"} {
+  # Sort a unit synthesized alone by the instance at the top of each name
+  # The instance names are compared as text, never as glob patterns, because generate names such
+  # as gen_home[0].u_queue hold brackets, which a pattern reads as a set of characters.
+  set other "$::env(DESIGN_NAME), other"
+  set labels {}
+  foreach pin $endpoints {
+    set parts [split [get_full_name $pin] /]
+    if {[llength $parts] > 2} {
+      set label [lindex $parts 0]
+    } else {
+      set label $other
+    }
+    if {![dict exists $unit_pins $label] && $label ne $other} {
+      lappend labels $label
+    }
+    dict lappend unit_pins $label $pin
+  }
+  lappend labels $other
+} else {
+  foreach pin $endpoints {
+    set name [get_full_name $pin]
+    set found 0
+    foreach {label patterns} $units {
+      foreach pattern $patterns {
+        if {[string match $pattern $name]} {
+          dict lappend unit_pins $label $pin
+          set found 1
+          break
+        }
+      }
+      if {$found} {
         break
       }
     }
-    if {$found} {
-      break
-    }
-  }
-  if {!$found} {
-    incr unsorted
-    if {$unsorted <= 20} {
-      puts "units: endpoint $name belongs to no unit"
+    if {!$found} {
+      incr unsorted
+      if {$unsorted <= 20} {
+        puts "units: endpoint $name belongs to no unit"
+      }
     }
   }
 }
@@ -115,7 +127,7 @@ puts "units: [llength $endpoints] register and macro endpoints, $unsorted in no 
 
 # Report the worst setup path of each unit
 set summary {}
-foreach {label patterns} $units {
+foreach label $labels {
   if {![dict exists $unit_pins $label]} {
     lappend summary [format "%-22s no endpoints" $label]
     continue
@@ -148,3 +160,4 @@ puts "units: summary"
 foreach line $summary {
   puts "units: $line"
 }
+puts "units: done"
