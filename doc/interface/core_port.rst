@@ -379,8 +379,9 @@ Latency
 Acceptance is the cycle in which the node sees ``core_req_valid`` high. For a
 hit with no other traffic, the first fill transfer comes within 14 cycles of
 acceptance. The port passes the request to its bank in the cycle after
-acceptance, and the first fill transfer leaves two cycles after the bank
-offers the finished line.
+acceptance, and the first fill transfer leaves three cycles after the bank
+offers the finished line. A miss's fill takes the same three cycles from the
+bank's offer.
 
 .. list-table::
    :header-rows: 1
@@ -395,8 +396,10 @@ offers the finished line.
      - arbitration, lookup, data read and correction in the bank, line
        offered to the response crossbar in cycle 7
    * - 8
-     - crossbar moves the line into the port's return buffer
+     - crossbar grants the line to the port
    * - 9
+     - line moves into the port's return buffer
+   * - 10
      - first fill transfer
 
 Reset and cache off
@@ -412,7 +415,9 @@ Cache off takes three steps, in this order:
 1. Quiesce. The port stops returning request credits. Requests sent with the
    credits the core still holds are kept at the port and not passed on.
    Requests already passed on complete, and snoops are still sent and
-   answered.
+   answered. The port registers ``quiesce`` before it stops passing requests
+   on, so a request can still leave for its bank in the first cycle of
+   quiesce.
 2. Flush. The cache writes back and invalidates every line and snoops the
    cores, which answer as usual and hold nothing afterwards.
 3. ``core_active`` falls, only after the flush has emptied the miss trackers,
@@ -426,9 +431,10 @@ flush has taken every line that the core held, so a WbDirty, store or
 Upgrade that it planned for such a line must start again from I.
 
 The power manager drives the ``quiesce`` input of ``sp_core_ports`` to start
-step 1 and reads ``quiesced``, which is high while quiesce holds, no request
-is offered to a bank, every return buffer is empty and no illegal opcode
-report is pending. It does not wait for snoops, so remote snoop traffic
+step 1 and reads ``quiesced``, which is high from the second cycle of
+quiesce on while no request is offered to a bank, no line waits in the
+response crossbar or moves through it, every return buffer is empty and no
+illegal opcode report is pending. It does not wait for snoops, so remote snoop traffic
 cannot hold it low. Snoops still open at the cores are covered by the
 coherence engine's idle output in the drain step. ``sp_node`` ANDs the power manager's ``core_enable`` into the ports'
 ``init_done`` input. The power manager drops ``core_enable`` to end step 3,
@@ -501,7 +507,11 @@ The response crossbar holds up to four finished lines for each bank, and
 Each cycle every bank can send one of its lines, any of the four, and every
 port can take one line into its return buffer of four lines, which drains one
 fill transfer per cycle. A line for a busy core therefore never holds back
-lines for other cores.
+lines for other cores. The crossbar grants a line in one cycle and moves it
+into the return buffer in the next, and the return buffer counts the line as
+stored from its grant. While a data or grant fill moves, the port already
+holds back snoops to its line, as it does later until the fill is
+acknowledged.
 
 Snoops from the coherence engine are taken on ``snoop.snoop_*`` while the
 port has one of its four snoop places free, and each answer is returned on

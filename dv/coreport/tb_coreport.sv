@@ -210,7 +210,8 @@ module tb_coreport
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
         for (int t = 0; t < TXNS; t++) begin
-          if (in_buffer[c][t] && dut.take_room[c] && !dut.take_valid[c]) begin
+          if (in_buffer[c][t] && dut.take_room[c] && !dut.u_rsp_xbar.core_accepted[c] &&
+              !dut.take_valid[c]) begin
             room_wait[c][t]++;
           end
         end
@@ -429,8 +430,8 @@ module tb_coreport
     if (request_latency_max != 1 || request_latency_min != 1) begin
       fail("request did not reach its bank in the cycle after acceptance");
     end
-    if (fill_latency_max != 2 || fill_latency_min != 2) begin
-      fail("first fill beat not two cycles after the bank offered the line");
+    if (fill_latency_max != 3 || fill_latency_min != 3) begin
+      fail("first fill beat not three cycles after the bank offered the line");
     end
   endtask
 

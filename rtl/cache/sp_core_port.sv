@@ -118,6 +118,19 @@ module sp_core_port
     end
   end
 
+  // Register quiesce for the request path
+  // The credit hold below still takes quiesce directly, so no credit leaves in the cycle that
+  // quiesce rises, and credits return at once when it falls.
+  logic quiesce_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      quiesce_seen <= 1'b0;
+    end else begin
+      quiesce_seen <= quiesce;
+    end
+  end
+
   // Split the write data channel
   logic wb_valid;
   logic snoop_data_valid;
@@ -143,7 +156,7 @@ module sp_core_port
       .clk        (clk),
       .rst        (rst),
       .active     (core_active),
-      .quiesce    (quiesce),
+      .quiesce    (quiesce_seen),
       .req_valid  (core_req_valid),
       .req_op     (core_req_op),
       .req_txn    (core_req_txn),
@@ -182,7 +195,7 @@ module sp_core_port
   logic                  fill_ack;
 
   assign alloc_valid = req_accept && (core_req_op != CORE_EVICT_CLEAN);
-  assign take_fill = take_valid && take_room && (take_kind == CORE_FILL_DATA || take_kind == CORE_FILL_GRANT);
+  assign take_fill = take_valid && (take_kind == CORE_FILL_DATA || take_kind == CORE_FILL_GRANT);
   assign fill_ack = core_rsp_valid && core_active && (core_rsp_op == CORE_RSP_FILL_ACK);
 
   always_comb begin

@@ -85,6 +85,7 @@ module sp_core_ports
   logic            [NUM_CORES-1:0]                take_error;
   poison_t         [NUM_CORES-1:0]                take_poison;
   line_data_t      [NUM_CORES-1:0]                take_data;
+  logic                                           xbar_busy;
 
   // Illegal opcode reports
   logic            [NUM_CORES-1:0]                err_valid;
@@ -207,20 +208,32 @@ module sp_core_ports
       .take_state (take_state),
       .take_error (take_error),
       .take_poison(take_poison),
-      .take_data  (take_data)
+      .take_data  (take_data),
+      .busy       (xbar_busy)
   );
 
-  // Quiesced once no port offers a request to a bank and every return buffer has drained
+  // Quiesced once no port offers a request to a bank, the crossbar is empty and every return
+  // buffer has drained
+  logic quiesce_seen;
   logic stopped;
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      quiesce_seen <= 1'b0;
+    end else begin
+      quiesce_seen <= quiesce;
+    end
+  end
+
   always_comb begin
-    stopped = !err.valid;
+    stopped = !err.valid && !xbar_busy;
     for (int c = 0; c < NUM_CORES; c++) begin
       stopped = stopped && (bank_valid[c] == '0) && !core_fill_valid[c];
     end
   end
 
-  assign quiesced = quiesce && stopped;
+  // The ports stop their offers one cycle after quiesce rises
+  assign quiesced = quiesce && quiesce_seen && stopped;
 
   // Report one illegal opcode per cycle
   logic [NUM_CORES-1:0] err_pick;

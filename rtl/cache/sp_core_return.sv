@@ -8,7 +8,7 @@ module sp_core_return
     input logic clk,
     input logic rst,
 
-    // Lines from the response crossbar
+    // Lines from the response crossbar, each granted a cycle before it arrives
     input  logic            take_valid,
     output logic            take_room,
     input  core_fill_kind_e take_kind,
@@ -39,6 +39,7 @@ module sp_core_return
   localparam int COUNT_BITS = $clog2(DEPTH + 1);
   localparam logic [PTR_BITS-1:0] LAST_ENTRY = PTR_BITS'(DEPTH - 1);
   localparam logic [COUNT_BITS-1:0] FULL_COUNT = COUNT_BITS'(DEPTH);
+  localparam logic [COUNT_BITS-1:0] LAST_FREE_COUNT = COUNT_BITS'(DEPTH - 1);
 
   typedef struct packed {
     core_fill_kind_e kind;
@@ -59,10 +60,15 @@ module sp_core_return
   fill_info_t                  head;
   logic                        head_data;
 
+  // Count a line granted in the last cycle as already stored, because it arrives in this one
+  logic landing_room;
+
+  assign landing_room = take_valid ? (count < LAST_FREE_COUNT) : (count != FULL_COUNT);
+
   // Local completions go first, and the crossbar is held off while one waits
-  assign local_room = (count != FULL_COUNT);
-  assign take_room = (count != FULL_COUNT) && !local_request;
-  assign push = (take_valid && take_room) || local_valid;
+  assign local_room = (count != FULL_COUNT) && !take_valid;
+  assign take_room = landing_room && !local_request;
+  assign push = take_valid || local_valid;
 
   assign head = info[read_ptr];
   assign head_data = (head.kind == CORE_FILL_DATA);

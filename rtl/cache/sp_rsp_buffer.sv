@@ -22,7 +22,7 @@ module sp_rsp_buffer
     // Cores this buffer holds lines for
     output logic [NUM_CORES-1:0] holds,
 
-    // Send the oldest line held for one core
+    // Pick the oldest line held for one core, which is sent in the next cycle
     input  logic            send_valid,
     input  core_id_t        send_core,
     output core_txn_t       send_txn,
@@ -81,8 +81,19 @@ module sp_rsp_buffer
   end
 
   logic [SLOTS-1:0] send_slot;
+  logic [SLOTS-1:0] sent_slot;
 
   assign send_slot = send_valid ? oldest[send_core] : '0;
+
+  // Free the picked slot at once and read it out in the next cycle. A new line can be written
+  // into it in that cycle, because the write only lands at the end of the cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sent_slot <= '0;
+    end else begin
+      sent_slot <= send_slot;
+    end
+  end
 
   // Slot state and age, where slot i is older than slot j when older[i][j] is set
   always_ff @(posedge clk) begin
@@ -118,7 +129,7 @@ module sp_rsp_buffer
     end
   end
 
-  // Selected line
+  // Picked line
   always_comb begin
     send_txn    = '0;
     send_kind   = CORE_FILL_DATA;
@@ -127,7 +138,7 @@ module sp_rsp_buffer
     send_poison = '0;
     send_data   = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (oldest[send_core][s]) begin
+      if (sent_slot[s]) begin
         send_txn    = info[s].txn;
         send_kind   = info[s].kind;
         send_state  = info[s].state;

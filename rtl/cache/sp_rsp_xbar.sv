@@ -11,7 +11,7 @@ module sp_rsp_xbar
 
     sp_bank_rsp_if.crossbar bank_rsp[NUM_BANKS],
 
-    // One line per core per cycle into the return buffers
+    // One line per core per cycle into the return buffers, a cycle after its grant
     input  logic            [NUM_CORES-1:0] take_room,
     output logic            [NUM_CORES-1:0] take_valid,
     output core_fill_kind_e [NUM_CORES-1:0] take_kind,
@@ -19,7 +19,10 @@ module sp_rsp_xbar
     output state_e          [NUM_CORES-1:0] take_state,
     output logic            [NUM_CORES-1:0] take_error,
     output poison_t         [NUM_CORES-1:0] take_poison,
-    output line_data_t      [NUM_CORES-1:0] take_data
+    output line_data_t      [NUM_CORES-1:0] take_data,
+
+    // A line waits in a bank buffer or moves to a return buffer
+    output logic busy
 );
 
   localparam int BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
@@ -123,24 +126,36 @@ module sp_rsp_xbar
   end
 
   // Steer each bank's line to its core
+  logic [NUM_CORES-1:0][BANK_BITS-1:0] grant_bank;
   logic [NUM_CORES-1:0][BANK_BITS-1:0] take_bank;
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       core_accepted[c] = 1'b0;
-      take_bank[c] = '0;
+      grant_bank[c] = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (bank_grant[b][c]) begin
           core_accepted[c] = 1'b1;
-          take_bank[c] = BANK_BITS'(b);
+          grant_bank[c] = BANK_BITS'(b);
         end
       end
     end
   end
 
+  // Register the grants and move the lines in the next cycle. The arbitration then ends in a
+  // flop, and the return buffers and the snoop hold start from one.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      take_valid <= '0;
+      take_bank  <= '0;
+    end else begin
+      take_valid <= core_accepted;
+      take_bank  <= grant_bank;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      take_valid[c]  = core_accepted[c];
       take_kind[c]   = send_kind[take_bank[c]];
       take_txn[c]    = send_txn[take_bank[c]];
       take_state[c]  = send_state[take_bank[c]];
@@ -149,5 +164,8 @@ module sp_rsp_xbar
       take_data[c]   = send_data[take_bank[c]];
     end
   end
+
+  // Lines still inside the crossbar
+  assign busy = (holds != '0) || (take_valid != '0);
 
 endmodule

@@ -28,7 +28,7 @@ module sp_core_return_checker
   else $error("return buffer count %0d over depth %0d", count, DEPTH);
 
   take_with_room :
-  assert property (@(posedge clk) disable iff (rst) take_valid |-> take_room)
+  assert property (@(posedge clk) disable iff (rst) take_valid |-> $past(take_room))
   else $error("line taken without room");
 
   one_write :

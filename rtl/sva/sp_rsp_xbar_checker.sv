@@ -9,6 +9,7 @@ module sp_rsp_xbar_checker
     input logic                                rst,
     input logic [NUM_CORES-1:0]                take_room,
     input logic [NUM_CORES-1:0]                take_valid,
+    input logic [NUM_CORES-1:0]                core_accepted,
     input logic [NUM_BANKS-1:0][NUM_CORES-1:0] holds,
     input logic [NUM_BANKS-1:0][NUM_CORES-1:0] bank_grant,
     input logic [NUM_CORES-1:0][NUM_BANKS-1:0] core_grant
@@ -25,15 +26,23 @@ module sp_rsp_xbar_checker
     assert property (@(posedge clk) disable iff (rst) $onehot0(core_grant[c]))
     else $error("core %0d picked two banks", c);
 
-    take_into_room :
-    assert property (@(posedge clk) disable iff (rst) take_valid[c] |-> take_room[c])
-    else $error("core %0d took a line without room", c);
+    grant_into_room :
+    assert property (@(posedge clk) disable iff (rst) core_accepted[c] |-> take_room[c])
+    else $error("core %0d was granted a line without room", c);
 
-    // A core with room and a waiting line takes a line within a bound
+    take_after_grant :
+    assert property (@(posedge clk) disable iff (rst) core_accepted[c] |=> take_valid[c])
+    else $error("core %0d was granted a line that did not arrive", c);
+
+    take_only_granted :
+    assert property (@(posedge clk) disable iff (rst) !core_accepted[c] |=> !take_valid[c])
+    else $error("core %0d took a line it was not granted", c);
+
+    // A core with room and a waiting line is granted a line within a bound
     for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_pair
       no_starvation :
       assert property (@(posedge clk) disable iff (rst)
-          holds[b][c] && take_room[c] |-> ##[0:2*NUM_CORES] take_valid[c] || !take_room[c])
+          holds[b][c] && take_room[c] |-> ##[0:2*NUM_CORES] core_accepted[c] || !take_room[c])
       else $error("core %0d waited too long for a line from bank %0d", c, b);
     end
   end
