@@ -233,6 +233,25 @@ module tb_coreport
     end
   end
 
+  // Count cycles in which a snoop waits only for a fill that moves through the crossbar
+  localparam int SNOOP_SLOTS = 4;
+  longint moving_fill_holds = 0;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_moving_hold
+    always @(posedge clk) begin
+      if (!rst) begin
+        for (int s = 0; s < SNOOP_SLOTS; s++) begin
+          if (dut.gen_port[c].u_port.u_snoop.busy[s] && !dut.gen_port[c].u_port.u_snoop.sent[s] &&
+              (dut.gen_port[c].u_port.u_snoop.match[s] & dut.gen_port[c].u_port.txn_filling) != '0 &&
+              (dut.gen_port[c].u_port.u_snoop.match[s] & dut.gen_port[c].u_port.txn_ack_pending) == '0)
+          begin
+            moving_fill_holds++;
+          end
+        end
+      end
+    end
+  end
+
   // Coherence engine
   coreport_engine_model u_engine (
       .clk  (clk),
@@ -570,6 +589,11 @@ module tb_coreport
     drain();
     if (snoops_held == 0) begin
       fail("no snoop ever waited for a fill acknowledgment");
+    end
+    $display("[%0d] %0d slot cycles held only by a fill moving through the crossbar", cycle,
+             moving_fill_holds);
+    if (moving_fill_holds == 0) begin
+      fail("no snoop waited for a fill moving through the crossbar");
     end
     if (snoop_wb_race == 0) begin
       fail("no snoop met an outstanding writeback");
