@@ -153,8 +153,8 @@ says otherwise. Each was measured by the make target named beside it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | 9 cycles | `make perf_hit_latency` |
-| Unloaded local hit, standalone build | at most 14 cycles | 9 cycles | `make perf_sa_hit_latency` |
+| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | 9 cycles before the crossbar's grant register, which adds one cycle (see below) | `make perf_hit_latency` |
+| Unloaded local hit, standalone build | at most 14 cycles | 9 cycles before the crossbar's grant register, which adds one cycle | `make perf_sa_hit_latency` |
 | Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | 99% (255 bytes per cycle) | `make perf_stream` |
 | Eight cores streaming stores, beside the read figure | reported | 383 bytes per cycle of fill and write data together | `make perf_stream` |
 | Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | 1.43 per line read, 2.01 per line stored, see the note below | `make perf_stream` |
@@ -176,6 +176,13 @@ says otherwise. Each was measured by the make target named beside it.
 | The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 151-cycle miss, 15.7 of 16 busy, each held 158.7 cycles; dirty victims 5.6 at a 149-cycle miss, 15.7 busy, held 181.1 cycles | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
+
+The response crossbar now registers its grants, so every hit and every miss
+fill reaches its core one cycle later than before, and a hit takes 10 cycles
+by the plan's count. The core port testbench measures 3 cycles from the bank's
+offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
+`make perf_hit_latency` and `make perf_sa_hit_latency` run on full-size
+builds and were not run again after this change.
 
 The one-node hit, stream and I/O figures of both builds were taken at full
 size on an earlier tree, before the last changes to the snoop resend, the data
