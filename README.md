@@ -180,9 +180,11 @@ says otherwise. Each was measured by the make target named beside it.
 The response crossbar now registers its grants, so every hit and every miss
 fill reaches its core one cycle later than before, and a hit takes 10 cycles
 by the plan's count. The core port testbench measures 3 cycles from the bank's
-offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
-`make perf_hit_latency` and `make perf_sa_hit_latency` run on full-size
-builds and were not run again after this change.
+offer of a line to the first fill transfer, 2 before (`make coreport_basic`),
+and the standalone build at layout size takes 10 cycles from acceptance to the
+first fill transfer of a hit (`make top_sa_read_hit`). `make perf_hit_latency`
+and `make perf_sa_hit_latency` run on full-size builds and were not run again
+after this change.
 
 The one-node hit, stream and I/O figures of both builds were taken at full
 size on an earlier tree, before the last changes to the snoop resend, the data
