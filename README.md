@@ -315,7 +315,7 @@ before placement, with ideal clocks, at the slow corner. The unit report ties
 |---|---|---|---|---|---|---|
 | Ring stop | `make synth SP_TOP=sp_ring_stop` | 245,606 | 46,446 | none | +635.4 ps | `node_id[1]` to `eject_req.data[316]` |
 | Message router | `make synth SP_TOP=sp_msg_router SP_TOP_PARAMS="RING_EN 1"` | 52,644 | 9,914 | none | +530.8 ps | `home_rsp_out.hdr[227]` to `cache_rsp_out.ready` |
-| Core ports and response crossbar | `make synth SP_TOP=sp_core_ports` | 404,465 | 68,625 | none | −591.5 ps | `quiesce` to `gen_port[0].u_port/u_snoop/credits[1]` |
+| Core ports and response crossbar, before the crossbar's grant register (not run again) | `make synth SP_TOP=sp_core_ports` | 404,465 | 68,625 | none | −591.5 ps | `quiesce` to `gen_port[0].u_port/u_snoop/credits[1]` |
 | Coherence engine | `make synth SP_TOP=sp_coherence_engine` | 37,694 | 10,493 | none | +319.2 ps | `bank_engine[0].request_addr[10]` to `gate_enable` |
 | Writeback buffer | `make synth SP_TOP=sp_wb_buffer` | 26,650 | 977 | 12 `fakeregfile_32x46` | −69.6 ps | `bank_wb[4].take_addr[2]` to `bank_wb[3].done_addr[30]` |
 | Cache agent | `make synth SP_TOP=sp_cache_agent` | 47,688 | 4,650 | none | +279.4 ps | `request_stamped[171]` to `gen_home[3].u_queue/slot_addr[79]` |
@@ -402,7 +402,7 @@ rows give the neighbour's own input-to-output figure.
 | The buffer's entries (`entry_valid`) through the same logic to a bank's `done` and its conflict queue | writeback buffer, conflict queue | +432.5 ps | `make synth-join JOIN=take` |
 | The take answer (`take_hit`, `take_allow`, `take_data`) back into the tag pipeline | writeback buffer, tag pipeline | +982.4 ps | `make synth-join JOIN=take` |
 | The take request into the buffer's take arbiter | tag pipeline, writeback buffer | +1,496.4 ps | `make synth-join JOIN=take` |
-| The power manager's `quiesce` through a core port's return buffer room and both crossbar arbiters into port 0's snoop hold | power manager, core ports | −76.6 ps | `make synth-join JOIN=core` |
+| The power manager's `quiesce` through a core port's return buffer room and both crossbar arbiters into port 0's snoop hold, before the crossbar's grant register and the ports' `quiesce` register broke it (not run again) | power manager, core ports | −76.6 ps | `make synth-join JOIN=core` |
 | The core ports' `quiesced` into the power manager | core ports, power manager | +1,084.7 ps | `make synth-join JOIN=core` |
 | Core snoops and their answers between the coherence engine and the core ports (`snoop`) | coherence engine, core ports | +1,205.4 ps | `make synth-join JOIN=core` |
 | WBs from the writeback buffer into the cache agent (`wb_out` and its `ready`) | writeback buffer, cache agent | +531.6 ps | `make synth-join JOIN=messages` |
@@ -500,9 +500,9 @@ Coverage gaps:
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
-- The core ports and response crossbar fail timing. Alone they have −591.5 ps (`make synth SP_TOP=sp_core_ports`), and joined with the power manager, whose flop drives `quiesce`, the same path has −76.6 ps (`make synth-join JOIN=core`). It runs from `quiesce` through a port's error completion request and its return buffer room (`take_room`), through both arbiters of the response crossbar (each core picks a bank, then each bank picks a core), and back into port 0, where the line being taken (`txn_filling`) holds off snoops to its line in the same cycle. The crossbar needs a register between its arbitration and the return buffers, with the snoop hold taken from that register. No fix has been made yet.
+- The core ports and response crossbar have no timing figure on this tree. Before the change below they failed, with −591.5 ps alone (`make synth SP_TOP=sp_core_ports`) and −76.6 ps joined with the power manager, whose flop drives `quiesce` (`make synth-join JOIN=core`). That path ran from `quiesce` through a port's error completion request and its return buffer room (`take_room`), through both arbiters of the response crossbar (each core picks a bank, then each bank picks a core), and back into port 0, where the line being taken (`txn_filling`) held off snoops to its line in the same cycle. The crossbar now registers each core's grant and each bank's picked slot, the line moves into the return buffer in the next cycle, and the snoop hold of a moving fill comes from that register. The ports also register `quiesce` before their request path. This adds one cycle to every hit and fill. The unit and its join were not synthesized again, because no slot for a synthesis was free before this release, so the aim of at least +222 ps (10% of the period) on every path is not shown.
 - Two units meet 2222 ps alone with less than the 222 ps (10% of the period) that placement is expected to need. The I/O port has +177.7 ps from `s_axi_wvalid` into the write data of an I/O tracker (`make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"`), and the registers have +196.3 ps from the held error reports into the uncorrectable error log (`make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"`). Neither has been changed yet.
-- The unit report of the core ports stopped with a Tcl error ("extra characters after close-quote") after the path report of its last endpoint group, so its log has no summary and no list of input-to-output paths. The figures in the table were read from the part written before the error. The report also sorts endpoints by instance names used as glob patterns, so instances whose names hold brackets (`gen_home[0].u_queue` in the cache agent) show no endpoints, and their endpoints are counted in the unit's last group.
+- The unit report of the core ports stopped with a Tcl error ("extra characters after close-quote") after the path report of its last endpoint group, so its log has no summary and no list of input-to-output paths, and the figures in the table were read from the part written before the error. The report also sorted endpoints by instance names used as glob patterns, so instances whose names hold brackets (`gen_home[0].u_queue` in the cache agent) showed no endpoints. It now sorts a unit's endpoints by the text of their top instance names, writes each line at once so that the error would show in its place, and ends with `units: done`, without which `make synth` fails. The cause of the Tcl error was not found, and the report has not been run on a unit since the change, so it is not known whether the error is gone.
 - Three mutant rows survive their tests and have neither a killing test nor a proof, so `make mutants` fails on them. M048 inverts `if (pass_issue)` in the flush walker (`rtl/cache/sp_bank_flush.sv`), so its set counter steps while no pass issues and holds while one does. Reading the RTL, a sweep then repeats a set while passes issue back to back and skips sets in a stall longer than one cycle, and `bank_flush` keeps its lines in few enough sets that the skipped ones may be empty. This was not confirmed by a run, and no test was written for it. A flush under traffic of ways with lines in most sets, with every line read back afterwards, should catch it.
 - M049 resets the flush walker's `noted_valid` to ones. It is not equivalent, because a tag lookup can fail several ways at once (`fail_ways`) while only one of them (`fail_way`) has its set noted, and with the fault the walk leaves unreported a tag double-bit error in such a way at the set left in its `noted_set` register, which has no reset. A test must fail two ways in one lookup and then meet a second error at that set, which `bank_flush` does not do, and no such test was written.
 - M051 resets the power manager's `flush_groups` to ones. It is equivalent by reading the RTL, because every step that sets `flush_arm` or enters `STEP_FLUSH` also loads `flush_groups`, and the banks read it only with `flush_req`. Its eqy proof is not done. A proof through a wrapper that passes `flush_groups` only with `flush_req` failed, because eqy matched `flush_req`, an output of the power manager, and took it as a free input of the partition. A proof must derive `flush_req` inside that partition.
