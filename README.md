@@ -142,6 +142,7 @@ was not run again on this tree.
 | M047, equivalent | `make equiv-M047` | passed in 865 s on 2 jobs at a load of 27 |
 | Earlier rows of the core port, data array, coherence engine, home agent and ring stop | `scripts/mutants.sh apply M001,M002,M003,M004,M006,M037,M015,M016,M021,M022,M023,M024,M010,M019,M020` | 14 killed, and M006 survived as its waiver expects |
 | Rows of the tag pipeline, miss tracker and memory port units, after this release's RTL changes | `scripts/mutants.sh run M007,M009,M011,M012,M013,M014,M017,M018` | 8 killed |
+| Core port rows after the crossbar change, M001 and M003 on their moved lines | `scripts/mutants.sh run M001,M002,M003` | 3 killed |
 | M006, equivalent | `make equiv-M006` | not finished after 23 minutes at a load of 27, so M006 is not proved on this tree |
 
 M048, M049 and M051 still survive, so `make mutants` fails on this tree. They are listed under known issues.
