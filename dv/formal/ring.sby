@@ -7,37 +7,30 @@ reach
 [options]
 credit: mode prove
 gate: mode prove
-order: mode bmc
-order: depth 38
+order: mode prove
+order: depth 3
 reach: mode bmc
-reach: depth 38
+reach: depth 40
 reach: expect fail
 
 [engines]
 credit: abc pdr
 gate: abc pdr
-order: abc bmc3
+order: smtbmc yices
 reach: abc bmc3
 
 [script]
 credit: read_slang -DCHECK_CREDIT -G LINK_DELAY=1 -f ring.f
 gate: read_slang -DCHECK_GATE -G LINK_DELAY=1 -f ring.f
-order: read_slang -DCHECK_ORDER -G LINK_DELAY=0 -f ring.f
-reach: read_slang -DCHECK_REACH -G LINK_DELAY=0 -f ring.f
-order: prep -top sp_ring_formal
-reach: prep -top sp_ring_formal
+order: read_slang -DCHECK_ORDER -G LINK_DELAY=1 -f ring.f
+reach: read_slang -DCHECK_REACH -G LINK_DELAY=1 -f ring.f
 # Flatten and split to single bits, so that the message payloads and header
 # fields that no property reads are removed before the proof
-credit: prep -flatten -top sp_ring_formal
-credit: memory_map
-credit: opt -full
-credit: simplemap
-credit: opt_clean
-gate: prep -flatten -top sp_ring_formal
-gate: memory_map
-gate: opt -full
-gate: simplemap
-gate: opt_clean
+prep -flatten -top sp_ring_formal
+memory_map
+opt -full
+simplemap
+opt_clean
 
 [files]
 dv/formal/ring.f

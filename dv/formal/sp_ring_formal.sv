@@ -578,32 +578,421 @@ module sp_ring_formal
     end
   end
 
+  // Order lemmas, which strengthen the order properties for induction
+
+  localparam int QUEUE_DEPTH = 2;
+  localparam int INPUT_SPOTS = MAX_SLOTS + 3;
+  localparam int OUTPUT_SPOTS = QUEUE_DEPTH + 2;
+  localparam int READY_DELAY = 16;
+
+  typedef logic [$clog2(MAX_SLOTS)-1:0] slot_ptr_t;
+
+  // Probe the queues, buffers and link registers
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0][1:0] queue_count;
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] queue_read;
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] queue_write;
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] queue_in_ready;
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] queue_out_valid;
+  msg_hdr_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0][QUEUE_DEPTH-1:0] queue_hdr;
+  slot_ptr_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] buffer_read;
+  slot_ptr_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] buffer_write;
+  msg_hdr_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0][MAX_SLOTS-1:0] slot_hdr;
+  logic [STOPS-1:0][SIDES-1:0] sending;
+  logic [STOPS-1:0][SIDES-1:0] sending_inject;
+  msg_class_e [STOPS-1:0][SIDES-1:0] sending_class;
+  msg_hdr_t [STOPS-1:0][SIDES-1:0] stage1_hdr;
+  msg_hdr_t [STOPS-1:0][SIDES-1:0] stage2_hdr;
+  logic [STOPS-1:0][SIDES-1:0] output_link_up;
+  msg_hdr_t [STOPS-1:0][SIDES-1:0] input_hdr;
+  msg_hdr_t [STOPS-1:0][SIDES-1:0] pin_hdr;
+  logic [STOPS-1:0][SIDES-1:0] pin_ready;
+  logic [STOPS-1:0][SIDES-1:0] assembling;
+  msg_class_e [STOPS-1:0][SIDES-1:0] assembly_class;
+  logic [STOPS-1:0][SIDES-1:0] neighbour_ready;
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] credit_q;
+  logic [STOPS-1:0][$clog2(READY_DELAY+1)-1:0] ready_count;
+  logic [STOPS-1:0] stop_ready;
+
+  for (genvar s = 0; s < STOPS; s++) begin : g_order_probe
+    assign ready_count[s] = g_stop[s].u_stop.ready_count;
+    assign stop_ready[s] = g_stop[s].u_stop.stop_ready;
+
+    assign sending[s][EAST] = g_stop[s].u_stop.u_east_output.sending;
+    assign sending[s][WEST] = g_stop[s].u_stop.u_west_output.sending;
+    assign sending_inject[s][EAST] = g_stop[s].u_stop.u_east_output.sending_inject;
+    assign sending_inject[s][WEST] = g_stop[s].u_stop.u_west_output.sending_inject;
+    assign sending_class[s][EAST] = g_stop[s].u_stop.u_east_output.sending_class;
+    assign sending_class[s][WEST] = g_stop[s].u_stop.u_west_output.sending_class;
+    assign stage1_hdr[s][EAST] = msg_hdr_t'(g_stop[s].u_stop.u_east_output.stage1_flit[HDR_BITS-1:0]);
+    assign stage1_hdr[s][WEST] = msg_hdr_t'(g_stop[s].u_stop.u_west_output.stage1_flit[HDR_BITS-1:0]);
+    assign stage2_hdr[s][EAST] = msg_hdr_t'(g_stop[s].u_stop.u_east_output.stage2_flit[HDR_BITS-1:0]);
+    assign stage2_hdr[s][WEST] = msg_hdr_t'(g_stop[s].u_stop.u_west_output.stage2_flit[HDR_BITS-1:0]);
+    assign output_link_up[s][EAST] = g_stop[s].u_stop.u_east_output.link_up;
+    assign output_link_up[s][WEST] = g_stop[s].u_stop.u_west_output.link_up;
+
+    assign input_hdr[s][EAST] = msg_hdr_t'(g_stop[s].u_stop.u_east_input.flit_q[HDR_BITS-1:0]);
+    assign input_hdr[s][WEST] = msg_hdr_t'(g_stop[s].u_stop.u_west_input.flit_q[HDR_BITS-1:0]);
+    assign pin_ready[s][EAST] = east_in[s].ready;
+    assign pin_ready[s][WEST] = west_in[s].ready;
+    assign pin_hdr[s][EAST] = msg_hdr_t'(east_in[s].flit[HDR_BITS-1:0]);
+    assign pin_hdr[s][WEST] = msg_hdr_t'(west_in[s].flit[HDR_BITS-1:0]);
+    assign assembling[s][EAST] = g_stop[s].u_stop.u_east_input.assembling;
+    assign assembling[s][WEST] = g_stop[s].u_stop.u_west_input.assembling;
+    assign assembly_class[s][EAST] = g_stop[s].u_stop.u_east_input.assembly_class;
+    assign assembly_class[s][WEST] = g_stop[s].u_stop.u_west_input.assembly_class;
+    assign neighbour_ready[s][EAST] = g_stop[s].u_stop.u_east_input.neighbour_ready_q;
+    assign neighbour_ready[s][WEST] = g_stop[s].u_stop.u_west_input.neighbour_ready_q;
+    assign credit_q[s][EAST] = g_stop[s].u_stop.u_east_input.credit_q;
+    assign credit_q[s][WEST] = g_stop[s].u_stop.u_west_input.credit_q;
+
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      assign queue_count[s][EAST][c] = g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.count;
+      assign queue_count[s][WEST][c] = g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.count;
+      assign queue_read[s][EAST][c] = g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.read_ptr;
+      assign queue_read[s][WEST][c] = g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.read_ptr;
+      assign queue_write[s][EAST][c] = g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.write_ptr;
+      assign queue_write[s][WEST][c] = g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.write_ptr;
+      assign queue_in_ready[s][EAST][c] =
+          g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.in_ready;
+      assign queue_in_ready[s][WEST][c] =
+          g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.in_ready;
+      assign queue_out_valid[s][EAST][c] =
+          g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.out_valid;
+      assign queue_out_valid[s][WEST][c] =
+          g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.out_valid;
+
+      for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_entry
+        assign queue_hdr[s][EAST][c][k] =
+            g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.entries[k].hdr;
+        assign queue_hdr[s][WEST][c][k] =
+            g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.entries[k].hdr;
+      end
+
+      assign buffer_read[s][EAST][c] =
+          slot_ptr_t'(g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.read_ptr);
+      assign buffer_read[s][WEST][c] =
+          slot_ptr_t'(g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.read_ptr);
+      assign buffer_write[s][EAST][c] =
+          slot_ptr_t'(g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.write_ptr);
+      assign buffer_write[s][WEST][c] =
+          slot_ptr_t'(g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.write_ptr);
+
+      for (genvar k = 0; k < MAX_SLOTS; k++) begin : g_slot
+        if (k < CLASS_SLOTS[c]) begin : g_used
+          assign slot_hdr[s][EAST][c][k] =
+              g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.header_slots[k];
+          assign slot_hdr[s][WEST][c][k] =
+              g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.header_slots[k];
+        end else begin : g_unused
+          assign slot_hdr[s][EAST][c][k] = '0;
+          assign slot_hdr[s][WEST][c][k] = '0;
+        end
+      end
+    end
+  end
+
+  // Tags of the headers held along each link, oldest first. An input holds
+  // its committed slots, the slot being assembled, its input register and
+  // its link pins. An output holds its two stages and its queue, less the
+  // head whose header has already gone.
+
+  tag_e [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0][ INPUT_SPOTS-1:0] input_spot;
+  tag_e [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0][OUTPUT_SPOTS-1:0] output_spot;
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0]                   input_stray_tag;
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0]                   output_stray_tag;
+
+  always_comb begin
+    for (int s = 0; s < STOPS; s++) begin
+      for (int side = 0; side < SIDES; side++) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          msg_hdr_t input_hdrs [ INPUT_SPOTS];
+          logic     input_held [ INPUT_SPOTS];
+          msg_hdr_t output_hdrs[OUTPUT_SPOTS];
+          logic     output_held[OUTPUT_SPOTS];
+
+          // Committed slots from the read pointer on
+          for (int k = 0; k < MAX_SLOTS; k++) begin
+            int index;
+            index = int'(buffer_read[s][side][c]) + k;
+            if (index >= CLASS_SLOTS[c]) begin
+              index -= CLASS_SLOTS[c];
+            end
+            input_hdrs[k] = slot_hdr[s][side][c][index];
+            input_held[k] = (k < int'(buffer_count[s][side][c]));
+          end
+
+          // Message being assembled, register and pins
+          input_hdrs[MAX_SLOTS] = slot_hdr[s][side][c][buffer_write[s][side][c]];
+          input_held[MAX_SLOTS] = assembling[s][side] && (assembly_class[s][side] == msg_class_e'(c));
+          input_hdrs[MAX_SLOTS+1] = input_hdr[s][side];
+          input_held[MAX_SLOTS+1] = flit_valid_q[s][side] && input_header[s][side] &&
+              (flit_class_q[s][side] == msg_class_e'(c));
+          input_hdrs[MAX_SLOTS+2] = pin_hdr[s][side];
+          input_held[MAX_SLOTS+2] = (LINK_DELAY != 0) && pin_valid[s][side] &&
+              pin_header[s][side] && (pin_class[s][side] == msg_class_e'(c));
+
+          // Stages, then the queue
+          output_hdrs[0] = stage2_hdr[s][side];
+          output_held[0] = stage2_valid[s][side] && stage2_header[s][side] &&
+              (stage2_class[s][side] == msg_class_e'(c));
+          output_hdrs[1] = stage1_hdr[s][side];
+          output_held[1] = stage1_valid[s][side] && stage1_header[s][side] &&
+              (stage1_class[s][side] == msg_class_e'(c));
+          for (int k = 0; k < QUEUE_DEPTH; k++) begin
+            output_hdrs[2+k] = queue_hdr[s][side][c][queue_read[s][side][c]^k[0]];
+            output_held[2+k] = (k < int'(queue_count[s][side][c])) && !((k == 0) &&
+                sending[s][side] && sending_inject[s][side] &&
+                (sending_class[s][side] == msg_class_e'(c)));
+          end
+
+          input_stray_tag[s][side][c] = 1'b0;
+          for (int k = 0; k < INPUT_SPOTS; k++) begin
+            input_spot[s][side][c][k] = input_held[k] ? tag_e'(input_hdrs[k].txn[1:0]) : TAG_NONE;
+            if ((input_spot[s][side][c][k] != TAG_NONE) &&
+                ((input_hdrs[k].dst_node != order_destination) ||
+                 (input_spot[s][side][c][k] == 2'd3))) begin
+              input_stray_tag[s][side][c] = 1'b1;
+            end
+          end
+
+          output_stray_tag[s][side][c] = 1'b0;
+          for (int k = 0; k < OUTPUT_SPOTS; k++) begin
+            output_spot[s][side][c][k] = output_held[k] ? tag_e'(output_hdrs[k].txn[1:0]) : TAG_NONE;
+            if ((output_spot[s][side][c][k] != TAG_NONE) &&
+                ((output_hdrs[k].dst_node != order_destination) ||
+                 (output_spot[s][side][c][k] == 2'd3))) begin
+              output_stray_tag[s][side][c] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Link of the ordered stream, by its sender's side
+  int stream_side;
+
+  assign stream_side = route_east(order_source, order_destination) ? EAST : WEST;
+
+  // Lemmas
+  logic lemma_ready;
+  logic lemma_quiet;
+  logic lemma_pointers;
+  logic lemma_occupied;
+  logic lemma_sending;
+  logic lemma_header_marks;
+  logic lemma_tag_place;
+  logic lemma_tag_count;
+  logic lemma_tag_order;
+  logic lemma_marks;
+
+  always_comb begin
+    int first_count;
+    int second_count;
+    tag_e path[INPUT_SPOTS+OUTPUT_SPOTS];
+    logic second_seen;
+
+    lemma_ready        = 1'b1;
+    lemma_quiet        = 1'b1;
+    lemma_pointers     = 1'b1;
+    lemma_occupied     = 1'b1;
+    lemma_sending      = 1'b1;
+    lemma_header_marks = 1'b1;
+    lemma_tag_place    = 1'b1;
+    first_count        = 0;
+    second_count       = 0;
+    for (int k = 0; k < INPUT_SPOTS + OUTPUT_SPOTS; k++) begin
+      path[k] = TAG_NONE;
+    end
+
+    for (int s = 0; s < STOPS; s++) begin
+      // Ready counter, held at zero through reset
+      if ((int'(ready_count[s]) > READY_DELAY) || (rst_q[s] && (ready_count[s] != '0))) begin
+        lemma_ready = 1'b0;
+      end
+
+      for (int side = 0; side < SIDES; side++) begin
+        int sender;
+        int sender_side;
+        sender = (side == EAST) ? s + 1 : s - 1;
+        sender_side = (side == EAST) ? WEST : EAST;
+
+        // A neighbour seen ready is ready, and the ends never are
+        if ((neighbour_ready[s][side] || ((LINK_DELAY != 0) && pin_ready[s][side])) &&
+            ((sender < 0) || (sender >= STOPS) || !stop_ready[sender])) begin
+          lemma_ready = 1'b0;
+        end
+        if ((LINK_DELAY != 0) && neighbour_ready[s][side] && !pin_ready[s][side]) begin
+          lemma_ready = 1'b0;
+        end
+
+        // A link that is not up holds and owes nothing in either stop
+        if (!output_link_up[s][side] && (sending[s][side] || stage1_valid[s][side] ||
+                                         stage2_valid[s][side] || (credit_count[s][side] != '0))) begin
+          lemma_quiet = 1'b0;
+        end
+        if (!link_up[s][side] && (flit_valid_q[s][side] || assembling[s][side] ||
+                                  (occupied[s][side] != '0) || (buffer_count[s][side] != '0) ||
+                                  ((LINK_DELAY != 0) && pin_valid[s][side]))) begin
+          lemma_quiet = 1'b0;
+        end
+        if ((sender >= 0) && (sender < STOPS)) begin
+          if (!link_up[s][side] && (sending[sender][sender_side] ||
+                                    stage1_valid[sender][sender_side] ||
+                                    stage2_valid[sender][sender_side] ||
+                                    (credit_count[sender][sender_side] != '0) ||
+                                    (credit_q[sender][sender_side] != '0) ||
+                                    ((LINK_DELAY != 0) && (pin_credit[sender][sender_side] != '0)) ||
+                                    (stage1_credit[s][side] != '0) ||
+                                    (stage2_credit[s][side] != '0))) begin
+            lemma_quiet = 1'b0;
+          end
+        end
+
+        // Header marks only on valid flits
+        if ((stage1_header[s][side] && !stage1_valid[s][side]) ||
+            (stage2_header[s][side] && !stage2_valid[s][side]) ||
+            (input_header[s][side] && !flit_valid_q[s][side]) ||
+            ((LINK_DELAY != 0) && pin_header[s][side] && !pin_valid[s][side])) begin
+          lemma_header_marks = 1'b0;
+        end
+
+        // Only injections are sent in a line of two, from a queued head
+        if (sending[s][side] && (!sending_inject[s][side] ||
+                                 (queue_count[s][side][sending_class[s][side]] == '0))) begin
+          lemma_sending = 1'b0;
+        end
+
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          int buffer_sum;
+
+          // Pointers follow the counts
+          buffer_sum = int'(buffer_read[s][side][c]) + int'(buffer_count[s][side][c]);
+          if (buffer_sum >= CLASS_SLOTS[c]) begin
+            buffer_sum -= CLASS_SLOTS[c];
+          end
+          if ((int'(buffer_count[s][side][c]) > CLASS_SLOTS[c]) ||
+              (int'(buffer_write[s][side][c]) != buffer_sum)) begin
+            lemma_pointers = 1'b0;
+          end
+          if ((int'(queue_count[s][side][c]) > QUEUE_DEPTH) ||
+              (queue_write[s][side][c] != (queue_read[s][side][c] ^ queue_count[s][side][c][0])) ||
+              (queue_in_ready[s][side][c] && (int'(queue_count[s][side][c]) == QUEUE_DEPTH)) ||
+              (queue_out_valid[s][side][c] != (queue_count[s][side][c] != '0))) begin
+            lemma_pointers = 1'b0;
+          end
+
+          // Occupied slots are the committed ones and the one being assembled
+          if (occupied[s][side][c] != buffer_count[s][side][c] +
+              count_t'(assembling[s][side] && (assembly_class[s][side] == msg_class_e'(c)))) begin
+            lemma_occupied = 1'b0;
+          end
+
+          // Tags only on the ordered stream's link and class
+          if ((input_stray_tag[s][side][c] || output_stray_tag[s][side][c]) ||
+              ((input_spot[s][side][c] != '0) &&
+               !((node_id_t'(s) == order_destination) && (side != stream_side) &&
+                 (msg_class_e'(c) == order_class))) ||
+              ((output_spot[s][side][c] != '0) &&
+               !((node_id_t'(s) == order_source) && (side == stream_side) &&
+                 (msg_class_e'(c) == order_class)))) begin
+            lemma_tag_place = 1'b0;
+          end
+
+          for (int k = 0; k < INPUT_SPOTS; k++) begin
+            first_count += int'(input_spot[s][side][c][k] == TAG_FIRST);
+            second_count += int'(input_spot[s][side][c][k] == TAG_SECOND);
+          end
+          for (int k = 0; k < OUTPUT_SPOTS; k++) begin
+            first_count += int'(output_spot[s][side][c][k] == TAG_FIRST);
+            second_count += int'(output_spot[s][side][c][k] == TAG_SECOND);
+          end
+
+          // Gather the stream's path, receiver first
+          if ((node_id_t'(s) == order_destination) && (side != stream_side) &&
+              (msg_class_e'(c) == order_class)) begin
+            for (int k = 0; k < INPUT_SPOTS; k++) begin
+              path[k] = input_spot[s][side][c][k];
+            end
+          end
+          if ((node_id_t'(s) == order_source) && (side == stream_side) &&
+              (msg_class_e'(c) == order_class)) begin
+            for (int k = 0; k < OUTPUT_SPOTS; k++) begin
+              path[INPUT_SPOTS+k] = output_spot[s][side][c][k];
+            end
+          end
+        end
+      end
+    end
+
+    // One copy of each marked message while it is sent
+    lemma_tag_count = (first_count == int'(first_mark == MARK_SENT)) &&
+        (second_count == int'(second_mark == MARK_SENT));
+
+    // The first marked message ahead of the second
+    lemma_tag_order = 1'b1;
+    second_seen = 1'b0;
+    for (int k = 0; k < INPUT_SPOTS + OUTPUT_SPOTS; k++) begin
+      if ((path[k] == TAG_FIRST) && second_seen) begin
+        lemma_tag_order = 1'b0;
+      end
+      if (path[k] == TAG_SECOND) begin
+        second_seen = 1'b1;
+      end
+    end
+
+    lemma_marks = ((second_mark == MARK_IDLE) || (first_mark != MARK_IDLE)) &&
+        (first_mark != 2'd3) && (second_mark != 2'd3) && (order_class != 2'd3) &&
+        (int'(order_source) < STOPS) &&
+        ((order_destination == legal_destination(int'(order_source), 1'b0)) ||
+        (order_destination == legal_destination(int'(order_source), 1'b1)));
+
+    // Passing messages break the path above, so drop these in longer lines
+    if (STOPS != 2) begin
+      lemma_sending   = 1'b1;
+      lemma_tag_place = 1'b1;
+      lemma_tag_count = 1'b1;
+      lemma_tag_order = 1'b1;
+    end
+  end
+
 `ifdef FORMAL
+  // The order and reach tasks assume what the credit task proves with the
+  // same parameters. A fact proved for every reachable state removes no
+  // reachable state, and it spares the induction from proving it again.
+`ifdef CHECK_CREDIT
+  `define CREDIT_FACT assert
+`elsif CHECK_ORDER
+  `define CREDIT_FACT assume
+`elsif CHECK_REACH
+  `define CREDIT_FACT assume
+`endif
+
   // Properties
   always @(posedge clk) begin
     if (!ring_reset) begin
       for (int s = 0; s < STOPS; s++) begin
         for (int side = 0; side < SIDES; side++) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-`ifdef CHECK_CREDIT
+`ifdef CREDIT_FACT
             if (loop_exists[s][side]) begin
-              assert (loop_total[s][side][c] <= total_t'(CLASS_SLOTS[c]));
+              `CREDIT_FACT(loop_total[s][side][c] <= total_t'(CLASS_SLOTS[c]));
             end
-            assert (credit_count[s][side][c] <= count_t'(CLASS_SLOTS[c]));
+            `CREDIT_FACT(credit_count[s][side][c] <= count_t'(CLASS_SLOTS[c]));
             if (spend[s][side][c]) begin
-              assert ((credit_count[s][side][c] != '0) || credit_in[s][side][c]);
+              `CREDIT_FACT((credit_count[s][side][c] != '0) || credit_in[s][side][c]);
             end
             if (buffer_header[s][side][c]) begin
-              assert (buffer_count[s][side][c] != count_t'(CLASS_SLOTS[c]));
+              `CREDIT_FACT(buffer_count[s][side][c] != count_t'(CLASS_SLOTS[c]));
             end
             if (buffer_commit[s][side][c] && !buffer_pop[s][side][c]) begin
-              assert (buffer_count[s][side][c] != count_t'(CLASS_SLOTS[c]));
+              `CREDIT_FACT(buffer_count[s][side][c] != count_t'(CLASS_SLOTS[c]));
             end
 `endif
           end
-`ifdef CHECK_CREDIT
+`ifdef CREDIT_FACT
           if (flit_valid_q[s][side] && link_up[s][side]) begin
-            assert (input_header[s][side] ? accept_header[s][side] : data_flit[s][side]);
+            `CREDIT_FACT(input_header[s][side] ? accept_header[s][side] : data_flit[s][side]);
           end
 `endif
         end
@@ -625,6 +1014,24 @@ module sp_ring_formal
 `endif
     end
   end
+
+`ifdef CHECK_ORDER
+  // Lemmas
+  always @(posedge clk) begin
+    if (!ring_reset) begin
+      assert (lemma_ready);
+      assert (lemma_quiet);
+      assert (lemma_pointers);
+      assert (lemma_occupied);
+      assert (lemma_sending);
+      assert (lemma_header_marks);
+      assert (lemma_tag_place);
+      assert (lemma_tag_count);
+      assert (lemma_tag_order);
+      assert (lemma_marks);
+    end
+  end
+`endif
 
 `ifdef CHECK_REACH
   // Find a delivered pair of marked messages, which this task expects to fail

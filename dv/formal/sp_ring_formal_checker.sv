@@ -42,6 +42,18 @@ module sp_ring_formal_checker
     input logic [1:0] second_mark,
     input logic       ring_empty,
 
+    // Lemmas of the order proof
+    input logic lemma_ready,
+    input logic lemma_quiet,
+    input logic lemma_pointers,
+    input logic lemma_occupied,
+    input logic lemma_sending,
+    input logic lemma_header_marks,
+    input logic lemma_tag_place,
+    input logic lemma_tag_count,
+    input logic lemma_tag_order,
+    input logic lemma_marks,
+
     // Datapath clock gates, by stop
     input logic [STOPS-1:0] gate_enable,
     input logic [STOPS-1:0] gated_write
@@ -126,6 +138,47 @@ module sp_ring_formal_checker
       (first_mark == MARK_DELIVERED) && (second_mark == MARK_SENT))
   else $error("second marked message left ahead of the first");
 
+  // Lemmas of the order proof
+  ready_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_ready)
+  else $error("ready counters or neighbour ready out of step");
+
+  quiet_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_quiet)
+  else $error("link that is not up holds a flit, a message or a credit");
+
+  pointers_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_pointers)
+  else $error("buffer or queue pointers disagree with the count");
+
+  occupied_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_occupied)
+  else $error("occupied slots differ from committed and assembling messages");
+
+  sending_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_sending)
+  else $error("output sends data without a queued injection");
+
+  header_marks_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_header_marks)
+  else $error("header mark on an empty stage");
+
+  tag_place_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_tag_place)
+  else $error("marked header off the ordered stream's path");
+
+  tag_count_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_tag_count)
+  else $error("marked header held other than once while sent");
+
+  tag_order_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_tag_order)
+  else $error("second marked header ahead of the first");
+
+  marks_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_marks)
+  else $error("mark or stream registers out of range");
+
 endmodule
 
 bind sp_ring_formal sp_ring_formal_checker #(
@@ -134,27 +187,37 @@ bind sp_ring_formal sp_ring_formal_checker #(
     .SNP_SLOTS(SNP_SLOTS),
     .RSP_SLOTS(RSP_SLOTS)
 ) u_sp_ring_formal_checker (
-    .clk          (clk),
-    .ring_reset   (ring_reset),
-    .loop_exists  (loop_exists),
-    .loop_total   (loop_total),
-    .credit_count (credit_count),
-    .credit_in    (credit_in),
-    .spend        (spend),
-    .flit_valid_q (flit_valid_q),
-    .link_up      (link_up),
-    .input_header (input_header),
-    .accept_header(accept_header),
-    .data_flit    (data_flit),
-    .buffer_count (buffer_count),
-    .buffer_header(buffer_header),
-    .buffer_commit(buffer_commit),
-    .buffer_pop   (buffer_pop),
-    .order_eject  (order_eject),
-    .eject_tag    (eject_tag),
-    .first_mark   (first_mark),
-    .second_mark  (second_mark),
-    .ring_empty   (ring_empty),
-    .gate_enable  (gate_enable),
-    .gated_write  (gated_write)
+    .clk               (clk),
+    .ring_reset        (ring_reset),
+    .loop_exists       (loop_exists),
+    .loop_total        (loop_total),
+    .credit_count      (credit_count),
+    .credit_in         (credit_in),
+    .spend             (spend),
+    .flit_valid_q      (flit_valid_q),
+    .link_up           (link_up),
+    .input_header      (input_header),
+    .accept_header     (accept_header),
+    .data_flit         (data_flit),
+    .buffer_count      (buffer_count),
+    .buffer_header     (buffer_header),
+    .buffer_commit     (buffer_commit),
+    .buffer_pop        (buffer_pop),
+    .order_eject       (order_eject),
+    .eject_tag         (eject_tag),
+    .first_mark        (first_mark),
+    .second_mark       (second_mark),
+    .ring_empty        (ring_empty),
+    .lemma_ready       (lemma_ready),
+    .lemma_quiet       (lemma_quiet),
+    .lemma_pointers    (lemma_pointers),
+    .lemma_occupied    (lemma_occupied),
+    .lemma_sending     (lemma_sending),
+    .lemma_header_marks(lemma_header_marks),
+    .lemma_tag_place   (lemma_tag_place),
+    .lemma_tag_count   (lemma_tag_count),
+    .lemma_tag_order   (lemma_tag_order),
+    .lemma_marks       (lemma_marks),
+    .gate_enable       (gate_enable),
+    .gated_write       (gated_write)
 );

@@ -50,8 +50,6 @@ FORMAL_PROOFS := formal_ring_credit formal_ring_gate formal_ring_order formal_ri
 formal_ring_credit_TASK := ring credit
 formal_ring_gate_TASK := ring gate
 formal_ring_order_TASK := ring order
-# The last frames of the bounded check take minutes each on a loaded machine
-formal_ring_order_TIMEOUT := 1800
 formal_ring_reach_TASK := ring reach
 formal_output_priority_TASK := output priority
 formal_output_bound_TASK := output bound
