@@ -18,51 +18,62 @@ closes with the same ``N passed, N failed`` summary as ``make test``. A task
 passes only when SymbiYosys returns the status that its file expects, which is
 ``PASS`` for every task except the reach task, which must find its trace. A
 failed, undecided or timed-out task fails the target. Each task has 600 s
-(``FORMAL_TIMEOUT``), except ``formal_ring_order`` and ``formal_tracker``,
-which have 1,800 s. You run one proof with ``make <target>`` from the table
-below. The work folders are under ``build/formal``.
+(``FORMAL_TIMEOUT``), except ``formal_tracker``, which has 1,800 s. You run
+one proof with ``make <target>`` from the table below. The work folders are
+under ``build/formal``.
 
-The credit and gate tasks flatten the harness and split it into single bits
-before the proof, so that the message payloads and header fields that no
-property reads are removed. The same steps cut the order task from 32,020
-registers to 454. The order and reach tasks are read without them, because
-the bounded check did not run faster with them in the one run that tried it.
+The ring stop tasks flatten the harness and split it into single bits before
+the proof, so that the message payloads and the header fields that no
+property reads are removed. The harness keeps the widths of the product, and
+only bits that no property or assumption depends on are removed, so the
+result is that of the full-width harness. The order task is left with 499
+single-bit registers. Of each header it keeps the fields that steer the stop
+(class, destination, data flag) and the two low transaction bits that carry
+the marks.
 
-The last run of ``make formal`` took 1,293 s and passed all eight tasks, with
-two tasks at a time beside other builds on a shared 8-core machine whose load
-average stayed between 17 and 25. The times below are wall-clock seconds of
-each task in that run.
+The last run of ``make formal`` took 411 s and passed all eight tasks, with
+two tasks at a time beside other builds on a shared 8-core machine. The times
+below are wall-clock seconds of each task in that run.
 
 .. list-table::
    :header-rows: 1
 
    * - Make target
      - Engine
+     - Depth
      - Seconds
    * - ``formal_ring_credit``
      - abc pdr
-     - 137
+     - unbounded
+     - 91
    * - ``formal_ring_gate``
      - abc pdr
-     - 56
+     - unbounded
+     - 36
    * - ``formal_ring_order``
-     - abc bmc3, 38 cycles
-     - 1,075
+     - smtbmc k-induction
+     - unbounded
+     - 119
    * - ``formal_ring_reach``
-     - abc bmc3, 38 cycles
-     - 360
+     - abc bmc3
+     - 40 cycles
+     - 118
    * - ``formal_output_priority``
      - abc pdr
-     - 21
+     - unbounded
+     - 7
    * - ``formal_output_bound``
      - abc pdr
-     - 55
+     - unbounded
+     - 24
    * - ``formal_tracker``
      - smtbmc k-induction
-     - 648
+     - unbounded
+     - 225
    * - ``formal_tracker_cover``
      - smtbmc
-     - 162
+     - 16 cycles
+     - 105
 
 .. list-table::
    :header-rows: 1
@@ -101,9 +112,7 @@ Ring stop harness
 -----------------
 
 Two ``sp_ring_stop`` instances (node 0 and node 1) are linked in a line, and
-the outer links of the line are tied off. The links are a register stage in
-the credit and gate tasks and plain wires in the order and reach tasks, which
-shortens the start-up that the bounded order task must pass through. Each
+the outer links of the line are tied off. In every task each link is a register stage. Each
 class has two slots per input link, the least that bubble flow control
 allows. The router side of both stops is free: any message of any class can
 be offered on any inject port in any cycle, and every eject port can hold off
@@ -115,12 +124,82 @@ own. Every link signal is driven by the neighbouring stop, so the proofs
 assume nothing of the link bundle.
 
 The order task marks two messages of one stream, chosen at each ring reset
-from every class, source and destination. It checks, up to its bound, that
-the first marked message leaves the destination's eject port once, that the
-second leaves only after the first, and that a marked message stays held in
-some stop or on some link until it leaves. Together these mean that messages
-of one class between one source and destination are neither reordered, lost
-nor duplicated within the bound.
+from every class, source and destination. It proves that the first marked
+message leaves the destination's eject port once, that the second leaves only
+after the first, and that a marked message stays held in some stop or on some
+link until it leaves. Together these mean that messages of one class between
+one source and destination are neither reordered, lost nor duplicated.
+
+Order proof
+-----------
+
+The order task is a k-induction with ``smtbmc`` and yices at depth 3. The
+three properties alone are not inductive, because the induction can start
+from a state that no trace from reset reaches, such as a state with two
+copies of a marked header, or a marked header in a slot that the buffer
+pointers do not cover. The harness therefore proves ten lemmas in the same
+task, and each lemma also runs as a concurrent assertion in the simulation
+tests of the harness.
+
+A header of the stream is held in one of these places, oldest first: a
+committed slot of the receiver's buffer, the slot being assembled, the
+receiver's input register, the link register, the sender's two output stages
+and the sender's injection queue. The head of the queue is not counted while
+its data flits are being sent, because its header is already further on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Statement
+   * - ``lemma_ready``
+     - A stop's ready counter is at most 16 and is zero in the cycle after a
+       reset. A stop that its neighbour sees as ready, in the neighbour's
+       input register or on the link register, is ready. The ends of the line
+       are never seen as ready.
+   * - ``lemma_quiet``
+     - An output whose link is not up is not sending and holds no flit and
+       no credit. An input whose link is not up holds no flit, message or
+       slot. While a receiver's link is not up, its sender has nothing in
+       flight and no credit is on its way back to the sender.
+   * - ``lemma_pointers``
+     - In every buffer and injection queue the write pointer is the read
+       pointer plus the count, and the count is at most the depth. A queue is
+       ready only when it is not full, and its valid flag is set exactly when
+       its count is not zero.
+   * - ``lemma_occupied``
+     - The occupied slots of a class are its committed messages plus the
+       message being assembled in it.
+   * - ``lemma_sending``
+     - An output sends data flits only for the injection at the head of its
+       queue, because nothing passes through a line of two stops.
+   * - ``lemma_header_marks``
+     - The harness marks a flit as a header only when the flit is valid.
+   * - ``lemma_tag_place``
+     - A marked header is held only on the link and class of the ordered
+       stream, names the stream's destination and carries one of the two
+       marks.
+   * - ``lemma_tag_count``
+     - Each marked message is held exactly once while it is sent, and not at
+       all before or after.
+   * - ``lemma_tag_order``
+     - On the stream's path the first marked header is ahead of the second.
+   * - ``lemma_marks``
+     - The mark and stream registers hold legal values, and the second
+       message is marked only after the first.
+
+The order and reach tasks also assume the five properties of the credit task
+(``credit_loop``, ``credit_range``, ``spend_held``, ``header_room`` with
+``commit_room``, and ``framed``). ``formal_ring_credit`` proves them with
+``abc pdr`` on the same harness with the same parameters. A fact that holds
+in every reachable state removes no reachable behaviour when it is assumed,
+so the order result stands only together with a passing
+``formal_ring_credit``. Both run in ``make formal``.
+
+The reach task runs the same harness with the same assumptions and must find
+a trace in which the second marked message leaves the eject port. This shows
+that the assumptions do not contradict each other and that the order
+properties speak of pairs that are delivered.
 
 Ring output harness
 -------------------
@@ -159,9 +238,16 @@ The bound of 33 cycles is tight for these assumptions, because the task
 fails at 32. It is made up of the 16 cycles of patience, the wait for two
 credits while passing messages of its class are held back, and the messages
 of other patient classes that the round-robin serves first. It is proved for
-a gap of 4 cycles only. No bound exists without the second assumption,
-because an eject port can hold its message for any time and so keep every
-slot of a class full.
+a gap of 4 cycles only.
+
+The second assumption is a fairness assumption on the rest of the ring, and
+the design does not enforce it. It holds only while every router downstream
+takes the messages offered at its eject ports within a few cycles, so that
+the downstream stop frees its slots. A router can hold an eject port for any
+time and so keep every slot of a class full, and then no injection bound
+exists. The bound therefore says how long an injection waits when the ring
+drains, not that it is served under any traffic. The priority task makes no
+such assumption.
 
 Miss tracker harness
 --------------------
@@ -178,6 +264,27 @@ a directory error with a new tracker, or pass to the worker. The finish pass
 is built from the worker's line and way as the snoop unit builds it. Addresses are
 narrowed to 16 lines (bank 0, two sets and eight tags), and in the proofs
 only cores 0 and 1 issue, with transaction number 0.
+
+The snoop signals are free inputs rather than the outputs of
+``sp_bank_snoop``, and the proofs keep them so, because free inputs allow
+every value that the unit can send in any cycle, and more. A property that
+holds with free snoops therefore holds with the unit. The harness limits
+them only in ways that the unit keeps as well:
+
+- The snoop response count is at most ``SNOOP_RSP_DEPTH``, because in the
+  unit it is the count of a FIFO of that depth.
+- The finish pass is requested only while the worker is active, because the
+  unit requests it only in the worker's finish state.
+- The finish pass carries the worker's line and way, as in the unit.
+- Snoop and worker lines are narrowed to the 16 lines in use, like every
+  other address of the harness.
+
+The harness leaves the entry index, home and home transaction of the finish
+pass at zero, which the unit takes from the snoop entry. These fields reach
+only the snoop response header and the index returned to the snoop unit, and
+no property reads them. Note that a cover can be reached with snoops that the
+unit would not send, so the cover task shows that the proofs are not vacuous
+but not that the unit produces each case.
 
 The tag, directory and replacement arrays are cut at their outputs, so the
 proofs see any array contents, including single- and double-bit errors on
@@ -200,19 +307,14 @@ Results
 -------
 
 The ring stop credit and gate proofs and the ring output proofs use ``abc
-pdr``, which proves a property for every reachable state. The tracker proofs use k-induction with
-``smtbmc`` at depth 6, which is also a proof for every reachable state. The
-order task does not close under ``abc pdr``. Earlier runs of three to six
-minutes with one stream, one reset and no release skew did not close, nor did
-a run of 47 minutes on the whole harness and one of 25 minutes on the
-flattened harness, both on a machine with a load average above 20. In the
-second run both assertions of the task were still open after 33 frames. A run
-of 5 minutes on the flattened harness with only one fixed stream injecting
-did not close either. The
-order task is therefore a bounded model check with ``abc bmc3``. A bounded result holds for every input sequence up to
-its depth, counted in clock cycles from the first reset. The reach task and
-the tracker cover task show that the order check and the tracker proofs
-reach the behaviour they speak of.
+pdr``, which proves a property for every reachable state. The order task and
+the tracker proofs use k-induction with ``smtbmc`` (depth 3 and 6), which is
+also a proof for every reachable state. The order task did not close under
+``abc pdr`` in runs of up to 47 minutes without the lemmas. The reach task
+and the tracker cover task are bounded. A bounded result holds for every
+input sequence up to its depth, counted in clock cycles from the first reset.
+They show that the order proof and the tracker proofs reach the behaviour
+they speak of.
 
 .. list-table::
    :header-rows: 1
@@ -261,23 +363,29 @@ reach the behaviour they speak of.
      - ``formal_ring_credit``
    * - ``first_once``: the first marked message leaves once
      - ring stop
-     - abc bmc3
-     - 38 cycles
-     - no failure
+     - smtbmc k-induction
+     - unbounded
+     - proved
      - ``formal_ring_order``
    * - ``second_after_first``: the second marked message leaves only after
        the first
      - ring stop
-     - abc bmc3
-     - 38 cycles
-     - no failure
+     - smtbmc k-induction
+     - unbounded
+     - proved
      - ``formal_ring_order``
    * - ``marked_held``: a marked message is held in a stop or on a link until
        it leaves
      - ring stop
-     - abc bmc3
-     - 38 cycles
-     - no failure
+     - smtbmc k-induction
+     - unbounded
+     - proved
+     - ``formal_ring_order``
+   * - The ten lemmas of the order proof
+     - ring stop
+     - smtbmc k-induction
+     - unbounded
+     - proved
      - ``formal_ring_order``
    * - Gate: no register behind the datapath gate changes while the enable is
        low
@@ -286,12 +394,12 @@ reach the behaviour they speak of.
      - unbounded
      - proved
      - ``formal_ring_gate``
-   * - Reach: a marked pair is delivered within the bound of the order task
-       (the task expects a trace and fails if it finds none)
+   * - Reach: a marked pair is delivered under the assumptions of the order
+       task (the task expects a trace and fails if it finds none)
      - ring stop
      - abc bmc3
-     - 38 cycles
-     - reached at cycle 34
+     - 40 cycles
+     - reached at cycle 39
      - ``formal_ring_reach``
    * - ``ring_first``: an injected header is picked only when no passing
        message could go, or when a patient injection could
@@ -412,23 +520,25 @@ Simulation of the same properties
        snoops that are held, sleep, wake and go to a worker, and a reset in
        mid-traffic
 
+The lemmas of the order proof are checked in both ring stop simulation tests.
+
 Limits
 ------
 
 The proofs cover these sizes and no others: two stops in a line with a link
-delay of one cycle (zero for the order task) and two slots per class, one ring
-output with two slots per class (a credit gap of 4 cycles for the bound), and
-one bank's eight trackers at the layout size over 16 lines. Passing through a
-middle stop is proved only at the output, with the passing messages as free
-inputs. Longer link delays and the wrap of the ring are covered only by the
+delay of one cycle and two slots per class, one ring output with two slots
+per class (a credit gap of 4 cycles for the bound), and one bank's eight
+trackers at the layout size over 16 lines. Passing through a middle stop is
+proved only at the output, with the passing messages as free inputs, so the
+order proof covers streams between neighbours only. Ordering through a middle
+stop, longer link delays and the wrap of the ring are covered only by the
 simulation tests and the ring stop testbench. The round-robin order inside
 each group of the output is not proved.
 
-The order task is weak. A stop holds its link down for 16 cycles after reset,
-so the first marked pair reaches its eject port at cycle 34, and the 38-cycle
-bound covers little more than the first pair after the first reset. Ordering, loss and
-duplication after that rest on the simulation tests and on the scoreboard of
-the ring stop testbench.
+The order proof rests on the credit facts that it assumes, and a change to
+the ring stop must pass ``formal_ring_credit`` as well. Its lemmas name
+registers inside ``sp_ring_stop`` and its submodules, so a renamed register
+breaks the read of the harness, which fails the target.
 
 The tracker proofs rest on the two facts assumed of the tag array, which the
 simulation checks but no proof does. The snoop entries, the snoop worker and
