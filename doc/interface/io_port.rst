@@ -33,8 +33,8 @@ The port is an AXI4 slave with 256-bit data and 4-bit IDs. It has no
      - The write address queue (two bursts) has room
    * - Write data
      - ``s_axi_wdata``, ``wstrb``, ``wlast``
-     - The burst's address has been taken, and the beat either continues the
-       line operation of the beat before it or a tracker is free
+     - The burst's address has been taken, and the write data register is
+       empty or its beat moves on in the same cycle
    * - Write response
      - ``s_axi_bid``, ``bresp``
      - One per burst, held until ``s_axi_bready``
@@ -45,6 +45,10 @@ The port is an AXI4 slave with 256-bit data and 4-bit IDs. It has no
    * - Read data
      - ``s_axi_rid``, ``rdata``, ``rresp``, ``rlast``
      - Held until ``s_axi_rready``
+
+A taken write beat waits in the write data register for one cycle or more
+before it reaches the trackers. The register passes one beat a cycle, so it
+adds a cycle of latency to a write and costs no bandwidth.
 
 No ready output depends on the valid input of its channel. The port waits
 for a burst's write address, and for the beats of every earlier write burst,
@@ -111,11 +115,13 @@ bytes when some are, and sends nothing when none is. A write operation is sent
 only after its last beat has been taken. A read operation can be sent from the
 cycle after its first beat.
 
-Each operation takes a tracker when its first beat is taken. When no tracker
-is free, the read walk stops and ``WREADY`` stays low for a beat that would
-open an operation. A write beat and a read beat that open operations in the
-same cycle get two trackers, and the write operation counts as the older of
-the two.
+A read operation takes a tracker when its first beat is taken, and a write
+operation when its first beat leaves the write data register. When no tracker
+is free, the read walk stops, and a write beat that would open an operation
+stays in the register, with ``WREADY`` low, until one is free. A beat that
+continues the write operation of the beat before it always moves on. A write beat and a read beat
+that open operations in the same cycle get two trackers, and the write
+operation counts as the older of the two.
 
 Ordering
 ~~~~~~~~
@@ -294,7 +300,8 @@ the Registers section describes.
      - ``ERR_IO_EXCLUSIVE``
      - Line of the burst address
 
-Burst events are reported when the burst's first beat is taken.
+Burst events are reported when the burst's first beat is taken on its AXI
+channel, so a write burst's event does not wait for the write data register.
 
 Reset
 -----

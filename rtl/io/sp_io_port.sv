@@ -122,9 +122,36 @@ module sp_io_port
     write_strobed.lanes = write_beat.lanes & s_axi_wstrb;
   end
 
-  assign s_axi_wready = !rst && write_beat_valid && write_beat_ready;
+  // Write data register
+  // A taken W beat waits here one cycle before it reaches the trackers, so that
+  // WVALID drives only the register's load and not the tracker choice and line merge.
+  logic       write_held_valid;
+  io_beat_t   write_held_beat;
+  beat_data_t write_held_data;
+  logic       write_place;
+
+  assign write_place = !rst && write_held_valid && write_beat_ready;
+  assign s_axi_wready = !rst && write_beat_valid && (!write_held_valid || write_place);
   assign write_take = s_axi_wvalid && s_axi_wready;
   assign read_take = !rst && read_beat_valid && read_beat_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_held_valid <= 1'b0;
+      write_held_beat  <= '0;
+    end else if (write_take) begin
+      write_held_valid <= 1'b1;
+      write_held_beat  <= write_strobed;
+    end else if (write_place) begin
+      write_held_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_take) begin
+      write_held_data <= s_axi_wdata;
+    end
+  end
 
   // Line trackers
   io_op_t           [IO_TRACKERS-1:0] ops;
@@ -147,9 +174,9 @@ module sp_io_port
       .read_take       (read_take),
       .read_beat       (read_beat),
       .read_beat_ready (read_beat_ready),
-      .write_take      (write_take),
-      .write_beat      (write_strobed),
-      .write_data      (s_axi_wdata),
+      .write_take      (write_place),
+      .write_beat      (write_held_beat),
+      .write_data      (write_held_data),
       .write_beat_ready(write_beat_ready),
       .io_req          (io_req),
       .io_rsp          (io_rsp),

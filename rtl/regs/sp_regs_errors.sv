@@ -32,8 +32,10 @@ module sp_regs_errors
   logic        [SOURCES-1:0] held_ue;
   add_t                      ce_add  [CATEGORIES];
   add_t                      ue_add  [CATEGORIES];
-  add_t                      ce_total;
-  add_t                      ue_total;
+  logic        [SOURCES-1:0] ce_one;
+  logic        [SOURCES-1:0] ce_two;
+  logic        [SOURCES-1:0] ue_one;
+  logic        [SOURCES-1:0] ue_two;
 
   // Register every source's report
   always_ff @(posedge clk) begin
@@ -60,8 +62,6 @@ module sp_regs_errors
       ce_add[c] = '0;
       ue_add[c] = '0;
     end
-    ce_total = '0;
-    ue_total = '0;
     for (int s = 0; s < SOURCES; s++) begin
       for (int k = 0; k < ERR_KINDS; k++) begin
         add_t      count;
@@ -70,15 +70,41 @@ module sp_regs_errors
         category = kind_category(err_kind_e'(k), s == SOURCE_IO);
         if (kind_corrected(err_kind_e'(k))) begin
           ce_add[category] = ce_add[category] + count;
-          ce_total = ce_total + count;
         end else begin
           ue_add[category] = ue_add[category] + count;
-          ue_total = ue_total + count;
         end
       end
     end
-    for (int c = 0; c < CATEGORIES; c++) begin
-      ue_seen[c] = ue_add[c] != '0;
+  end
+
+  // Find one and more than one report of each class in every source
+  // These are decided from the named kind and the nonzero further counts, not from the sums
+  // above, because the adder tree was too slow to feed the log and the interrupt in one cycle.
+  always_comb begin
+    ue_seen = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      ue_one[s] = held_ue[s];
+      ue_two[s] = 1'b0;
+      ce_one[s] = held_ce[s];
+      ce_two[s] = 1'b0;
+      for (int k = 0; k < ERR_KINDS; k++) begin
+        logic      some;
+        logic      many;
+        category_e category;
+        some = held[s].valid && (held[s].more[k] != '0);
+        many = held[s].valid && (held[s].more[k] > ERR_MORE_BITS'(1));
+        category = kind_category(err_kind_e'(k), s == SOURCE_IO);
+        if (kind_corrected(err_kind_e'(k))) begin
+          ce_two[s] = ce_two[s] || many || (ce_one[s] && some);
+          ce_one[s] = ce_one[s] || some;
+        end else begin
+          ue_two[s] = ue_two[s] || many || (ue_one[s] && some);
+          ue_one[s] = ue_one[s] || some;
+          if (held[s].valid && ((held[s].kind == err_kind_e'(k)) || some)) begin
+            ue_seen[category] = 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -112,34 +138,42 @@ module sp_regs_errors
   err_kind_e  ce_kind;
   source_t    ce_source;
   line_addr_t ce_addr;
+  logic       ue_seen_before;
+  logic       ce_seen_before;
 
   always_comb begin
-    ue_any      = 1'b0;
-    ue_multiple = 1'b0;
-    ue_kind     = ERR_NONE;
-    ue_source   = '0;
-    ue_addr     = '0;
-    ce_any      = 1'b0;
-    ce_multiple = 1'b0;
-    ce_kind     = ERR_NONE;
-    ce_source   = '0;
-    ce_addr     = '0;
+    ue_any         = 1'b0;
+    ue_multiple    = 1'b0;
+    ue_kind        = ERR_NONE;
+    ue_source      = '0;
+    ue_addr        = '0;
+    ce_any         = 1'b0;
+    ce_multiple    = 1'b0;
+    ce_kind        = ERR_NONE;
+    ce_source      = '0;
+    ce_addr        = '0;
+    ue_seen_before = 1'b0;
+    ce_seen_before = 1'b0;
     for (int s = SOURCES - 1; s >= 0; s--) begin
       if (held_ue[s]) begin
-        ue_any      = 1'b1;
-        ue_kind     = held[s].kind;
-        ue_source   = source_t'(s);
-        ue_addr     = held[s].addr;
+        ue_any    = 1'b1;
+        ue_kind   = held[s].kind;
+        ue_source = source_t'(s);
+        ue_addr   = held[s].addr;
       end
       if (held_ce[s]) begin
-        ce_any      = 1'b1;
-        ce_kind     = held[s].kind;
-        ce_source   = source_t'(s);
-        ce_addr     = held[s].addr;
+        ce_any    = 1'b1;
+        ce_kind   = held[s].kind;
+        ce_source = source_t'(s);
+        ce_addr   = held[s].addr;
       end
     end
-    ue_multiple = ue_total > add_t'(1);
-    ce_multiple = ce_total > add_t'(1);
+    for (int s = 0; s < SOURCES; s++) begin
+      ue_multiple = ue_multiple || ue_two[s] || (ue_seen_before && ue_one[s]);
+      ce_multiple = ce_multiple || ce_two[s] || (ce_seen_before && ce_one[s]);
+      ue_seen_before = ue_seen_before || ue_one[s];
+      ce_seen_before = ce_seen_before || ce_one[s];
+    end
   end
 
   sp_regs_log u_ue_log (
@@ -148,7 +182,7 @@ module sp_regs_errors
       .clear_valid   (ue_clear_valid),
       .clear_overflow(ue_clear_overflow),
       .event_valid   (ue_any),
-      .event_seen    (ue_total != '0),
+      .event_seen    (ue_one != '0),
       .event_multiple(ue_multiple),
       .event_kind    (ue_kind),
       .event_source  (ue_source),
@@ -162,7 +196,7 @@ module sp_regs_errors
       .clear_valid   (ce_clear_valid),
       .clear_overflow(ce_clear_overflow),
       .event_valid   (ce_any),
-      .event_seen    (ce_total != '0),
+      .event_seen    (ce_one != '0),
       .event_multiple(ce_multiple),
       .event_kind    (ce_kind),
       .event_source  (ce_source),
