@@ -212,11 +212,11 @@ Identification and status
    * - ``ID``
      - 15:8
      - ``MAJOR``
-     - 1
+     - Major number of the release, 1 (release 1.0)
    * - ``ID``
      - 7:0
      - ``MINOR``
-     - 0
+     - Minor number of the release, 0 (release 1.0)
    * - ``CONFIG``
      - 0
      - ``RING_EN``

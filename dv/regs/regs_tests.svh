@@ -69,6 +69,14 @@ task automatic expect_reg(int unsigned offset, logic [31:0] expected, string wha
   if (data !== expected) tb_error($sformatf("%s reads %h, expected %h", what, data, expected));
 endtask
 
+task automatic expect_field(int unsigned offset, int unsigned mask, int unsigned shift,
+                            int unsigned expected, string what);
+  logic [31:0] data;
+  read_reg(offset, data);
+  if (((data & mask) >> shift) !== expected)
+    tb_error($sformatf("%s reads %0d, expected %0d", what, (data & mask) >> shift, expected));
+endtask
+
 // Present reports for one cycle, from one falling edge to the next
 task automatic pulse_reports(err_report_t reports[SOURCES]);
   @(negedge clk);
@@ -127,6 +135,13 @@ task automatic test_reset_values();
 
   // The header's reset values agree with the specification
   if (SP_NODE_ID_RESET != 32'h5350_0100) tb_error("header ID reset value");
+
+  // ID names release 1.0 through the header's fields
+  if (((SP_NODE_ID_RESET & SP_NODE_ID_MAJOR_MASK) >> SP_NODE_ID_MAJOR_SHIFT) != 1 ||
+      ((SP_NODE_ID_RESET & SP_NODE_ID_MINOR_MASK) >> SP_NODE_ID_MINOR_SHIFT) != 0)
+    tb_error("header ID release is not 1.0");
+  expect_field(SP_NODE_ID_OFFSET, SP_NODE_ID_MAJOR_MASK, SP_NODE_ID_MAJOR_SHIFT, 1, "ID.MAJOR");
+  expect_field(SP_NODE_ID_OFFSET, SP_NODE_ID_MINOR_MASK, SP_NODE_ID_MINOR_SHIFT, 0, "ID.MINOR");
   if (SP_NODE_RETRY_RESET != 32'h0804) tb_error("header RETRY reset value");
   if (SP_NODE_GATE_RESET != 32'h0100_0008) tb_error("header GATE reset value");
   if (SP_NODE_WAY_ENABLE_RESET != 32'hF) tb_error("header WAY_ENABLE reset value");
