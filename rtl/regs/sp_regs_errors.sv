@@ -112,14 +112,20 @@ module sp_regs_errors
     logic [COUNT_BITS:0] ce_sum;
     logic [COUNT_BITS:0] ue_sum;
 
-    assign ce_sum = (count_clear[c] ? '0 : {1'b0, ce_count[c]}) + (COUNT_BITS + 1)'(ce_add[c]);
-    assign ue_sum = (count_clear[c] ? '0 : {1'b0, ue_count[c]}) + (COUNT_BITS + 1)'(ue_add[c]);
+    // Apply a clear after the add
+    // The clear comes late from the APB address decode, so it selects the result instead of
+    // zeroing an adder input. The reports of one cycle never reach the limit.
+    assign ce_sum = {1'b0, ce_count[c]} + (COUNT_BITS + 1)'(ce_add[c]);
+    assign ue_sum = {1'b0, ue_count[c]} + (COUNT_BITS + 1)'(ue_add[c]);
 
     // Hold each count at its limit
     always_ff @(posedge clk) begin
       if (rst) begin
         ce_count[c] <= '0;
         ue_count[c] <= '0;
+      end else if (count_clear[c]) begin
+        ce_count[c] <= COUNT_BITS'(ce_add[c]);
+        ue_count[c] <= COUNT_BITS'(ue_add[c]);
       end else begin
         ce_count[c] <= ce_sum[COUNT_BITS] ? '1 : ce_sum[COUNT_BITS-1:0];
         ue_count[c] <= ue_sum[COUNT_BITS] ? '1 : ue_sum[COUNT_BITS-1:0];
