@@ -266,9 +266,11 @@ request for a line held by a tracker waits in the conflict queue.
      - open, installed, replies, acknowledgments
      - The install pass writes tag, directory and data and answers the first
        reader. Merged readers get reply passes that read the data array. The
-       tracker completes after its last reply. Acknowledgments still open then
-       join the per-core fill counts, except while a snoop is held in the
-       tracker, which then completes after every acknowledgment.
+       tracker completes after its last reply, in the decide stage of the
+       pass that sends it if its victim and core snoops are already done.
+       Acknowledgments still open then join the per-core fill counts, except
+       while a snoop is held in the tracker, which then completes after every
+       acknowledgment.
 
 The victim of a miss is handled in parallel with the request:
 

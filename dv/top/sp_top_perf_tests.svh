@@ -209,7 +209,10 @@ for (genvar n = 0; n < NODES; n++) begin : tracker_probe
               if (!state.wb_wait) mark_phase(PHASE_RESERVED);
               if (state.victim inside {sp_bank_pkg::VICTIM_NONE, sp_bank_pkg::VICTIM_DONE})
                 mark_phase(PHASE_VICTIM);
-              if (answer_seen === 1'b1 && int'(answer.txn) == b * MISS_TRACKERS_PER_BANK + t &&
+              // The Data of the tracker's previous miss can still be at the input when the
+              // tracker is taken again, so only an answer after the request counts
+              if (got[PHASE_SENT] && answer_seen === 1'b1 &&
+                  int'(answer.txn) == b * MISS_TRACKERS_PER_BANK + t &&
                   answer.msg_type inside {MSG_DATA, MSG_GRANT_E})
                 mark_phase(PHASE_OFFERED);
               if (got[PHASE_SENT] && state.home inside {sp_bank_pkg::HOME_DATA, sp_bank_pkg::HOME_DONE})

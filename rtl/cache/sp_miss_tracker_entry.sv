@@ -169,14 +169,53 @@ module sp_miss_tracker_entry
   // sends no snoop for a line it has cleared this node from.
   assign want_home = tracker.busy && (tracker.home == HOME_SEND) && !tracker.wb_wait;
 
+  // Replies and acknowledgments left once this cycle's pass has ended
+  logic       install_end;
+  logic       reply_end;
+  core_mask_t end_core;
+  core_mask_t replies_left;
+  core_mask_t acks_left;
+
+  assign install_end = pass_end && (pass_end_kind == PASS_INSTALL) && !tracker.failed;
+  assign reply_end   = pass_end && (pass_end_kind == PASS_REPLY);
+  assign end_core    = pass_end_abort ? '0 : (core_mask_t'(1) << pass_end_core);
+
+  always_comb begin
+    replies_left = tracker.reply_pending;
+    acks_left    = tracker.ack_pending;
+    if (install_end) begin
+      replies_left = tracker.requesters & ~end_core;
+      acks_left    = acks_left | end_core;
+    end else if (reply_end) begin
+      replies_left = replies_left & ~end_core;
+      if (tracker.reply_kind != CORE_FILL_ERROR) begin
+        acks_left = acks_left | end_core;
+      end
+    end
+    acks_left = acks_left & ~ack;
+  end
+
   // Finish once the last reply has left. Open acknowledgments then go to the
   // per-core fill counts, which hold back core snoops just as this tracker
   // would, unless a snoop is held here and must see the acknowledgments.
-  assign complete = tracker.busy && tracker.installed && !tracker.pass_busy &&
-      (tracker.reply_pending == '0) && ((tracker.ack_pending == '0) || !snoop_block) &&
-      victim_ready && engine_ready && ((tracker.home == HOME_NONE) || (tracker.home == HOME_DONE));
+  logic settled;
+  logic last_pass;
+  logic home_clear;
 
-  assign ack_handoff = complete ? (tracker.ack_pending & ~ack) : '0;
+  assign settled = tracker.installed && !tracker.pass_busy;
+  assign home_clear = (tracker.home == HOME_NONE) || (tracker.home == HOME_DONE) ||
+      (install_end && (tracker.home == HOME_DATA));
+
+  // The install or reply pass that sends the last reply frees the tracker in
+  // its decide stage. The tags, directory and data are written by then, and
+  // a lookup of the line reads the set only after that stage.
+  assign last_pass = install_end || (reply_end && tracker.installed);
+
+  assign complete = tracker.busy && (settled || last_pass) && home_clear &&
+      (replies_left == '0) && ((acks_left == '0) || !snoop_block) && victim_ready &&
+      engine_ready;
+
+  assign ack_handoff = complete ? acks_left : '0;
 
   always_comb begin
     core_id_t reply_core;

@@ -18,11 +18,15 @@ module sp_miss_tracker_checker
 
   for (genvar t = 0; t < TRACKERS_PER_BANK; t++) begin : gen_tracker
     // A tracker finishes only after every reply, and with a held snoop only
-    // after every acknowledgment too
+    // after every acknowledgment too. It may finish in the decide stage of its
+    // last pass, so the state that it leaves behind is checked.
     complete_clean :
     assert property (@(posedge clk) disable iff (rst)
-        tracker_complete[t] |-> trackers[t].installed && (trackers[t].reply_pending == '0) &&
-        ((trackers[t].ack_pending == '0) || !snoop_block[t]))
+        tracker_complete[t] |=> !trackers[t].busy && trackers[t].installed &&
+        !trackers[t].pass_busy && (trackers[t].reply_pending == '0) &&
+        ((trackers[t].ack_pending == '0) || !$past(
+        snoop_block[t]
+    )))
     else $error("tracker %0d completed early with replies or a held snoop open", t);
 
     // Merged readers only join read misses

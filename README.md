@@ -214,7 +214,8 @@ bandwidth was overstated by half and its hold time understated by a third.
 A tracker is held from its allocation to its completion. The tests time each
 step of every tracker that sent a request in the measured span. The averages
 below are cycles from allocation, four nodes at layout size
-(`make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`).
+(`make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`),
+taken before the earlier completion described below.
 
 | Step | Clean victims | Dirty victims |
 |---|---|---|
@@ -243,11 +244,30 @@ The clean and dirty holds now differ by under a cycle. Before, the clean one
 carried the retire pass and the dirty one looked shorter only because of the
 fill count above.
 
-The remaining 7 cycles beyond the miss are the bank's own: the request
-register, taking the Data, the install pass through the tag pipeline and the
-completion. The architecture's sizing counts the miss alone, so with a
-150-cycle miss 64 trackers carry at most 64 lines of 64 bytes per 157
-cycles, 26.1 bytes per cycle.
+A tracker now also completes in the decide stage of the pass that sends its
+last reply, which for a miss with one reader is the install pass, instead of
+one cycle later from its registered state. The tags, directory and data are
+written in that stage, and the tag pipeline starts no operation on the same
+set while the install pass is in its read or compare stage, so a lookup of
+the line reads the installed line. A conflict queue entry woken by the
+completion replays through arbitration like any other. The Data stays at the
+bank input until the last data stage of the install pass, so a new miss in
+the freed tracker cannot take an answer before then. The acknowledgment of
+the fill sent in that pass joins the per-core count in the same cycle.
+
+The other 6 cycles beyond the miss are needed:
+
+| Cycles | Step | Why it stays |
+|---|---|---|
+| 1 | Request register | The request leaves from a register, so the bank's `home_req` output carries no logic from the decide stage, which holds the bank's longest paths. |
+| 1 | Taking the Data | The tracker registers the answer before it asks for its install pass. Starting the pass from the arriving answer would put the cache agent's steering register, the answer decode and the whole tag pipeline arbitration into one cycle behind a bank input with a 550 ps budget. A version that did so passed the 15 bank tests, but the bank has not been synthesized on this tree, so it was not kept. |
+| 4 | Install pass (arbitration, read, compare, decide) | The pass writes the tag in its read stage and the directory and data in its decide stage, and it rewrites the directory word from the word that it read. Freeing the tracker when the pass issues would be safe for lookups of the line, because of the set rule above, but the pass can find the response queue full and then leaves the first reply to a reply pass, which needs the tracker, and readers can merge into the tracker until the decide stage. |
+
+The completion does not wait for a reply of its own, because the first reply
+leaves in the install pass. It waits only when the response queue was full
+or readers merged, and those replies need the tracker's transaction numbers.
+With a 150-cycle miss, 64 trackers therefore carry at most 64 lines of 64
+bytes per 156 cycles, which is 26.3 bytes per cycle.
 
 The gating figure counts the flops of the eight banks with their miss
 trackers, the home agent with its tracker file and pipeline gate, and the
@@ -482,7 +502,7 @@ Not built or not measured:
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
-- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
+- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. A hold of the miss plus 6 cycles (see the miss tracker hold) bounds 64 trackers to 26.3 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
 
 Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory.
