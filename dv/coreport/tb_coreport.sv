@@ -210,7 +210,8 @@ module tb_coreport
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
         for (int t = 0; t < TXNS; t++) begin
-          if (in_buffer[c][t] && dut.take_room[c] && !dut.take_valid[c]) begin
+          if (in_buffer[c][t] && dut.take_room[c] && !dut.u_rsp_xbar.core_accepted[c] &&
+              !dut.take_valid[c]) begin
             room_wait[c][t]++;
           end
         end
@@ -227,6 +228,25 @@ module tb_coreport
         if (bank_taken[b]) begin
           in_buffer[bank_taken_core[b]][bank_taken_txn[b]] = 1;
           room_wait[bank_taken_core[b]][bank_taken_txn[b]] = 0;
+        end
+      end
+    end
+  end
+
+  // Count cycles in which a snoop waits only for a fill that moves through the crossbar
+  localparam int SNOOP_SLOTS = 4;
+  longint moving_fill_holds = 0;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_moving_hold
+    always @(posedge clk) begin
+      if (!rst) begin
+        for (int s = 0; s < SNOOP_SLOTS; s++) begin
+          if (dut.gen_port[c].u_port.u_snoop.busy[s] && !dut.gen_port[c].u_port.u_snoop.sent[s] &&
+              (dut.gen_port[c].u_port.u_snoop.match[s] & dut.gen_port[c].u_port.txn_filling) != '0 &&
+              (dut.gen_port[c].u_port.u_snoop.match[s] & dut.gen_port[c].u_port.txn_ack_pending) == '0)
+          begin
+            moving_fill_holds++;
+          end
         end
       end
     end
@@ -429,8 +449,8 @@ module tb_coreport
     if (request_latency_max != 1 || request_latency_min != 1) begin
       fail("request did not reach its bank in the cycle after acceptance");
     end
-    if (fill_latency_max != 2 || fill_latency_min != 2) begin
-      fail("first fill beat not two cycles after the bank offered the line");
+    if (fill_latency_max != 3 || fill_latency_min != 3) begin
+      fail("first fill beat not three cycles after the bank offered the line");
     end
   endtask
 
@@ -569,6 +589,11 @@ module tb_coreport
     drain();
     if (snoops_held == 0) begin
       fail("no snoop ever waited for a fill acknowledgment");
+    end
+    $display("[%0d] %0d slot cycles held only by a fill moving through the crossbar", cycle,
+             moving_fill_holds);
+    if (moving_fill_holds == 0) begin
+      fail("no snoop waited for a fill moving through the crossbar");
     end
     if (snoop_wb_race == 0) begin
       fail("no snoop met an outstanding writeback");
