@@ -1,7 +1,6 @@
 -DFORMAL
 -DSYNTHESIS
 --top sp_ring_formal
--G STOPS=2
 -G REQ_SLOTS=2
 -G SNP_SLOTS=2
 -G RSP_SLOTS=2

@@ -3,27 +3,43 @@ credit
 gate
 order
 reach
+credit_three
+order_three
+reach_three
 
 [options]
 credit: mode prove
+credit_three: mode prove
 gate: mode prove
 order: mode prove
 order: depth 3
+order_three: mode prove
+order_three: depth 3
 reach: mode bmc
 reach: depth 40
 reach: expect fail
+reach_three: mode bmc
+reach_three: depth 48
+reach_three: expect fail
 
 [engines]
 credit: abc pdr
+credit_three: abc pdr
 gate: abc pdr
 order: smtbmc yices
+order_three: smtbmc yices
 reach: abc bmc3
+reach_three: abc bmc3
 
 [script]
-credit: read_slang -DCHECK_CREDIT -G LINK_DELAY=1 -f ring.f
-gate: read_slang -DCHECK_GATE -G LINK_DELAY=1 -f ring.f
-order: read_slang -DCHECK_ORDER -G LINK_DELAY=1 -f ring.f
-reach: read_slang -DCHECK_REACH -G LINK_DELAY=1 -f ring.f
+credit: read_slang -DCHECK_CREDIT -G STOPS=2 -G LINK_DELAY=1 -f ring.f
+gate: read_slang -DCHECK_GATE -G STOPS=2 -G LINK_DELAY=1 -f ring.f
+order: read_slang -DCHECK_ORDER -G STOPS=2 -G LINK_DELAY=1 -f ring.f
+reach: read_slang -DCHECK_REACH -G STOPS=2 -G LINK_DELAY=1 -f ring.f
+credit_three: read_slang -DCHECK_CREDIT -G STOPS=3 -G LINK_DELAY=1 -f ring.f
+order_three: read_slang -DCHECK_ORDER -G STOPS=3 -G LINK_DELAY=1 -f ring.f
+# Let only one stream from end to end inject, to keep the bounded check short
+reach_three: read_slang -DCHECK_REACH -G STOPS=3 -G LINK_DELAY=1 -G ORDER_CLASS=0 -G ORDER_SOURCE=0 -G ORDER_ONLY=1 -f ring.f
 # Flatten and split to single bits, so that the message payloads and header
 # fields that no property reads are removed before the proof
 prep -flatten -top sp_ring_formal

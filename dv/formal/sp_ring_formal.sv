@@ -718,7 +718,9 @@ module sp_ring_formal
               index -= CLASS_SLOTS[c];
             end
             input_hdrs[k] = slot_hdr[s][side][c][index];
-            input_held[k] = (k < int'(buffer_count[s][side][c]));
+            input_held[k] = (k < int'(buffer_count[s][side][c])) && !((k == 0) &&
+                sending[s][1-side] && !sending_inject[s][1-side] &&
+                (sending_class[s][1-side] == msg_class_e'(c)));
           end
 
           // Message being assembled, register and pins
@@ -769,10 +771,56 @@ module sp_ring_formal
     end
   end
 
-  // Link of the ordered stream, by its sender's side
-  int stream_side;
+  // Path of the ordered stream, by the side that its messages leave on
+  localparam int HOP_SPOTS = INPUT_SPOTS + OUTPUT_SPOTS;
+  localparam int PATH_SPOTS = (STOPS - 1) * HOP_SPOTS;
+
+  int                          stream_side;
+  logic [STOPS-1:0][SIDES-1:0] output_on_path;
+  logic [STOPS-1:0][SIDES-1:0] input_on_path;
 
   assign stream_side = route_east(order_source, order_destination) ? EAST : WEST;
+
+  always_comb begin
+    for (int s = 0; s < STOPS; s++) begin
+      for (int side = 0; side < SIDES; side++) begin
+        if (stream_side == EAST) begin
+          output_on_path[s][side] = (side == EAST) && (s >= int'(order_source)) &&
+              (s < int'(order_destination));
+          input_on_path[s][side] = (side == WEST) && (s > int'(order_source)) &&
+              (s <= int'(order_destination));
+        end else begin
+          output_on_path[s][side] = (side == WEST) && (s <= int'(order_source)) &&
+              (s > int'(order_destination));
+          input_on_path[s][side] = (side == EAST) && (s < int'(order_source)) &&
+              (s >= int'(order_destination));
+        end
+      end
+    end
+  end
+
+  // Gather the stream's path hop by hop, destination first
+  tag_e [PATH_SPOTS-1:0] stream_path;
+
+  always_comb begin
+    stream_path = '0;
+    for (int s = 0; s < STOPS; s++) begin
+      for (int side = 0; side < SIDES; side++) begin
+        int hop;
+        hop = (stream_side == EAST) ? int'(order_destination) - s : s - int'(order_destination);
+        if (input_on_path[s][side]) begin
+          for (int k = 0; k < INPUT_SPOTS; k++) begin
+            stream_path[hop*HOP_SPOTS+k] = input_spot[s][side][order_class][k];
+          end
+        end
+        if (output_on_path[s][side]) begin
+          for (int k = 0; k < OUTPUT_SPOTS; k++) begin
+            stream_path[(hop-1)*HOP_SPOTS+INPUT_SPOTS+k] = output_spot[s][side][order_class][k];
+          end
+        end
+      end
+    end
+  end
 
   // Lemmas
   logic lemma_ready;
@@ -789,8 +837,6 @@ module sp_ring_formal
   always_comb begin
     int first_count;
     int second_count;
-    tag_e path[INPUT_SPOTS+OUTPUT_SPOTS];
-    logic second_seen;
 
     lemma_ready        = 1'b1;
     lemma_quiet        = 1'b1;
@@ -801,10 +847,6 @@ module sp_ring_formal
     lemma_tag_place    = 1'b1;
     first_count        = 0;
     second_count       = 0;
-    for (int k = 0; k < INPUT_SPOTS + OUTPUT_SPOTS; k++) begin
-      path[k] = TAG_NONE;
-    end
-
     for (int s = 0; s < STOPS; s++) begin
       // Ready counter, held at zero through reset
       if ((int'(ready_count[s]) > READY_DELAY) || (rst_q[s] && (ready_count[s] != '0))) begin
@@ -857,9 +899,21 @@ module sp_ring_formal
           lemma_header_marks = 1'b0;
         end
 
-        // Only injections are sent in a line of two, from a queued head
-        if (sending[s][side] && (!sending_inject[s][side] ||
-                                 (queue_count[s][side][sending_class[s][side]] == '0))) begin
+        // Data flits come from a queued injection or a buffered passing message
+        if (sending[s][side] && ((sending_class[s][side] == 2'd3) || (sending_inject[s][side] ?
+            (queue_count[s][side][sending_class[s][side]] == '0) :
+            ((buffer_count[s][1-side][sending_class[s][side]] == '0) ||
+             (slot_hdr[s][1-side][sending_class[s][side]][buffer_read[s][1-side][sending_class[s][side]]].dst_node ==
+              node_id_t'(s)))))) begin
+          lemma_sending = 1'b0;
+        end
+
+        // Class registers of valid flits and messages hold a class
+        if ((stage1_valid[s][side] && (stage1_class[s][side] == 2'd3)) ||
+            (stage2_valid[s][side] && (stage2_class[s][side] == 2'd3)) ||
+            (flit_valid_q[s][side] && (flit_class_q[s][side] == 2'd3)) ||
+            (assembling[s][side] && (assembly_class[s][side] == 2'd3)) ||
+            ((LINK_DELAY != 0) && pin_valid[s][side] && (pin_class[s][side] == 2'd3))) begin
           lemma_sending = 1'b0;
         end
 
@@ -888,13 +942,15 @@ module sp_ring_formal
             lemma_occupied = 1'b0;
           end
 
-          // Tags only on the ordered stream's link and class
+          // Tags only on the ordered stream's path and class, and in a
+          // queue only at the source
           if ((input_stray_tag[s][side][c] || output_stray_tag[s][side][c]) ||
               ((input_spot[s][side][c] != '0) &&
-               !((node_id_t'(s) == order_destination) && (side != stream_side) &&
-                 (msg_class_e'(c) == order_class))) ||
-              ((output_spot[s][side][c] != '0) &&
-               !((node_id_t'(s) == order_source) && (side == stream_side) &&
+               !(input_on_path[s][side] && (msg_class_e'(c) == order_class))) ||
+              ((output_spot[s][side][c][1:0] != '0) &&
+               !(output_on_path[s][side] && (msg_class_e'(c) == order_class))) ||
+              ((output_spot[s][side][c][OUTPUT_SPOTS-1:2] != '0) &&
+               !(output_on_path[s][side] && (node_id_t'(s) == order_source) &&
                  (msg_class_e'(c) == order_class)))) begin
             lemma_tag_place = 1'b0;
           end
@@ -907,20 +963,6 @@ module sp_ring_formal
             first_count += int'(output_spot[s][side][c][k] == TAG_FIRST);
             second_count += int'(output_spot[s][side][c][k] == TAG_SECOND);
           end
-
-          // Gather the stream's path, receiver first
-          if ((node_id_t'(s) == order_destination) && (side != stream_side) &&
-              (msg_class_e'(c) == order_class)) begin
-            for (int k = 0; k < INPUT_SPOTS; k++) begin
-              path[k] = input_spot[s][side][c][k];
-            end
-          end
-          if ((node_id_t'(s) == order_source) && (side == stream_side) &&
-              (msg_class_e'(c) == order_class)) begin
-            for (int k = 0; k < OUTPUT_SPOTS; k++) begin
-              path[INPUT_SPOTS+k] = output_spot[s][side][c][k];
-            end
-          end
         end
       end
     end
@@ -929,30 +971,26 @@ module sp_ring_formal
     lemma_tag_count = (first_count == int'(first_mark == MARK_SENT)) &&
         (second_count == int'(second_mark == MARK_SENT));
 
-    // The first marked message ahead of the second
-    lemma_tag_order = 1'b1;
-    second_seen = 1'b0;
-    for (int k = 0; k < INPUT_SPOTS + OUTPUT_SPOTS; k++) begin
-      if ((path[k] == TAG_FIRST) && second_seen) begin
-        lemma_tag_order = 1'b0;
-      end
-      if (path[k] == TAG_SECOND) begin
-        second_seen = 1'b1;
-      end
-    end
-
     lemma_marks = ((second_mark == MARK_IDLE) || (first_mark != MARK_IDLE)) &&
         (first_mark != 2'd3) && (second_mark != 2'd3) && (order_class != 2'd3) &&
         (int'(order_source) < STOPS) &&
         ((order_destination == legal_destination(int'(order_source), 1'b0)) ||
         (order_destination == legal_destination(int'(order_source), 1'b1)));
+  end
 
-    // Passing messages break the path above, so drop these in longer lines
-    if (STOPS != 2) begin
-      lemma_sending   = 1'b1;
-      lemma_tag_place = 1'b1;
-      lemma_tag_count = 1'b1;
-      lemma_tag_order = 1'b1;
+  // The first marked message ahead of the second
+  always_comb begin
+    logic second_seen;
+
+    lemma_tag_order = 1'b1;
+    second_seen = 1'b0;
+    for (int k = 0; k < PATH_SPOTS; k++) begin
+      if ((stream_path[k] == TAG_FIRST) && second_seen) begin
+        lemma_tag_order = 1'b0;
+      end
+      if (stream_path[k] == TAG_SECOND) begin
+        second_seen = 1'b1;
+      end
     end
   end
 
@@ -1034,10 +1072,13 @@ module sp_ring_formal
 `endif
 
 `ifdef CHECK_REACH
-  // Find a delivered pair of marked messages, which this task expects to fail
+  // Find a marked pair delivered from one end of the line to the other,
+  // which this task expects to fail
   always @(posedge clk) begin
     if (!ring_reset) begin
-      assert (!(order_eject && (eject_tag == TAG_SECOND)));
+      assert (!(order_eject && (eject_tag == TAG_SECOND) &&
+                ((order_source == '0) || (order_destination == '0)) &&
+                ((int'(order_source) == STOPS - 1) || (int'(order_destination) == STOPS - 1))));
     end
   end
 `endif

@@ -45,12 +45,18 @@ TEST_TARGETS += $(FORMAL_SIM_TESTS)
 
 # Proofs: each runs one task of an sby file and fails unless the task passes
 FORMAL_PROOFS := formal_ring_credit formal_ring_gate formal_ring_order formal_ring_reach \
+	formal_ring_credit_three formal_ring_order_three formal_ring_reach_three \
 	formal_output_priority formal_output_bound formal_tracker formal_tracker_cover
 
 formal_ring_credit_TASK := ring credit
 formal_ring_gate_TASK := ring gate
 formal_ring_order_TASK := ring order
 formal_ring_reach_TASK := ring reach
+formal_ring_credit_three_TASK := ring credit_three
+formal_ring_order_three_TASK := ring order_three
+formal_ring_reach_three_TASK := ring reach_three
+# Each frame of the bounded check past 40 cycles takes minutes on a loaded machine
+formal_ring_reach_three_TIMEOUT := 1800
 formal_output_priority_TASK := output priority
 formal_output_bound_TASK := output bound
 formal_tracker_TASK := tracker prove
