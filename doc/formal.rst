@@ -112,9 +112,11 @@ Ring stop harness
 -----------------
 
 Two ``sp_ring_stop`` instances (node 0 and node 1) are linked in a line, and
-the outer links of the line are tied off. In every task each link is a register stage. Each
-class has two slots per input link, the least that bubble flow control
-allows. The router side of both stops is free: any message of any class can
+the outer links of the line are tied off. The tasks whose names end in
+``_three`` link three stops (nodes 0 to 2), so that the messages between the
+ends pass through the middle stop. Each link is a register stage. Each class
+has two slots per input link, the least that bubble flow control allows. The
+router side of every stop is free: any message of any class can
 be offered on any inject port in any cycle, and every eject port can hold off
 a message for any time. The harness forces only what the ring link
 specification requires of these ports, which is that an injected message
@@ -128,7 +130,9 @@ from every class, source and destination. It proves that the first marked
 message leaves the destination's eject port once, that the second leaves only
 after the first, and that a marked message stays held in some stop or on some
 link until it leaves. Together these mean that messages of one class between
-one source and destination are neither reordered, lost nor duplicated.
+one source and destination are neither reordered, lost nor duplicated. With
+three stops the stream can pass through the middle stop, where it shares the
+input buffer with messages for that stop and the output with its injections.
 
 Order proof
 -----------
@@ -144,8 +148,11 @@ tests of the harness.
 A header of the stream is held in one of these places, oldest first: a
 committed slot of the receiver's buffer, the slot being assembled, the
 receiver's input register, the link register, the sender's two output stages
-and the sender's injection queue. The head of the queue is not counted while
-its data flits are being sent, because its header is already further on.
+and the sender's injection queue. A middle stop holds the header in its input
+buffer, as a receiver does, and then in the two stages of its output toward
+the destination. The head of a queue or of a middle stop's buffer is not
+counted while its data flits are being sent, because its header is already
+further on.
 
 .. list-table::
    :header-rows: 1
@@ -171,14 +178,17 @@ its data flits are being sent, because its header is already further on.
      - The occupied slots of a class are its committed messages plus the
        message being assembled in it.
    * - ``lemma_sending``
-     - An output sends data flits only for the injection at the head of its
-       queue, because nothing passes through a line of two stops.
+     - An output sends data flits only for the message at the head of its
+       injection queue or, when it passes a message on, at the head of the
+       opposite input's buffer, which is then addressed to another node. The
+       class registers of valid flits and messages hold one of the three
+       classes.
    * - ``lemma_header_marks``
      - The harness marks a flit as a header only when the flit is valid.
    * - ``lemma_tag_place``
-     - A marked header is held only on the link and class of the ordered
-       stream, names the stream's destination and carries one of the two
-       marks.
+     - A marked header is held only on the path and class of the ordered
+       stream, and in an injection queue only at the source. It names the
+       stream's destination and carries one of the two marks.
    * - ``lemma_tag_count``
      - Each marked message is held exactly once while it is sent, and not at
        all before or after.
@@ -190,16 +200,22 @@ its data flits are being sent, because its header is already further on.
 
 The order and reach tasks also assume the five properties of the credit task
 (``credit_loop``, ``credit_range``, ``spend_held``, ``header_room`` with
-``commit_room``, and ``framed``). ``formal_ring_credit`` proves them with
-``abc pdr`` on the same harness with the same parameters. A fact that holds
-in every reachable state removes no reachable behaviour when it is assumed,
-so the order result stands only together with a passing
-``formal_ring_credit``. Both run in ``make formal``.
+``commit_room``, and ``framed``). ``formal_ring_credit`` and
+``formal_ring_credit_three`` prove them with ``abc pdr`` on the same harness
+with the same parameters. A fact that holds in every reachable state removes
+no reachable behaviour when it is assumed, so each order result stands only
+together with a passing credit task of the same size. All of them run in
+``make formal``.
 
-The reach task runs the same harness with the same assumptions and must find
-a trace in which the second marked message leaves the eject port. This shows
-that the assumptions do not contradict each other and that the order
-properties speak of pairs that are delivered.
+The reach tasks run the same harness with the same assumptions and must find
+a trace in which the second marked message of a stream from one end of the
+line to the other leaves the eject port. This shows that the assumptions do not contradict
+each other and that the order properties speak of pairs that are delivered.
+
+The three-stop reach task lets only the stream from node 0 to node 2 inject,
+because the bounded check of the full harness had checked only 39 cycles
+when it was stopped after 7 minutes. A trace with one stream injecting is also a trace of the full
+harness, so the trace it finds meets the same assumptions.
 
 Ring output harness
 -------------------
@@ -307,8 +323,8 @@ Results
 -------
 
 The ring stop credit and gate proofs and the ring output proofs use ``abc
-pdr``, which proves a property for every reachable state. The order task and
-the tracker proofs use k-induction with ``smtbmc`` (depth 3 and 6), which is
+pdr``, which proves a property for every reachable state. The order tasks
+and the tracker proofs use k-induction with ``smtbmc`` (depth 3 and 6), which is
 also a proof for every reachable state. The order task did not close under
 ``abc pdr`` in runs of up to 47 minutes without the lemmas. The reach task
 and the tracker cover task are bounded. A bounded result holds for every
@@ -387,6 +403,19 @@ they speak of.
      - unbounded
      - proved
      - ``formal_ring_order``
+   * - The five credit properties above, at three stops
+     - ring stop
+     - abc pdr
+     - unbounded
+     - proved
+     - ``formal_ring_credit_three``
+   * - ``first_once``, ``second_after_first``, ``marked_held`` and the ten
+       lemmas, at three stops
+     - ring stop
+     - smtbmc k-induction
+     - unbounded
+     - proved
+     - ``formal_ring_order_three``
    * - Gate: no register behind the datapath gate changes while the enable is
        low
      - ring stop
@@ -401,6 +430,13 @@ they speak of.
      - 40 cycles
      - reached at cycle 39
      - ``formal_ring_reach``
+   * - Reach at three stops: a marked pair is delivered from node 0 to node 2
+       through the middle stop, with only that stream injecting
+     - ring stop
+     - abc bmc3
+     - 48 cycles
+     - reached at cycle 44
+     - ``formal_ring_reach_three``
    * - ``ring_first``: an injected header is picked only when no passing
        message could go, or when a patient injection could
      - ring output
@@ -525,18 +561,16 @@ The lemmas of the order proof are checked in both ring stop simulation tests.
 Limits
 ------
 
-The proofs cover these sizes and no others: two stops in a line with a link
-delay of one cycle and two slots per class, one ring output with two slots
-per class (a credit gap of 4 cycles for the bound), and one bank's eight
-trackers at the layout size over 16 lines. Passing through a middle stop is
-proved only at the output, with the passing messages as free inputs, so the
-order proof covers streams between neighbours only. Ordering through a middle
-stop, longer link delays and the wrap of the ring are covered only by the
-simulation tests and the ring stop testbench. The round-robin order inside
-each group of the output is not proved.
+The proofs cover these sizes and no others: two and three stops in a line
+with a link delay of one cycle and two slots per class, one ring output with
+two slots per class (a credit gap of 4 cycles for the bound), and one bank's
+eight trackers at the layout size over 16 lines. The gate task runs at two
+stops only. Longer lines, longer link delays and the wrap of the ring are
+covered only by the simulation tests and the ring stop testbench. The
+round-robin order inside each group of the output is not proved.
 
-The order proof rests on the credit facts that it assumes, and a change to
-the ring stop must pass ``formal_ring_credit`` as well. Its lemmas name
+The order proofs rest on the credit facts that they assume, and a change to
+the ring stop must pass both credit tasks as well. Its lemmas name
 registers inside ``sp_ring_stop`` and its submodules, so a renamed register
 breaks the read of the harness, which fails the target.
 
