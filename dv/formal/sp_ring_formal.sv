@@ -578,6 +578,15 @@ module sp_ring_formal
     end
   end
 
+  // Build the order lemmas only where they are checked, because their loops
+  // cost the other tasks minutes of elaboration on a loaded machine
+`ifndef FORMAL
+`define SP_RING_ORDER_LEMMAS
+`elsif CHECK_ORDER
+`define SP_RING_ORDER_LEMMAS
+`endif
+
+`ifdef SP_RING_ORDER_LEMMAS
   // Order lemmas, which strengthen the order properties for induction
 
   localparam int QUEUE_DEPTH = 2;
@@ -993,6 +1002,7 @@ module sp_ring_formal
       end
     end
   end
+`endif
 
 `ifdef FORMAL
   // The order and reach tasks assume what the credit task proves with the

@@ -55,7 +55,7 @@ formal_ring_reach_TASK := ring reach
 formal_ring_credit_three_TASK := ring credit_three
 formal_ring_order_three_TASK := ring order_three
 formal_ring_reach_three_TASK := ring reach_three
-# Each frame of the bounded check past 40 cycles takes minutes on a loaded machine
+# The last frames of the bounded check can take minutes each on a loaded machine
 formal_ring_reach_three_TIMEOUT := 1800
 formal_output_priority_TASK := output priority
 formal_output_bound_TASK := output bound
