@@ -16,11 +16,11 @@ Running the proofs
 You run every proof with ``make formal``. It runs two proofs at a time and
 closes with the same ``N passed, N failed`` summary as ``make test``. A task
 passes only when SymbiYosys returns the status that its file expects, which is
-``PASS`` for every task except the reach task, which must find its trace. A
-failed, undecided or timed-out task fails the target. Each task has 600 s
-(``FORMAL_TIMEOUT``), except ``formal_tracker``, which has 1,800 s. You run
-one proof with ``make <target>`` from the table below. The work folders are
-under ``build/formal``.
+``PASS`` for every task except the reach tasks, which must find their trace.
+A failed, undecided or timed-out task fails the target. Each task has 600 s
+(``FORMAL_TIMEOUT``), except ``formal_tracker`` and the three-stop ring
+tasks, which have 1,800 s. You run one proof with ``make <target>`` from the
+table below. The work folders are under ``build/formal``.
 
 The ring stop tasks flatten the harness and split it into single bits before
 the proof, so that the message payloads and the header fields that no
@@ -31,9 +31,14 @@ single-bit registers. Of each header it keeps the fields that steer the stop
 (class, destination, data flag) and the two low transaction bits that carry
 the marks.
 
-The last run of ``make formal`` took 411 s and passed all eight tasks, with
-two tasks at a time beside other builds on a shared 8-core machine. The times
-below are wall-clock seconds of each task in that run.
+The last whole run of ``make formal`` took 1,433 s, with two tasks at a time
+beside other builds on a shared 8-core machine at a load average near 30. It
+passed nine of the eleven tasks. ``formal_ring_credit_three`` and
+``formal_ring_order_three`` reached the limit of 600 s that they had then, the
+order task still in its Yosys elaboration. Both passed when they were run
+again with a limit of 1,800 s, which they now have. The times below are
+wall-clock seconds of each task, from that run or, for these two, from the
+second run.
 
 .. list-table::
    :header-rows: 1
@@ -45,35 +50,47 @@ below are wall-clock seconds of each task in that run.
    * - ``formal_ring_credit``
      - abc pdr
      - unbounded
-     - 91
+     - 92
    * - ``formal_ring_gate``
      - abc pdr
      - unbounded
-     - 36
+     - 39
    * - ``formal_ring_order``
      - smtbmc k-induction
      - unbounded
-     - 119
+     - 147
    * - ``formal_ring_reach``
      - abc bmc3
      - 40 cycles
-     - 118
+     - 138
+   * - ``formal_ring_credit_three``
+     - abc pdr
+     - unbounded
+     - 145
+   * - ``formal_ring_order_three``
+     - smtbmc k-induction
+     - unbounded
+     - 405
+   * - ``formal_ring_reach_three``
+     - abc bmc3
+     - 48 cycles
+     - 330
    * - ``formal_output_priority``
      - abc pdr
      - unbounded
-     - 7
+     - 152
    * - ``formal_output_bound``
      - abc pdr
      - unbounded
-     - 24
+     - 52
    * - ``formal_tracker``
      - smtbmc k-induction
      - unbounded
-     - 225
+     - 318
    * - ``formal_tracker_cover``
      - smtbmc
      - 16 cycles
-     - 105
+     - 135
 
 .. list-table::
    :header-rows: 1

@@ -55,7 +55,10 @@ formal_ring_reach_TASK := ring reach
 formal_ring_credit_three_TASK := ring credit_three
 formal_ring_order_three_TASK := ring order_three
 formal_ring_reach_three_TASK := ring reach_three
-# The last frames of the bounded check can take minutes each on a loaded machine
+# The three-stop tasks ran past 600 s beside other builds, the order task
+# still in its Yosys elaboration
+formal_ring_credit_three_TIMEOUT := 1800
+formal_ring_order_three_TIMEOUT := 1800
 formal_ring_reach_three_TIMEOUT := 1800
 formal_output_priority_TASK := output priority
 formal_output_bound_TASK := output bound

@@ -534,7 +534,7 @@ Weaknesses found and not yet fixed:
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open (`make perf_io_bandwidth_layout`). Its time from a read address to the memory read has not been taken on this tree. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
 - The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io`, the second attempt without the I/O agent, ran out of memory after 2,845 s with 13,590,000 states explored and 4,073,298 queued. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
-- `make formal` is not part of CI. Its last run passed all eight tasks in 411 s on a shared machine (see `doc/formal.rst`). The class-ordering proof (`make formal_ring_order`) is unbounded (k-induction at depth 3), but only for two stops in a line, so ordering through a middle stop rests on simulation, and it assumes the credit properties that `make formal_ring_credit` proves. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
+- `make formal` is not part of CI. Its last whole run took 1,433 s on a shared machine at a load average near 30 and passed nine of its eleven tasks. The two three-stop proofs `formal_ring_credit_three` and `formal_ring_order_three` reached their limit of 600 s in it and passed when run again with the limit of 1,800 s that they now have (see `doc/formal.rst`). The class-ordering proofs (`make formal_ring_order`, `make formal_ring_order_three`) are unbounded (k-induction at depth 3) at two and three stops in a line, and they assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 - CI misses its aim of ten minutes. The last whole run of `.ci/run`, on a clean clone of this release with an empty HOME and pinned to six cores of the 8-core machine (`taskset -c 2-7`), took 1,794 s and closed with 198 passed and 0 failed. Its steps ran side by side: lint 231 s, elab 449 s and tests 1,787 s, with the four-node testbench built in 448 s (163 s of verilation and 255 s of compile) and the standalone one in 335 s. The run used 9,052 s of processor time, so on two cores it cannot take less than about 75 minutes, and the four-node build and its long tests make it longer. A run pinned to two cores (`taskset -c 0,1 bash .ci/run`) was started beside it and had not finished when this release was made: its lint step alone took 953 s. CI has not yet been measured on two cores to its end, so its aim of at most 90 minutes there is not shown. The run on the same machine before the mutants, the equivalence proofs and the full-size elaboration left CI took 2,200 s on 8 cores.
