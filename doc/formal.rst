@@ -343,10 +343,10 @@ The ring stop credit and gate proofs and the ring output proofs use ``abc
 pdr``, which proves a property for every reachable state. The order tasks
 and the tracker proofs use k-induction with ``smtbmc`` (depth 3 and 6), which is
 also a proof for every reachable state. The order task did not close under
-``abc pdr`` in runs of up to 47 minutes without the lemmas. The reach task
+``abc pdr`` in runs of up to 47 minutes without the lemmas. The reach tasks
 and the tracker cover task are bounded. A bounded result holds for every
 input sequence up to its depth, counted in clock cycles from the first reset.
-They show that the order proof and the tracker proofs reach the behaviour
+They show that the order proofs and the tracker proofs reach the behaviour
 they speak of.
 
 .. list-table::
