@@ -4,6 +4,7 @@
 # Usage: mutants.sh draw <unit> <count> <file>...
 #        mutants.sh run [selection]
 #        mutants.sh apply [selection], then mutants.sh report [selection] once make test has run
+#        mutants.sh relocate [revision]
 # A selection lists units or row ids, separated by commas (core_port,M038), and is all rows if empty.
 # TEST=<name> on a draw fills the catching-test column of the new rows. MATCH=<regex> on a draw
 # keeps only the lines whose text matches it, to draw among the lines of one change.
@@ -315,6 +316,53 @@ run_one() {
   rm -rf "$tree"
 }
 
+# Move each row whose line has moved. With a revision, the line is followed through the changes
+# to its file since that revision. Otherwise, or where that lands on other text, the row takes
+# the one line of its file that still reads as its old text. A row whose text is gone or now
+# appears more than once is listed and left as it is.
+follow_line() {
+  local rev=$1 file=$2 line=$3
+  git diff -U0 "$rev" -- "$file" | awk -v line="$line" '
+    /^@@/ {
+      split($2, old, ","); split($3, new, ",")
+      old_start = substr(old[1], 2) + 0; old_count = (2 in old) ? old[2] + 0 : 1
+      new_count = (2 in new) ? new[2] + 0 : 1
+      if (old_count == 0) old_start++
+      if (old_start + old_count <= line) shift += new_count - old_count
+      else if (old_start <= line) changed = 1
+    }
+    END { if (!changed) print line + shift }'
+}
+
+relocate() {
+  local rev=${1:-} id file line old moved=0 left=0 current found
+  while IFS=$'\t' read -r id _ file line old _; do
+    current=$(sed -n "${line}p" "$file" 2> /dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+    [ "$current" = "$old" ] && continue
+    found=""
+    if [ -n "$rev" ]; then
+      found=$(follow_line "$rev" "$file" "$line")
+      current=$(sed -n "${found:-0}p" "$file" 2> /dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+      [ -n "$found" ] && [ "$current" = "$old" ] || found=""
+    fi
+    if [ -z "$found" ]; then
+      found=$(OLD_TEXT=$old awk '
+        { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+        text == ENVIRON["OLD_TEXT"] { print FNR }' "$file" 2> /dev/null)
+    fi
+    if [ -n "$found" ] && [ "$(echo "$found" | wc -l)" -eq 1 ]; then
+      ID=$id LINE=$found awk -F '\t' 'BEGIN { OFS = "\t" } $1 == ENVIRON["ID"] { $4 = ENVIRON["LINE"] } { print }' \
+        "$table" > "$table.new" && mv "$table.new" "$table"
+      echo "$id $file: line $line moved to $found"
+      moved=$((moved + 1))
+    else
+      echo "$id $file:$line: old text found on $(echo "$found" | grep -c . || true) lines, left as it is"
+      left=$((left + 1))
+    fi
+  done < <(awk -F '\t' '$0 !~ /^#/ && $1 != "id" && NF >= 7' "$table")
+  echo "relocate: $moved rows moved, $left rows left for a new draw or a hand edit"
+}
+
 # Pick the rows of the units or row ids in a comma-separated list, or all rows
 select_rows() {
   local selection=${1:-}
@@ -439,8 +487,11 @@ case ${1:-} in
     select_rows "${2:-}"
     report
     ;;
+  relocate)
+    relocate "${2:-}"
+    ;;
   *)
-    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [selection]" >&2
+    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [selection] | relocate [revision]" >&2
     exit 2
     ;;
 esac

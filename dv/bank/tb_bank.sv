@@ -1457,6 +1457,7 @@ module tb_bank;
   `include "bank_tests.svh"
   `include "bank_flush_tests.svh"
   `include "bank_snoop_path_tests.svh"
+  `include "bank_walk_tests.svh"
 
   // ---------------------------------------------------------------------
   // Test selection
@@ -1496,6 +1497,9 @@ module tb_bank;
       "bank_wb_take":   test_wb_take();
       "bank_worker_slot": test_worker_slot();
       "bank_poison":    test_poison();
+      "bank_flush_sweep": test_flush_sweep();
+      "bank_flush_noted": test_flush_noted();
+      "bank_flush_ue_count": test_flush_ue_count();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
 
