@@ -4,7 +4,8 @@
 # Usage: equiv.sh <mutant id>
 # formal/equiv/<id>.f lists the sources, and formal/equiv/<id>.eqy reads them as gold.f from the
 # unchanged tree and as gate.f from the tree with the fault planted.
-# EQUIV_JOBS (default 2) and EQUIV_TIMEOUT (seconds, default 1800) control a run.
+# EQUIV_JOBS (default 2) and EQUIV_TIMEOUT (seconds, default 5400) control a run. M006 took 50 minutes
+# on a loaded machine.
 set -euo pipefail
 
 id=$1
@@ -52,7 +53,7 @@ done
 
 # Run the proof
 status=0
-(cd "$dir" && timeout --kill-after=10 "${EQUIV_TIMEOUT:-1800}" \
+(cd "$dir" && timeout --kill-after=10 "${EQUIV_TIMEOUT:-5400}" \
   eqy -f -d work -j "${EQUIV_JOBS:-2}" "$OLDPWD/$config") > "$dir/eqy.log" 2>&1 || status=$?
 result="no status"
 for outcome in PASS FAIL UNKNOWN ERROR TIMEOUT; do
@@ -60,7 +61,7 @@ for outcome in PASS FAIL UNKNOWN ERROR TIMEOUT; do
 done
 
 if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-  fail "time-out after ${EQUIV_TIMEOUT:-1800}s, see $dir/eqy.log"
+  fail "time-out after ${EQUIV_TIMEOUT:-5400}s, see $dir/eqy.log"
 elif [ "$status" -ne 0 ] || [ "$result" != PASS ]; then
   grep -E "Could not prove|ERROR" "$dir/eqy.log" | head -n 10 || true
   fail "eqy status $result, see $dir/eqy.log"

@@ -404,6 +404,28 @@ apply() {
       echo "$id $(cat "$work/$id/status") after $(cat "$work/$id/time" 2> /dev/null || echo "?") s"' _ {}
 }
 
+# Start the equivalence proofs of the selected rows beside the tests. M006 takes about as long as
+# all the mutants together, so it runs alone and the other proofs follow one another beside it.
+prove_beside() {
+  local ids=() id
+  for id in $(cut -f 1 "$work/rows.tsv"); do
+    [ -f "formal/equiv/$id.eqy" ] && [ "$id" != M006 ] && ids+=("$id")
+  done
+  mkdir -p build/equiv
+  if grep -q "^M006"$'\t' "$work/rows.tsv"; then
+    echo "proving M006 beside the tests"
+    (scripts/equiv.sh M006 > build/equiv/M006.log 2>&1 < /dev/null || true; head -n 1 build/equiv/M006/result) &
+  fi
+  [ "${#ids[@]}" -gt 0 ] || return 0
+  echo "proving ${ids[*]} beside the tests"
+  (
+    for id in "${ids[@]}"; do
+      scripts/equiv.sh "$id" > "build/equiv/$id.log" 2>&1 < /dev/null || true
+      head -n 1 "build/equiv/$id/result"
+    done
+  ) &
+}
+
 # Report every row from the statuses that apply left and the baseline results in build/test
 report() {
   local rows
@@ -475,8 +497,10 @@ case ${1:-} in
   run)
     select_rows "${2:-}"
     rm -f build/equiv/*/result
+    prove_beside
     baseline
     apply
+    wait
     report
     ;;
   apply)
