@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Prove a waived mutant equivalent to the original RTL with eqy
+# Prove a mutant equivalent to the original RTL with eqy
 #
 # Usage: equiv.sh <mutant id>
 # formal/equiv/<id>.f lists the sources, and formal/equiv/<id>.eqy reads them as gold.f from the
 # unchanged tree and as gate.f from the tree with the fault planted.
-# EQUIV_JOBS (default 2) and EQUIV_TIMEOUT (seconds, default 5400) control a run. M006 took 50 minutes
-# on a loaded machine.
+# EQUIV_JOBS (default 2) and EQUIV_TIMEOUT (seconds, default 5400) control a run. M006 took
+# 50 minutes on a loaded machine.
 set -euo pipefail
 
 id=$1
