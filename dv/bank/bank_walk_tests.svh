@@ -229,8 +229,9 @@ task automatic test_flush_noted();
     expect_err.delete(k);
   end
   expect_err[ERR_TAG_UE] = 1'b1;
-  noted_set  = cfg_sets(SIZE) - 12;
-  lookup_set = cfg_sets(SIZE) - 40;
+  // The walk must reach the noted set before the lookup's set, where it notes the high way again
+  noted_set  = cfg_sets(SIZE) - 40;
+  lookup_set = cfg_sets(SIZE) - 12;
 
   // Fail the high way alone, so that its error at this set is the one reported
   $display("[%0d] tag double-bit error in way %0d of set %0d", cycle, HIGH_WAY, noted_set);
