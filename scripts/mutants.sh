@@ -342,8 +342,10 @@ relocate() {
     found=""
     if [ -n "$rev" ]; then
       found=$(follow_line "$rev" "$file" "$line")
-      current=$(sed -n "${found:-0}p" "$file" 2> /dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-      [ -n "$found" ] && [ "$current" = "$old" ] || found=""
+      if [ -n "$found" ]; then
+        current=$(sed -n "${found}p" "$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+        [ "$current" = "$old" ] || found=""
+      fi
     fi
     if [ -z "$found" ]; then
       found=$(OLD_TEXT=$old awk '
