@@ -101,10 +101,12 @@ waited behind all the builds queued before it. `make lint` runs Verilator and
 slang on each build and size as separate jobs, one per core.
 
 Each mutant waits until its test has a result on the unchanged tree, so the
-shared compiler cache already holds every file that its fault leaves alone,
-and half as many mutants as cores run at once. A bank mutant then compiles
-only the few generated files that its fault changes, and the rest come from the
-cache. Unit testbenches compile at `-O1` for the evaluation code and `-O0` for the rest,
+shared compiler cache already holds every file that its fault leaves alone.
+`MUTANT_JOBS` mutants run at once (two unless you set it). A bank mutant then
+compiles only the few generated files that its fault changes, and the rest come
+from the cache. The eqy proofs run beside the mutants, M006 alone and the
+others one after another, because M006 takes about as long as all the mutants.
+Unit testbenches compile at `-O1` for the evaluation code and `-O0` for the rest,
 except the bank testbench, whose test program gcc compiles in minutes at
 `-O1` and in about one at `-O0`, so it compiles at `-O0` throughout. The bank
 and home testbenches compile file by file. The top-level testbenches compile
@@ -113,38 +115,64 @@ Their tests are static tasks of classes, one class per file, because Verilator
 keeps a class method as a function of its own and inlines a module task into
 every caller.
 
-The mutant table holds 47 one-line faults, each a deliberate test bug applied
-to a copy of the tree. Rows M001 to M037 are the 30 first drawn across the
-units, less M005, M027, M028 and M029, whose lines are gone, and the rows drawn
-later for the data array, the I/O port, the registers, the flush walker and
-the power manager. M040 to M051 give two more rows each to the coherence
+The mutant table holds 48 one-line faults. Every row is a deliberate test bug,
+which `scripts/mutants.sh` plants in a copy of the tree under `build/mutants`
+and never in the product. Rows M001 to M037 are the 30 first drawn across the
+units, less M005, M027, M028, M029 and M034, whose lines are gone, and the rows
+drawn later for the data array, the I/O port, the registers, the flush walker
+and the power manager. M040 to M051 give two more rows each to the coherence
 engine, the snoop handler, the I/O port, the registers, the flush walker and
 the power manager, so that every unit of the status table has at least three.
-M038 was drawn among the lines that carry core write data poison and M039
-among the lines of the home pipeline gate. Two rows (M006 and M008) are waived
-as equivalent, and M047 is equivalent without a waiver. Each of the three has
-an eqy proof (`make equiv`). `make mutants` passes only when every other row is
-killed by its test and every proof passes.
+M038 was drawn among the lines that carry core write data poison, M039 among
+the lines of the home pipeline gate, and M053 among the lines of the register
+stage that the response crossbar and the core ports gained for timing. M052
+was drawn for the registers in place of M034. Two rows (M006 and M008) are
+waived as equivalent, and M047 and M051 are equivalent without a waiver. Each
+of the four has an eqy proof (`make equiv`). `make mutants` passes only when
+every other row is killed by its test and every proof passes.
 
-`make mutants` is not part of CI. It runs from its own target, takes about an
-hour on a loaded 8-core machine, and must be run again after any change to the
-RTL, because a row whose line has moved no longer applies. You can run a
-selection with `scripts/mutants.sh run core_port,M042`, which takes units and
-row ids. Its last whole run was part of the CI run given under known issues,
-on the 33 rows of that time, and every row was killed or waived, but M006's
-proof ran out of time. The rows run since then are listed below. M008's proof
-was not run again on this tree.
+M048 and M049 survived `bank_flush` and now have tests written for them.
+`bank_flush_sweep` places a line of group 3 in each of the 512 sets, in four
+states from clean to modified in a core, and flushes the group under traffic
+in the other groups. It checks that every sweep issues its passes in set
+order, that no line is left in the group, and that every line reads back with
+its last data. In `bank_flush_noted` a way reports a tag double-bit error and
+the bank is reset. A lookup then fails that way and a lower one at another
+set, and the walk must report a second failed word of the higher way at the
+set that way reported before the reset. The M051 proof leaves every signal of
+the power manager unmatched and proves all of its outputs in one partition,
+from the state after one reset cycle. `flush_req` is then derived from the
+sequence state rather than taken as a free input. The wrapper
+`formal/equiv/sp_power_flat.sv` gives `flush_groups` only with `flush_req`, as
+the banks read it.
 
-| Rows | Make target or command | Result |
-|---|---|---|
-| M038 to M051, the new rows | `scripts/mutants.sh run M038,M039,...,M051` | 9 killed, and M042, M047, M048, M049 and M051 survived |
-| M042 against `bank_snoop_release`, written for it | M042 alone, planted in a copy as `scripts/mutants.sh` plants it | killed, because one snoop had no answer within 2,000 cycles (the unchanged tree passes, with one lookup held in the cycle of its tracker's release) |
-| M047, equivalent | `make equiv-M047` | passed in 865 s on 2 jobs at a load of 27 |
-| Earlier rows of the core port, data array, coherence engine, home agent and ring stop | `scripts/mutants.sh apply M001,M002,M003,M004,M006,M037,M015,M016,M021,M022,M023,M024,M010,M019,M020` | 14 killed, and M006 survived as its waiver expects |
-| Rows of the tag pipeline, miss tracker and memory port units, after this release's RTL changes | `scripts/mutants.sh run M007,M009,M011,M012,M013,M014,M017,M018` | 8 killed |
-| M006, equivalent | `make equiv-M006` | not finished after 23 minutes at a load of 27, so M006 is not proved on this tree |
+`make mutants` is not part of CI. It runs from its own target and must be run
+again after any change to the RTL, because a row whose line has moved no
+longer applies. `scripts/mutants.sh relocate <revision>` follows each row's
+line through the changes since that revision and lists every row whose text
+is gone or ambiguous. You can run a selection with
+`scripts/mutants.sh run core_port,M042`, which takes units and row ids.
 
-M048, M049 and M051 still survive, so `make mutants` fails on this tree. They are listed under known issues.
+`make mutants` has not run whole on this release. It waited 26 minutes for
+10 GB of free memory in the machine's queue for heavy jobs and was stopped
+unstarted. The rows on lines that the final RTL changed and the new rows were
+run on this release instead, and the rows and proofs below were run on an
+earlier tree only where their files are unchanged in this release. The other
+36 rows were last run on earlier trees (their results are in earlier
+releases) and have not run on this one. Of the 12 rows in the table, 7 were
+killed, 4 were proved equivalent and 1 survived.
+
+| Rows | Make target or command | Tree | Result |
+|---|---|---|---|
+| M001, M002, M003, M014, M047, M052, M053 | `scripts/mutants.sh run M001,M002,M003,M014,M047,M052,M053` | this release | 5 killed, M047 proved equivalent (428 s), M053 survived `coreport_basic`, in 790 s on 2 jobs |
+| M049 against `bank_flush_noted` | M049 alone, planted in a copy as `scripts/mutants.sh` plants it | this release | killed, because the walk after the reset left the high way's word unreported |
+| M048 against `bank_flush_sweep` | `scripts/mutants.sh run M048,M049` | before the final RTL, with the same flush walker | killed after 469 s |
+| M051, equivalent | `make equiv-M051` | before the final RTL, with the same power manager | passed in 23 s |
+| M006, equivalent | `make equiv-M006` | before the final RTL, with the same data array | passed in 2,989 s on 2 jobs at a load of 22 to 49 |
+| M008, equivalent | `make equiv-M008` | before the final RTL, with the same cache agent | passed in 303 s on 2 jobs at a load of about 25 |
+
+M053 survives, so `make mutants` fails on this release. It is listed under
+known issues.
 
 ## Results
 
@@ -521,9 +549,8 @@ Weaknesses found and not yet fixed:
 - The core ports and response crossbar fail timing. Alone they have −591.5 ps (`make synth SP_TOP=sp_core_ports`), and joined with the power manager, whose flop drives `quiesce`, the same path has −76.6 ps (`make synth-join JOIN=core`). It runs from `quiesce` through a port's error completion request and its return buffer room (`take_room`), through both arbiters of the response crossbar (each core picks a bank, then each bank picks a core), and back into port 0, where the line being taken (`txn_filling`) holds off snoops to its line in the same cycle. The crossbar needs a register between its arbitration and the return buffers, with the snoop hold taken from that register. No fix has been made yet.
 - Two units meet 2222 ps alone with less than the 222 ps (10% of the period) that placement is expected to need. The I/O port has +177.7 ps from `s_axi_wvalid` into the write data of an I/O tracker (`make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"`), and the registers have +196.3 ps from the held error reports into the uncorrectable error log (`make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"`). Neither has been changed yet.
 - The unit report of the core ports stopped with a Tcl error ("extra characters after close-quote") after the path report of its last endpoint group, so its log has no summary and no list of input-to-output paths. The figures in the table were read from the part written before the error. The report also sorts endpoints by instance names used as glob patterns, so instances whose names hold brackets (`gen_home[0].u_queue` in the cache agent) show no endpoints, and their endpoints are counted in the unit's last group.
-- Three mutant rows survive their tests and have neither a killing test nor a proof, so `make mutants` fails on them. M048 inverts `if (pass_issue)` in the flush walker (`rtl/cache/sp_bank_flush.sv`), so its set counter steps while no pass issues and holds while one does. Reading the RTL, a sweep then repeats a set while passes issue back to back and skips sets in a stall longer than one cycle, and `bank_flush` keeps its lines in few enough sets that the skipped ones may be empty. This was not confirmed by a run, and no test was written for it. A flush under traffic of ways with lines in most sets, with every line read back afterwards, should catch it.
-- M049 resets the flush walker's `noted_valid` to ones. It is not equivalent, because a tag lookup can fail several ways at once (`fail_ways`) while only one of them (`fail_way`) has its set noted, and with the fault the walk leaves unreported a tag double-bit error in such a way at the set left in its `noted_set` register, which has no reset. A test must fail two ways in one lookup and then meet a second error at that set, which `bank_flush` does not do, and no such test was written.
-- M051 resets the power manager's `flush_groups` to ones. It is equivalent by reading the RTL, because every step that sets `flush_arm` or enters `STEP_FLUSH` also loads `flush_groups`, and the banks read it only with `flush_req`. Its eqy proof is not done. A proof through a wrapper that passes `flush_groups` only with `flush_req` failed, because eqy matched `flush_req`, an output of the power manager, and took it as a free input of the partition. A proof must derive `flush_req` inside that partition.
+- `bank_flush_ue_count` fails. A lookup that fails two tag ways at once reports both words in one `ERR_TAG_UE` report that counts two, but the flush walker notes only the lowest of them (`fail_way`) as reported at that set. Its walk of the two ways then reports the word of the higher way again, so 3 reports are counted for 2 failed words (`rtl/cache/sp_bank_flush.sv`, `noted_valid` and `noted_set`). The walker would have to note every way of `fail_ways` at `fail_set`. No fix has been made yet.
+- M053 makes `quiesced` rise with `quiesce` alone (`rtl/cache/sp_core_ports.sv`) and survives `coreport_basic`. The core port testbench quiesces the ports but never checks when `quiesced` rises, so `make mutants` fails on this row. A check that `quiesced` stays low until the ports have stopped offering requests, the crossbar is empty and the return buffers have drained would catch it. No such check has been written.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
