@@ -4,6 +4,7 @@
 # Usage: mutants.sh draw <unit> <count> <file>...
 #        mutants.sh run [selection]
 #        mutants.sh apply [selection], then mutants.sh report [selection] once make test has run
+#        mutants.sh relocate [revision]
 # A selection lists units or row ids, separated by commas (core_port,M038), and is all rows if empty.
 # TEST=<name> on a draw fills the catching-test column of the new rows. MATCH=<regex> on a draw
 # keeps only the lines whose text matches it, to draw among the lines of one change.
@@ -315,6 +316,55 @@ run_one() {
   rm -rf "$tree"
 }
 
+# Move each row whose line has moved. With a revision, the line is followed through the changes
+# to its file since that revision. Otherwise, or where that lands on other text, the row takes
+# the one line of its file that still reads as its old text. A row whose text is gone or now
+# appears more than once is listed and left as it is.
+follow_line() {
+  local rev=$1 file=$2 line=$3
+  git diff -U0 "$rev" -- "$file" | awk -v line="$line" '
+    /^@@/ {
+      split($2, old, ","); split($3, new, ",")
+      old_start = substr(old[1], 2) + 0; old_count = (2 in old) ? old[2] + 0 : 1
+      new_count = (2 in new) ? new[2] + 0 : 1
+      if (old_count == 0) old_start++
+      if (old_start + old_count <= line) shift += new_count - old_count
+      else if (old_start <= line) changed = 1
+    }
+    END { if (!changed) print line + shift }'
+}
+
+relocate() {
+  local rev=${1:-} id file line old moved=0 left=0 current found
+  while IFS=$'\t' read -r id _ file line old _; do
+    current=$(sed -n "${line}p" "$file" 2> /dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+    [ "$current" = "$old" ] && continue
+    found=""
+    if [ -n "$rev" ]; then
+      found=$(follow_line "$rev" "$file" "$line")
+      if [ -n "$found" ]; then
+        current=$(sed -n "${found}p" "$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
+        [ "$current" = "$old" ] || found=""
+      fi
+    fi
+    if [ -z "$found" ]; then
+      found=$(OLD_TEXT=$old awk '
+        { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+        text == ENVIRON["OLD_TEXT"] { print FNR }' "$file" 2> /dev/null)
+    fi
+    if [ -n "$found" ] && [ "$(echo "$found" | wc -l)" -eq 1 ]; then
+      ID=$id LINE=$found awk -F '\t' 'BEGIN { OFS = "\t" } $1 == ENVIRON["ID"] { $4 = ENVIRON["LINE"] } { print }' \
+        "$table" > "$table.new" && mv "$table.new" "$table"
+      echo "$id $file: line $line moved to $found"
+      moved=$((moved + 1))
+    else
+      echo "$id $file:$line: old text found on $(echo "$found" | grep -c . || true) lines, left as it is"
+      left=$((left + 1))
+    fi
+  done < <(awk -F '\t' '$0 !~ /^#/ && $1 != "id" && NF >= 7' "$table")
+  echo "relocate: $moved rows moved, $left rows left for a new draw or a hand edit"
+}
+
 # Pick the rows of the units or row ids in a comma-separated list, or all rows
 select_rows() {
   local selection=${1:-}
@@ -354,6 +404,28 @@ apply() {
       wait_for_baseline "$id" "$test_name"
       run_in_slot "$id" "$file" "$line" "$old" "$new" "$test_name"
       echo "$id $(cat "$work/$id/status") after $(cat "$work/$id/time" 2> /dev/null || echo "?") s"' _ {}
+}
+
+# Start the equivalence proofs of the selected rows beside the tests. M006 takes about as long as
+# all the mutants together, so it runs alone and the other proofs follow one another beside it.
+prove_beside() {
+  local ids=() id
+  for id in $(cut -f 1 "$work/rows.tsv"); do
+    [ -f "formal/equiv/$id.eqy" ] && [ "$id" != M006 ] && ids+=("$id")
+  done
+  mkdir -p build/equiv
+  if grep -q "^M006"$'\t' "$work/rows.tsv"; then
+    echo "proving M006 beside the tests"
+    (scripts/equiv.sh M006 > build/equiv/M006.log 2>&1 < /dev/null || true; head -n 1 build/equiv/M006/result) &
+  fi
+  [ "${#ids[@]}" -gt 0 ] || return 0
+  echo "proving ${ids[*]} beside the tests"
+  (
+    for id in "${ids[@]}"; do
+      scripts/equiv.sh "$id" > "build/equiv/$id.log" 2>&1 < /dev/null || true
+      head -n 1 "build/equiv/$id/result"
+    done
+  ) &
 }
 
 # Report every row from the statuses that apply left and the baseline results in build/test
@@ -427,8 +499,10 @@ case ${1:-} in
   run)
     select_rows "${2:-}"
     rm -f build/equiv/*/result
+    prove_beside
     baseline
     apply
+    wait
     report
     ;;
   apply)
@@ -439,8 +513,11 @@ case ${1:-} in
     select_rows "${2:-}"
     report
     ;;
+  relocate)
+    relocate "${2:-}"
+    ;;
   *)
-    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [selection]" >&2
+    echo "usage: mutants.sh draw <unit> <count> <file>... | run|apply|report [selection] | relocate [revision]" >&2
     exit 2
     ;;
 esac
