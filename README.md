@@ -101,10 +101,12 @@ waited behind all the builds queued before it. `make lint` runs Verilator and
 slang on each build and size as separate jobs, one per core.
 
 Each mutant waits until its test has a result on the unchanged tree, so the
-shared compiler cache already holds every file that its fault leaves alone,
-and half as many mutants as cores run at once. A bank mutant then compiles
-only the few generated files that its fault changes, and the rest come from the
-cache. Unit testbenches compile at `-O1` for the evaluation code and `-O0` for the rest,
+shared compiler cache already holds every file that its fault leaves alone.
+`MUTANT_JOBS` mutants run at once (two unless you set it). A bank mutant then
+compiles only the few generated files that its fault changes, and the rest come
+from the cache. The eqy proofs run beside the mutants, M006 alone and the
+others one after another, because M006 takes about as long as all the mutants.
+Unit testbenches compile at `-O1` for the evaluation code and `-O0` for the rest,
 except the bank testbench, whose test program gcc compiles in minutes at
 `-O1` and in about one at `-O0`, so it compiles at `-O0` throughout. The bank
 and home testbenches compile file by file. The top-level testbenches compile
@@ -113,39 +115,64 @@ Their tests are static tasks of classes, one class per file, because Verilator
 keeps a class method as a function of its own and inlines a module task into
 every caller.
 
-The mutant table holds 47 one-line faults, each a deliberate test bug applied
-to a copy of the tree. Rows M001 to M037 are the 30 first drawn across the
-units, less M005, M027, M028 and M029, whose lines are gone, and the rows drawn
-later for the data array, the I/O port, the registers, the flush walker and
-the power manager. M040 to M051 give two more rows each to the coherence
+The mutant table holds 48 one-line faults. Every row is a deliberate test bug,
+which `scripts/mutants.sh` plants in a copy of the tree under `build/mutants`
+and never in the product. Rows M001 to M037 are the 30 first drawn across the
+units, less M005, M027, M028, M029 and M034, whose lines are gone, and the rows
+drawn later for the data array, the I/O port, the registers, the flush walker
+and the power manager. M040 to M051 give two more rows each to the coherence
 engine, the snoop handler, the I/O port, the registers, the flush walker and
 the power manager, so that every unit of the status table has at least three.
-M038 was drawn among the lines that carry core write data poison and M039
-among the lines of the home pipeline gate. Two rows (M006 and M008) are waived
-as equivalent, and M047 is equivalent without a waiver. Each of the three has
-an eqy proof (`make equiv`). `make mutants` passes only when every other row is
-killed by its test and every proof passes.
+M038 was drawn among the lines that carry core write data poison, M039 among
+the lines of the home pipeline gate, and M053 among the lines of the register
+stage that the response crossbar and the core ports gained for timing. M052
+was drawn for the registers in place of M034. Two rows (M006 and M008) are
+waived as equivalent, and M047 and M051 are equivalent without a waiver. Each
+of the four has an eqy proof (`make equiv`). `make mutants` passes only when
+every other row is killed by its test and every proof passes.
 
-`make mutants` is not part of CI. It runs from its own target, takes about an
-hour on a loaded 8-core machine, and must be run again after any change to the
-RTL, because a row whose line has moved no longer applies. You can run a
-selection with `scripts/mutants.sh run core_port,M042`, which takes units and
-row ids. Its last whole run was part of the CI run given under known issues,
-on the 33 rows of that time, and every row was killed or waived, but M006's
-proof ran out of time. The rows run since then are listed below. M008's proof
-was not run again on this tree.
+M048 and M049 survived `bank_flush` and now have tests written for them.
+`bank_flush_sweep` places a line of group 3 in each of the 512 sets, in four
+states from clean to modified in a core, and flushes the group under traffic
+in the other groups. It checks that every sweep issues its passes in set
+order, that no line is left in the group, and that every line reads back with
+its last data. In `bank_flush_noted` a way reports a tag double-bit error and
+the bank is reset. A lookup then fails that way and a lower one at another
+set, and the walk must report a second failed word of the higher way at the
+set that way reported before the reset. The M051 proof leaves every signal of
+the power manager unmatched and proves all of its outputs in one partition,
+from the state after one reset cycle. `flush_req` is then derived from the
+sequence state rather than taken as a free input. The wrapper
+`formal/equiv/sp_power_flat.sv` gives `flush_groups` only with `flush_req`, as
+the banks read it.
 
-| Rows | Make target or command | Result |
-|---|---|---|
-| M038 to M051, the new rows | `scripts/mutants.sh run M038,M039,...,M051` | 9 killed, and M042, M047, M048, M049 and M051 survived |
-| M042 against `bank_snoop_release`, written for it | M042 alone, planted in a copy as `scripts/mutants.sh` plants it | killed, because one snoop had no answer within 2,000 cycles (the unchanged tree passes, with one lookup held in the cycle of its tracker's release) |
-| M047, equivalent | `make equiv-M047` | passed in 865 s on 2 jobs at a load of 27 |
-| Earlier rows of the core port, data array, coherence engine, home agent and ring stop | `scripts/mutants.sh apply M001,M002,M003,M004,M006,M037,M015,M016,M021,M022,M023,M024,M010,M019,M020` | 14 killed, and M006 survived as its waiver expects |
-| Rows of the tag pipeline, miss tracker and memory port units, after this release's RTL changes | `scripts/mutants.sh run M007,M009,M011,M012,M013,M014,M017,M018` | 8 killed |
-| Core port rows after the crossbar change, M001 and M003 on their moved lines | `scripts/mutants.sh run M001,M002,M003` | 3 killed |
-| M006, equivalent | `make equiv-M006` | not finished after 23 minutes at a load of 27, so M006 is not proved on this tree |
+`make mutants` is not part of CI. It runs from its own target and must be run
+again after any change to the RTL, because a row whose line has moved no
+longer applies. `scripts/mutants.sh relocate <revision>` follows each row's
+line through the changes since that revision and lists every row whose text
+is gone or ambiguous. You can run a selection with
+`scripts/mutants.sh run core_port,M042`, which takes units and row ids.
 
-M048, M049 and M051 still survive, so `make mutants` fails on this tree. They are listed under known issues.
+`make mutants` has not run whole on this release. It waited 26 minutes for
+10 GB of free memory in the machine's queue for heavy jobs and was stopped
+unstarted. The rows on lines that the final RTL changed and the new rows were
+run on this release instead, and the rows and proofs below were run on an
+earlier tree only where their files are unchanged in this release. The other
+36 rows were last run on earlier trees (their results are in earlier
+releases) and have not run on this one. Of the 12 rows in the table, 7 were
+killed, 4 were proved equivalent and 1 survived.
+
+| Rows | Make target or command | Tree | Result |
+|---|---|---|---|
+| M001, M002, M003, M014, M047, M052, M053 | `scripts/mutants.sh run M001,M002,M003,M014,M047,M052,M053` | this release | 5 killed, M047 proved equivalent (428 s), M053 survived `coreport_basic`, in 790 s on 2 jobs |
+| M049 against `bank_flush_noted` | M049 alone, planted in a copy as `scripts/mutants.sh` plants it | this release | killed, because the walk after the reset left the high way's word unreported |
+| M048 against `bank_flush_sweep` | `scripts/mutants.sh run M048,M049` | before the final RTL, with the same flush walker | killed after 469 s |
+| M051, equivalent | `make equiv-M051` | before the final RTL, with the same power manager | passed in 23 s |
+| M006, equivalent | `make equiv-M006` | before the final RTL, with the same data array | passed in 2,989 s on 2 jobs at a load of 22 to 49 |
+| M008, equivalent | `make equiv-M008` | before the final RTL, with the same cache agent | passed in 303 s on 2 jobs at a load of about 25 |
+
+M053 survives, so `make mutants` fails on this release. It is listed under
+known issues.
 
 ## Results
 
@@ -224,7 +251,8 @@ bandwidth was overstated by half and its hold time understated by a third.
 A tracker is held from its allocation to its completion. The tests time each
 step of every tracker that sent a request in the measured span. The averages
 below are cycles from allocation, four nodes at layout size
-(`make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`).
+(`make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`),
+taken before the earlier completion described below.
 
 | Step | Clean victims | Dirty victims |
 |---|---|---|
@@ -253,11 +281,30 @@ The clean and dirty holds now differ by under a cycle. Before, the clean one
 carried the retire pass and the dirty one looked shorter only because of the
 fill count above.
 
-The remaining 7 cycles beyond the miss are the bank's own: the request
-register, taking the Data, the install pass through the tag pipeline and the
-completion. The architecture's sizing counts the miss alone, so with a
-150-cycle miss 64 trackers carry at most 64 lines of 64 bytes per 157
-cycles, 26.1 bytes per cycle.
+A tracker now also completes in the decide stage of the pass that sends its
+last reply, which for a miss with one reader is the install pass, instead of
+one cycle later from its registered state. The tags, directory and data are
+written in that stage, and the tag pipeline starts no operation on the same
+set while the install pass is in its read or compare stage, so a lookup of
+the line reads the installed line. A conflict queue entry woken by the
+completion replays through arbitration like any other. The Data stays at the
+bank input until the last data stage of the install pass, so a new miss in
+the freed tracker cannot take an answer before then. The acknowledgment of
+the fill sent in that pass joins the per-core count in the same cycle.
+
+The other 6 cycles beyond the miss are needed:
+
+| Cycles | Step | Why it stays |
+|---|---|---|
+| 1 | Request register | The request leaves from a register, so the bank's `home_req` output carries no logic from the decide stage, which holds the bank's longest paths. |
+| 1 | Taking the Data | The tracker registers the answer before it asks for its install pass. Starting the pass from the arriving answer would put the cache agent's steering register, the answer decode and the whole tag pipeline arbitration into one cycle behind a bank input with a 550 ps budget. A version that did so passed the 15 bank tests, but the bank has not been synthesized on this tree, so it was not kept. |
+| 4 | Install pass (arbitration, read, compare, decide) | The pass writes the tag in its read stage and the directory and data in its decide stage, and it rewrites the directory word from the word that it read. Freeing the tracker when the pass issues would be safe for lookups of the line, because of the set rule above, but the pass can find the response queue full and then leaves the first reply to a reply pass, which needs the tracker, and readers can merge into the tracker until the decide stage. |
+
+The completion does not wait for a reply of its own, because the first reply
+leaves in the install pass. It waits only when the response queue was full
+or readers merged, and those replies need the tracker's transaction numbers.
+With a 150-cycle miss, 64 trackers therefore carry at most 64 lines of 64
+bytes per 156 cycles, which is 26.3 bytes per cycle.
 
 The gating figure counts the flops of the eight banks with their miss
 trackers, the home agent with its tracker file and pipeline gate, and the
@@ -492,7 +539,7 @@ Not built or not measured:
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
-- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
+- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. A hold of the miss plus 6 cycles (see the miss tracker hold) bounds 64 trackers to 26.3 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
 
 Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory.
@@ -504,9 +551,8 @@ Weaknesses found and not yet fixed:
 - The core ports and response crossbar have no timing figure on this tree. Before the change below they failed, with −591.5 ps alone (`make synth SP_TOP=sp_core_ports`) and −76.6 ps joined with the power manager, whose flop drives `quiesce` (`make synth-join JOIN=core`). That path ran from `quiesce` through a port's error completion request and its return buffer room (`take_room`), through both arbiters of the response crossbar (each core picks a bank, then each bank picks a core), and back into port 0, where the line being taken (`txn_filling`) held off snoops to its line in the same cycle. The crossbar now registers each core's grant and each bank's picked slot, the line moves into the return buffer in the next cycle, and the snoop hold of a moving fill comes from that register. The ports also register `quiesce` before their request path. This adds one cycle to every hit and fill. The unit and its join were not synthesized again, because no slot for a synthesis was free before this release, so the aim of at least +222 ps (10% of the period) on every path is not shown.
 - Two units meet 2222 ps alone with less than the 222 ps (10% of the period) that placement is expected to need. The I/O port has +177.7 ps from `s_axi_wvalid` into the write data of an I/O tracker (`make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"`), and the registers have +196.3 ps from the held error reports into the uncorrectable error log (`make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"`). Neither has been changed yet.
 - The unit report of the core ports stopped with a Tcl error ("extra characters after close-quote") after the path report of its last endpoint group, so its log has no summary and no list of input-to-output paths, and the figures in the table were read from the part written before the error. The report also sorted endpoints by instance names used as glob patterns, so instances whose names hold brackets (`gen_home[0].u_queue` in the cache agent) showed no endpoints. It now sorts a unit's endpoints by the text of their top instance names, writes each line at once so that the error would show in its place, and ends with `units: done`, without which `make synth` fails. The cause of the Tcl error was not found, and the report has not been run on a unit since the change, so it is not known whether the error is gone.
-- Three mutant rows survive their tests and have neither a killing test nor a proof, so `make mutants` fails on them. M048 inverts `if (pass_issue)` in the flush walker (`rtl/cache/sp_bank_flush.sv`), so its set counter steps while no pass issues and holds while one does. Reading the RTL, a sweep then repeats a set while passes issue back to back and skips sets in a stall longer than one cycle, and `bank_flush` keeps its lines in few enough sets that the skipped ones may be empty. This was not confirmed by a run, and no test was written for it. A flush under traffic of ways with lines in most sets, with every line read back afterwards, should catch it.
-- M049 resets the flush walker's `noted_valid` to ones. It is not equivalent, because a tag lookup can fail several ways at once (`fail_ways`) while only one of them (`fail_way`) has its set noted, and with the fault the walk leaves unreported a tag double-bit error in such a way at the set left in its `noted_set` register, which has no reset. A test must fail two ways in one lookup and then meet a second error at that set, which `bank_flush` does not do, and no such test was written.
-- M051 resets the power manager's `flush_groups` to ones. It is equivalent by reading the RTL, because every step that sets `flush_arm` or enters `STEP_FLUSH` also loads `flush_groups`, and the banks read it only with `flush_req`. Its eqy proof is not done. A proof through a wrapper that passes `flush_groups` only with `flush_req` failed, because eqy matched `flush_req`, an output of the power manager, and took it as a free input of the partition. A proof must derive `flush_req` inside that partition.
+- `bank_flush_ue_count` fails. A lookup that fails two tag ways at once reports both words in one `ERR_TAG_UE` report that counts two, but the flush walker notes only the lowest of them (`fail_way`) as reported at that set. Its walk of the two ways then reports the word of the higher way again, so 3 reports are counted for 2 failed words (`rtl/cache/sp_bank_flush.sv`, `noted_valid` and `noted_set`). The walker would have to note every way of `fail_ways` at `fail_set`. No fix has been made yet.
+- M053 makes `quiesced` rise with `quiesce` alone (`rtl/cache/sp_core_ports.sv`) and survives `coreport_basic`. The core port testbench quiesces the ports but never checks when `quiesced` rises, so `make mutants` fails on this row. A check that `quiesced` stays low until the ports have stopped offering requests, the crossbar is empty and the return buffers have drained would catch it. No such check has been written.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
@@ -517,7 +563,7 @@ Weaknesses found and not yet fixed:
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open (`make perf_io_bandwidth_layout`). Its time from a read address to the memory read has not been taken on this tree. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
 - The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io`, the second attempt without the I/O agent, ran out of memory after 2,845 s with 13,590,000 states explored and 4,073,298 queued. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
-- The class-ordering proof (`make formal_ring_order`) is still a bounded check of 38 cycles, which covers little more than the first marked pair after reset. abc pdr did not close it in runs of 47 and 25 minutes. The injection bound of 33 cycles holds only under its assumption that the downstream stop returns a credit of each class every 4 cycles. The tracker proofs take snoops from free inputs rather than from the bank's snoop unit. `make formal` is not part of CI. Its last run passed all eight tasks in 1,293 s on a loaded machine (see `doc/formal.rst`).
+- `make formal` is not part of CI. Its last whole run took 1,433 s on a shared machine at a load average near 30 and passed nine of its eleven tasks. The two three-stop proofs `formal_ring_credit_three` and `formal_ring_order_three` reached their limit of 600 s in it and passed when run again with the limit of 1,800 s that they now have (see `doc/formal.rst`). The class-ordering proofs (`make formal_ring_order`, `make formal_ring_order_three`) are unbounded (k-induction at depth 3) at two and three stops in a line, and they assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 - CI misses its aim of ten minutes. The last whole run of `.ci/run`, on a clean clone of this release with an empty HOME and pinned to six cores of the 8-core machine (`taskset -c 2-7`), took 1,794 s and closed with 198 passed and 0 failed. Its steps ran side by side: lint 231 s, elab 449 s and tests 1,787 s, with the four-node testbench built in 448 s (163 s of verilation and 255 s of compile) and the standalone one in 335 s. The run used 9,052 s of processor time, so on two cores it cannot take less than about 75 minutes, and the four-node build and its long tests make it longer. A run pinned to two cores (`taskset -c 0,1 bash .ci/run`) was started beside it and had not finished when this release was made: its lint step alone took 953 s. CI has not yet been measured on two cores to its end, so its aim of at most 90 minutes there is not shown. The run on the same machine before the mutants, the equivalence proofs and the full-size elaboration left CI took 2,200 s on 8 cores.
