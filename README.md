@@ -342,8 +342,8 @@ before placement, with ideal clocks, at the slow corner. The unit report ties
 | Cache bank 0 | `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` | not run on this tree, see below | | | | |
 | Home agent and snoop filter | `make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"` | not run | | | | |
 | Memory port | `make synth SP_TOP=sp_mem_port SP_TOP_PARAMS="RING_EN 1"` | 52,535 | 9,316 | none | +815.9 ps | `read_wait_writes[49]` to `m_axi_araddr[10]` |
-| I/O port | `make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"` | 121,224 | 13,092 | none | +177.7 ps | `s_axi_wvalid` to `u_trackers/g_tracker[7].u_tracker/data[419]` |
-| Registers | `make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"` | 22,891 | 2,040 | none | +196.3 ps | `u_errors/held[495]` to `u_errors/u_ue_log/log[48]` |
+| I/O port | `make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"` | not run since the write data register, see the known issues | | | | |
+| Registers | `make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"` | 17,987 | 2,044 | none | −31.4 ps, before the count clear moved behind the add | `apb_paddr[10]` to `u_errors/ue_count[85]` |
 | Power manager | `make synth SP_TOP=sp_power SP_TOP_PARAMS="BANKS 8"` | 354 | 47 | none | +936.5 ps | `flush_busy[1]` to `flush_req` |
 | Tag pipeline of bank 0 | `make synth SP_TOP=sp_tag_pipe SP_TOP_PARAMS="BANK 0 RING_EN 1"` | 41,355 | 1,434 | 20 `fakeregfile_128x64`, 32 `fakeram_256x64` | +93.1 ps | `trackers[1799]` to the write data of a directory macro |
 | Conflict queue of a bank | `make synth SP_TOP=sp_bank_conflict_queue` | 3,136 | 600 | none | +937.0 ps | `select_eligible[1]` to `select_oldest[1]` |
@@ -519,7 +519,8 @@ Coverage gaps:
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
 - The core ports and response crossbar fail timing. Alone they have −591.5 ps (`make synth SP_TOP=sp_core_ports`), and joined with the power manager, whose flop drives `quiesce`, the same path has −76.6 ps (`make synth-join JOIN=core`). It runs from `quiesce` through a port's error completion request and its return buffer room (`take_room`), through both arbiters of the response crossbar (each core picks a bank, then each bank picks a core), and back into port 0, where the line being taken (`txn_filling`) holds off snoops to its line in the same cycle. The crossbar needs a register between its arbitration and the return buffers, with the snoop hold taken from that register. No fix has been made yet.
-- Two units meet 2222 ps alone with less than the 222 ps (10% of the period) that placement is expected to need. The I/O port has +177.7 ps from `s_axi_wvalid` into the write data of an I/O tracker (`make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"`), and the registers have +196.3 ps from the held error reports into the uncorrectable error log (`make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"`). Neither has been changed yet.
+- The I/O port and the registers are not shown to leave the 222 ps (10% of the period) that placement is expected to need. Before this release the I/O port had +177.7 ps from `s_axi_wvalid` into the write data of an I/O tracker (`make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"`), and the registers had +196.3 ps from the held error reports into the uncorrectable error log (`make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"`). The I/O port now takes each W beat into a register before the trackers, as the I/O coherence port section of `doc/interface.rst` describes, and has not been synthesized since. The I/O bandwidth figures in the results table were measured before that register, and `make perf_io_bandwidth` has not been run since. The registers now decide the logs' overflow and the interrupt from the nonzero counts of each report rather than from their sums. Synthesized with that change, the held reports reached the logs with +891.3 ps and the error counts with +485.9 ps, but the worst path, from `apb_paddr[10]` through the count clear into `ue_count`, had −31.4 ps. The clear now selects the count after the add instead of zeroing an adder input, and that tree has not been synthesized.
+- Cache bank 0 and the home agent with its snoop filter were not synthesized on this tree, because their runs waited for memory that other builds held. The home agent has never been synthesized at full size. The join files `syn/joins/bank.txt` (bank 0 with the cache agent, the snoop handler, the coherence engine and the power manager) and `syn/joins/bank_core.txt` (bank 0 with the core ports) are written but have not been run, because they need the bank's netlist. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`.
 - The unit report of the core ports stopped with a Tcl error ("extra characters after close-quote") after the path report of its last endpoint group, so its log has no summary and no list of input-to-output paths. The figures in the table were read from the part written before the error. The report also sorts endpoints by instance names used as glob patterns, so instances whose names hold brackets (`gen_home[0].u_queue` in the cache agent) show no endpoints, and their endpoints are counted in the unit's last group.
 - Three mutant rows survive their tests and have neither a killing test nor a proof, so `make mutants` fails on them. M048 inverts `if (pass_issue)` in the flush walker (`rtl/cache/sp_bank_flush.sv`), so its set counter steps while no pass issues and holds while one does. Reading the RTL, a sweep then repeats a set while passes issue back to back and skips sets in a stall longer than one cycle, and `bank_flush` keeps its lines in few enough sets that the skipped ones may be empty. This was not confirmed by a run, and no test was written for it. A flush under traffic of ways with lines in most sets, with every line read back afterwards, should catch it.
 - M049 resets the flush walker's `noted_valid` to ones. It is not equivalent, because a tag lookup can fail several ways at once (`fail_ways`) while only one of them (`fail_way`) has its set noted, and with the fault the walk leaves unreported a tag double-bit error in such a way at the set left in its `noted_set` register, which has no reset. A test must fail two ways in one lookup and then meet a second error at that set, which `bank_flush` does not do, and no such test was written.
