@@ -148,6 +148,11 @@ perf_complex_FLAGS := -Idv/top -GNODES=4 -GRING_EN=1 -GLAYOUT=0 $(TOP_OPT)
 TOP_BUILDS += perf_complex
 perf_complex_FLAGS += +define+SP_TOP_RING_BUILD
 PERF_COMPLEX_TESTS := perf_ring_messages perf_miss_bandwidth perf_miss_bandwidth_dirty
+# On a machine of 8 cores and 24 GB this build did not finish: its 859 C++ files of about 3 MB
+# each would take many hours to compile at -O0. PERF_COMPLEX=0 leaves it out of make perf, and
+# its tests then fail as not built.
+PERF_COMPLEX ?= 1
+PERF_NOT_BUILT := $(if $(filter 0,$(PERF_COMPLEX)),$(PERF_COMPLEX_TESTS))
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_BUILD := perf_complex))
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_TIMEOUT := 7200))
 $(foreach t,$(PERF_COMPLEX_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
@@ -230,7 +235,18 @@ PERF_JOBS ?= 2
 $(addsuffix _build,$(TOP_BUILDS)): VERILATOR_JOBS = $(TOP_JOBS)
 $(addsuffix _build,$(filter perf_%,$(TOP_BUILDS))): VERILATOR_JOBS = $(PERF_JOBS)
 $(addsuffix _build,$(TOP_BUILDS)): $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
-$(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS) $(TOP_PERF_TESTS),$(eval $(call top_test,$(t))))
+$(foreach t,$(filter-out $(PERF_NOT_BUILT),$(TOP_RING_TESTS) $(TOP_SA_TESTS) $(TOP_PERF_TESTS)),\
+	$(eval $(call top_test,$(t))))
+
+define perf_not_built
+.PHONY: $(1)
+$(1):
+	@mkdir -p $(BUILD_DIR)/test/$(1)
+	@echo "FAIL $(1): perf_complex not built (PERF_COMPLEX=0)" | tee $(BUILD_DIR)/test/$(1)/result; \
+		exit 1
+endef
+
+$(foreach t,$(PERF_NOT_BUILT),$(eval $(call perf_not_built,$(t))))
 
 TEST_TARGETS += $(TOP_RING_TESTS) $(TOP_SA_TESTS)
 PERF_TARGETS += $(TOP_PERF_TESTS)
