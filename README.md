@@ -203,6 +203,28 @@ miss: the request, its Data, and a few snoops and Retries on shared lines.
 Each dirty victim adds its writeback, as the architecture's budget
 estimates, so the total passes 2.5 from about 15% stores on.
 
+The ring-message figure is taken at layout size, because `perf_complex` has
+not been built (see the known issues), and it stands for the full size. The
+messages per remote miss are set by the protocol and by the workload's shared
+and store fractions: a request and its Data for every miss, a writeback for
+every dirty victim, and snoops with their answers, Retries and resends only
+for shared lines and line conflicts. The cache size could change them only if
+the workload's lines fitted in the cache, and the test scales its footprint
+with the cache so that they never do. It uses one set of each home in each
+bank, and gives every core about a tenth of its lines shared and half as many lines
+again as those sets hold, divided among the node's cores.
+
+| Size | Sets in use per node | Lines they hold | Lines touched per node (private and shared) |
+|---|---|---|---|
+| Layout, 2 banks | 8 | 128 | 192 (176 and 16) |
+| Full, 8 banks | 32 | 512 | 768 (696 and 72) |
+
+Both sizes therefore touch 1.5 times the lines that their sets hold, and miss
+and evict in the same proportion. The full size has 64 home trackers a node
+instead of 16 and spreads the same cores over four times the lines, so its
+Retries, which come from busy lines and full home trackers, are not expected
+to be higher.
+
 At layout size the miss-bandwidth figure is bounded by its 16 trackers (16
 lines of 64 bytes over a 156-cycle hold is 6.6 bytes per cycle), so it does
 not show whether 64 trackers reach 27 bytes per cycle. The miss is timed from
@@ -499,7 +521,7 @@ this release had.
 ## Known issues
 
 Not built or not measured:
-- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_stores0_layout` and its 10, 25 and 49% forms, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing. The trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
+- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which has not been built on this 8-core, 24 GB machine. In its last attempt Verilator wrote 859 C++ files of about 3 MB each (the functions of `sp_node`, which the four nodes share) in about 6 minutes at a peak of 5.15 GB, and was then ended by the kernel when other builds had filled the machine's memory. Its compile jobs went on for about 20 minutes at `-O0`, each with about a third of a core, without finishing one of the model's files, and were stopped. At 90 s of processor time or more per file the build needs over 20 processor-hours. `make perf PERF_COMPLEX=0` leaves it out, and its three tests then fail as not built. The same workloads run on the four-node build of the tests at layout size, and the results table gives those figures, with the reason why the ring-message figure stands for the full size. At layout size a node has 16 miss trackers instead of 64, so the trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made. The units are timed alone instead, and the paths that cross unit boundaries are timed on joined unit netlists (see the synthesis results).
 - The bank and the home agent were not synthesized on this tree (the bank's run was ended by the kernel when the shared machine ran out of memory, and the home agent's run never got a slot), so the home agent has no figure and the bank figures are from the tree before the writeback match moved to the compare stage. On this tree the tag pipeline alone has +93.1 ps, below the 222 ps (10% of the period) that placement is expected to need. That path runs from the miss tracker state (`trackers`) through the snoop decision and the directory encoder into a directory macro, with the unit's 550 ps budget on `trackers`. In the bank those signals come from the miss trackers' own flops, so the bank figure should be larger, but it has not been measured.
 - `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) would fit, and its clocks are in `syn/unit.sdc`, but it was not laid out in the time that this release had. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
