@@ -149,51 +149,57 @@ M048, M049 and M051 still survive, so `make mutants` fails on this tree. They ar
 ## Results
 
 Figures are in clock cycles from the testbench, at full size unless the row
-says otherwise. Each was measured by the make target named beside it.
+says otherwise. Each was measured by the make target named beside it, on the
+tree of this release where the row gives no earlier tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | 9 cycles before the crossbar's grant register, which adds one cycle (see below) | `make perf_hit_latency` |
-| Unloaded local hit, standalone build | at most 14 cycles | 9 cycles before the crossbar's grant register, which adds one cycle | `make perf_sa_hit_latency` |
-| Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | 99% (255 bytes per cycle) | `make perf_stream` |
-| Eight cores streaming stores, beside the read figure | reported | 383 bytes per cycle of fill and write data together | `make perf_stream` |
-| Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | 1.43 per line read, 2.01 per line stored, see the note below | `make perf_stream` |
-| I/O streams of whole lines, ring build | reported | 31.9 bytes per cycle written, 31.9 read | `make perf_io_bandwidth` |
-| I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read | `make perf_sa_io_bandwidth` |
-| I/O read stream at layout size, ring build beside standalone | reported | ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open; time to the memory read not measured; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
-| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | 99.3%, with 90% passed 1 cycle after the last transfer | `make perf_gating` |
-| Cycles that waking a closed bank gate adds to the next hit | at most 2 | 0 | `make perf_gating` |
-| Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | 0 | `make perf_gating` |
-| Cycles that waking an idle home adds to a miss, against the same kind of miss with every gate held open | at most 2 | 0 | `make perf_gating` |
-| Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, see the known issues | `make perf_ring_messages` |
-| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 33% in the busiest direction | `make perf_ring_messages_stores0_layout` |
-| The same at 10% stores | at most 2.5 | 2.44, met (request 1.00, Data 0.99, writebacks 0.15, snoops 0.11 with 0.10 answers, retries 0.04 with 0.04 resends, grants 0.01), links 30% and 35% busy | `make perf_ring_messages_stores10_layout` |
-| The same at 25% stores (23% counted) | at most 2.5 | 2.61, missed (request 1.00, Data 0.99, writebacks 0.32, snoops 0.12 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 34% and 39% busy | `make perf_ring_messages_stores25_layout` |
-| The same at 49% stores | at most 2.5 | 2.91, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.11 with 0.11 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 44% busy | `make perf_ring_messages_stores49_layout` |
-| Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, see the known issues | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers a node | reported | clean victims 6.4 bytes per cycle at a 149-cycle miss, 15.7 of 16 miss trackers busy, each held 156.5 cycles; dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
-| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | not measured, see the known issues | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 151-cycle miss, 15.7 of 16 busy, each held 158.7 cycles; dirty victims 5.6 at a 149-cycle miss, 15.7 busy, held 181.1 cycles | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
-| Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
+| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | not run on this tree (earlier tree: 9 cycles before the crossbar's grant register, which adds one cycle (see below)) | `make perf_hit_latency` |
+| Unloaded local hit, standalone build | at most 14 cycles | 10 cycles, met | `make perf_sa_hit_latency` |
+| Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | not run on this tree (earlier tree: 99% (255 bytes per cycle)) | `make perf_stream` |
+| Eight cores streaming stores, beside the read figure | reported | not run on this tree (earlier tree: 383 bytes per cycle of fill and write data together) | `make perf_stream` |
+| Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | not run on this tree (earlier tree: 1.43 per line read, 2.01 per line stored, see the note below) | `make perf_stream` |
+| I/O streams of whole lines, ring build | reported | not run on this tree (earlier tree: 31.9 bytes per cycle written, 31.9 read) | `make perf_io_bandwidth` |
+| I/O streams of whole lines, standalone build | reported | not run on this tree (earlier tree: 31.9 bytes per cycle written, 25.5 read) | `make perf_sa_io_bandwidth` |
+| I/O read stream at layout size, ring build beside standalone | reported | not run on this tree (earlier tree: ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open; time to the memory read not measured; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line) | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
+| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | not run on this tree (earlier tree: 99.3%, with 90% passed 1 cycle after the last transfer) | `make perf_gating` |
+| Cycles that waking a closed bank gate adds to the next hit | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
+| Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
+| Cycles that waking an idle home adds to a miss, against the same kind of miss with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
+| Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_ring_messages` |
+| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | not run on this tree (earlier tree: 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 33% in the busiest direction) | `make perf_ring_messages_stores0_layout` |
+| The same at 10% stores | at most 2.5 | not run on this tree (earlier tree: 2.44, met (request 1.00, Data 0.99, writebacks 0.15, snoops 0.11 with 0.10 answers, retries 0.04 with 0.04 resends, grants 0.01), links 30% and 35% busy) | `make perf_ring_messages_stores10_layout` |
+| The same at 25% stores (23% counted) | at most 2.5 | not run on this tree (earlier tree: 2.61, missed (request 1.00, Data 0.99, writebacks 0.32, snoops 0.12 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 34% and 39% busy) | `make perf_ring_messages_stores25_layout` |
+| The same at 49% stores | at most 2.5 | not run on this tree (earlier tree: 2.91, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.11 with 0.11 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 44% busy) | `make perf_ring_messages_stores49_layout` |
+| Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers a node | reported | not run on this tree (earlier tree: clean victims 6.4 bytes per cycle at a 149-cycle miss, 15.7 of 16 miss trackers busy, each held 156.5 cycles; dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
+| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers | reported | not run on this tree (earlier tree: clean victims 6.3 bytes per cycle at a 151-cycle miss, 15.7 of 16 busy, each held 158.7 cycles; dirty victims 5.6 at a 149-cycle miss, 15.7 busy, held 181.1 cycles) | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
+| Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
 The response crossbar now registers its grants, so every hit and every miss
 fill reaches its core one cycle later than before, and a hit takes 10 cycles
 by the plan's count. The core port testbench measures 3 cycles from the bank's
 offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
-`make perf_hit_latency` and `make perf_sa_hit_latency` run on full-size
-builds and were not run again after this change.
+`make perf_sa_hit_latency` measures 10 cycles with the register in place.
+`make perf_hit_latency` was not run again after this change.
 
-The one-node hit, stream and I/O figures of both builds were taken at full
-size on an earlier tree, before the last changes to the snoop resend, the data
-array request, the snoop responder, the top-level testbench, the miss trackers,
-the core write data poison and the tag pipeline's writeback match. The gating
-figures were taken with the home pipeline gate in place, before the poison
-path, the miss tracker hold and the timing change were merged. The
-ring-message, miss-bandwidth and I/O read rows at layout size were taken with
-the miss tracker change in place, before the poison path and the home gate
-were merged. `make perf` has not been run to its end on the tree of this
-release.
+Only the standalone hit latency, the full-size standalone miss bandwidth and
+the link utilization were measured on the tree of this release. `make perf` has not been run to its end
+on it, because its builds compile slowly on this shared machine: `perf_sa`
+took 25 minutes with three jobs, and the four-node build of the tests was
+still compiling after 30 minutes. The other rows give the figures of earlier
+trees. The one-node hit, stream and I/O figures of both builds are from a
+tree before the last changes to the snoop resend, the data array request, the
+snoop responder, the top-level testbench, the miss trackers, the core write
+data poison and the tag pipeline's writeback match. The gating figures were
+taken with the home pipeline gate in place, before the poison path, the miss
+tracker hold and the timing change were merged. The ring-message,
+miss-bandwidth and I/O read rows at layout size were taken with the first
+miss tracker change in place, before the poison path and the home gate were
+merged. None of them has the crossbar's grant register or the tracker's
+earlier completion.
 
 The ring-message total holds at 0% and 10% stores and misses its target at
 25% and 49%. The `+stores` share is set by moving the store weight during
@@ -238,23 +244,50 @@ Earlier figures counted every transfer on the fill channel, and with dirty
 victims that took in the WbDirty completion of each line, so the dirty-victim
 bandwidth was overstated by half and its hold time understated by a third.
 
+At full size the standalone node misses the trackers' sizing by a factor of
+three, and the trackers are not the limit. With clean victims all 64 trackers
+are busy, yet the node fills only 9.1 bytes per cycle, and the miss stays at
+440 cycles from the bank even at a memory latency of 1 cycle, with 58.6 of 64
+home trackers busy. A miss alone takes 17 cycles from the bank at that
+latency. The limit is the answer path into the banks. The cache agent steers
+every answer to the banks through one register, and a bank holds its Data
+there until the install pass has used it (see Held Data answers in
+`doc/interface/cache_bank.rst`). The register is then held for 7 cycles per
+line: the cycle in which the Data is offered, the cycle in which the tracker
+takes it and its install pass is chosen, then read, compare, decide and two
+data stages. A node therefore takes at most one line every 7 cycles, which is 9.1 bytes per cycle, whatever the number of trackers. Every
+build at every size has this bound, and at layout size the 16 trackers stay
+below it. Reaching the sizing needs the Data taken off that register at once,
+for example into a fill buffer in each bank, or one answer register per bank.
+
+With dirty victims the node fills 5.4 bytes per cycle at a 147.7-cycle miss,
+and a tracker waits 386 cycles for its writeback buffer reservation before
+its request leaves, so 46.5 trackers are busy and most of them wait for the
+reservation. The writebacks leave the node at about one line every 12 cycles.
+What limits them was not found. The home's 8 writeback slots, each freed when
+the memory port takes its write, and the memory port's write queue are the
+places to look.
+
 ### Miss tracker hold
 
 A tracker is held from its allocation to its completion. The tests time each
 step of every tracker that sent a request in the measured span. The averages
-below are cycles from allocation, four nodes at layout size
-(`make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`),
-taken before the earlier completion described below.
+below are cycles from allocation, one standalone node at full size
+(`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`). The
+miss is long because of the answer path described above, and the steps after
+the Data is offered do not depend on it.
 
 | Step | Clean victims | Dirty victims |
 |---|---|---|
-| Writeback buffer entry reserved | 0.1 | 1.0 |
-| Request leaves the bank | 1.1 | 2.0 |
-| Victim handled (tag retired, dirty data in the writeback buffer) | 5.3 | 6.8 |
-| Data offered at the bank | 150.3 | 149.5 |
-| Data taken by the tracker | 151.3 | 150.5 |
-| Fill written and first reply sent (install pass) | 155.5 | 154.7 |
-| Tracker free | 156.5 | 155.7 |
+| Writeback buffer entry reserved | 0.0 | 386.1 |
+| Request leaves the bank | 1.0 | 387.1 |
+| Victim handled (tag retired, dirty data in the writeback buffer) | 4.5 | 390.1 |
+| Data offered at the bank | 440.9 | 534.7 |
+| Data taken by the tracker | 441.9 | 535.7 |
+| Fill written, first reply sent and tracker free (install pass) | 446.0 | 539.7 |
+
+A tracker is therefore held 5.0 cycles after its Data is offered, with clean
+and with dirty victims.
 
 Two waits that the protocol does not need were removed from the tracker. A
 miss whose clean victim rides in `victim0` sent its request only after the
@@ -268,7 +301,8 @@ acknowledgments join the per-core count that the bank already keeps for hit
 fills, which holds back any core snoop to that core until they arrive. A
 tracker that holds a snoop still waits for every acknowledgment and answers
 the snoop after them. Before the change a tracker was held 13.5 cycles after
-its Data was offered (standalone build at layout size), and now 6.2 cycles.
+its Data was offered (standalone build at layout size), and after it 6.2
+cycles (four nodes at layout size).
 The clean and dirty holds now differ by under a cycle. Before, the clean one
 carried the retire pass and the dirty one looked shorter only because of the
 fill count above.
@@ -296,7 +330,8 @@ The completion does not wait for a reply of its own, because the first reply
 leaves in the install pass. It waits only when the response queue was full
 or readers merged, and those replies need the tracker's transaction numbers.
 With a 150-cycle miss, 64 trackers therefore carry at most 64 lines of 64
-bytes per 156 cycles, which is 26.3 bytes per cycle.
+bytes per 156 cycles, which is 26.3 bytes per cycle. The answer register
+bounds a node lower, to 9.1 bytes per cycle.
 
 The gating figure counts the flops of the eight banks with their miss
 trackers, the home agent with its tracker file and pipeline gate, and the
@@ -531,7 +566,7 @@ Not built or not measured:
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
-- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. A hold of the miss plus 6 cycles (see the miss tracker hold) bounds 64 trackers to 26.3 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
+- `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
 
 Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory.
