@@ -160,7 +160,7 @@ tree of this release where the row gives no earlier tree.
 | Eight cores streaming stores, beside the read figure | reported | not run on this tree (earlier tree: 383 bytes per cycle of fill and write data together) | `make perf_stream` |
 | Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | not run on this tree (earlier tree: 1.43 per line read, 2.01 per line stored, see the note below) | `make perf_stream` |
 | I/O streams of whole lines, ring build | reported | not run on this tree (earlier tree: 31.9 bytes per cycle written, 31.9 read) | `make perf_io_bandwidth` |
-| I/O streams of whole lines, standalone build | reported | not run on this tree (earlier tree: 31.9 bytes per cycle written, 25.5 read) | `make perf_sa_io_bandwidth` |
+| I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read, read address held off in 60.0% of cycles, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line | `make perf_sa_io_bandwidth` |
 | I/O read stream at layout size, ring build beside standalone | reported | not run on this tree (earlier tree: ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open; time to the memory read not measured; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line) | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
 | Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | not run on this tree (earlier tree: 99.3%, with 90% passed 1 cycle after the last transfer) | `make perf_gating` |
 | Cycles that waking a closed bank gate adds to the next hit | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
@@ -185,11 +185,11 @@ offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
 `make perf_sa_hit_latency` measures 10 cycles with the register in place.
 `make perf_hit_latency` was not run again after this change.
 
-Only the standalone hit latency, the full-size standalone miss bandwidth and
-the link utilization were measured on the tree of this release. `make perf` has not been run to its end
+Only the standalone hit latency, I/O streams and miss bandwidth at full size
+and the link utilization were measured on the tree of this release. `make perf` has not been run to its end
 on it, because its builds compile slowly on this shared machine: `perf_sa`
-took 25 minutes with three jobs, and the four-node build of the tests was
-still compiling after 30 minutes. The other rows give the figures of earlier
+took 25 minutes with three jobs and the four-node build of the tests 34
+minutes with two, at a load of 20 to 30. The other rows give the figures of earlier
 trees. The one-node hit, stream and I/O figures of both builds are from a
 tree before the last changes to the snoop resend, the data array request, the
 snoop responder, the top-level testbench, the miss trackers, the core write
