@@ -167,10 +167,10 @@ tree of this release where the row gives no earlier tree.
 | Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
 | Cycles that waking an idle home adds to a miss, against the same kind of miss with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
 | Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_ring_messages` |
-| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | not run on this tree (earlier tree: 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 33% in the busiest direction) | `make perf_ring_messages_stores0_layout` |
-| The same at 10% stores | at most 2.5 | not run on this tree (earlier tree: 2.44, met (request 1.00, Data 0.99, writebacks 0.15, snoops 0.11 with 0.10 answers, retries 0.04 with 0.04 resends, grants 0.01), links 30% and 35% busy) | `make perf_ring_messages_stores10_layout` |
-| The same at 25% stores (23% counted) | at most 2.5 | not run on this tree (earlier tree: 2.61, missed (request 1.00, Data 0.99, writebacks 0.32, snoops 0.12 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 34% and 39% busy) | `make perf_ring_messages_stores25_layout` |
-| The same at 49% stores | at most 2.5 | not run on this tree (earlier tree: 2.91, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.11 with 0.11 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 44% busy) | `make perf_ring_messages_stores49_layout` |
+| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.10 with 0.10 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 32% in the busiest direction | `make perf_ring_messages_stores0_layout` |
+| The same at 10% stores (11.5% counted) | at most 2.5 | 2.46, met (request 1.00, Data 0.99, writebacks 0.18, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 31% and 36% busy | `make perf_ring_messages_stores10_layout` |
+| The same at 25% stores (24.1% counted) | at most 2.5 | 2.64, missed (request 1.00, Data 0.99, writebacks 0.33, snoops 0.11 with 0.11 answers, retries 0.04 with 0.04 resends, grants 0.01), links 34% and 40% busy | `make perf_ring_messages_stores25_layout` |
+| The same at 49% stores (48.3% counted) | at most 2.5 | 2.93, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.12 with 0.12 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 45% busy | `make perf_ring_messages_stores49_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers a node | reported | not run on this tree (earlier tree: clean victims 6.4 bytes per cycle at a 149-cycle miss, 15.7 of 16 miss trackers busy, each held 156.5 cycles; dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
 | Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
@@ -185,8 +185,9 @@ offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
 `make perf_sa_hit_latency` measures 10 cycles with the register in place.
 `make perf_hit_latency` was not run again after this change.
 
-Only the standalone hit latency, I/O streams and miss bandwidth at full size
-and the link utilization were measured on the tree of this release. `make perf` has not been run to its end
+Only the standalone hit latency, I/O streams and miss bandwidth at full size,
+the ring messages at layout size and the link utilization were measured on
+the tree of this release. `make perf` has not been run to its end
 on it, because its builds compile slowly on this shared machine: `perf_sa`
 took 25 minutes with three jobs and the four-node build of the tests 34
 minutes with two, at a load of 20 to 30. The other rows give the figures of earlier
@@ -195,7 +196,7 @@ tree before the last changes to the snoop resend, the data array request, the
 snoop responder, the top-level testbench, the miss trackers, the core write
 data poison and the tag pipeline's writeback match. The gating figures were
 taken with the home pipeline gate in place, before the poison path, the miss
-tracker hold and the timing change were merged. The ring-message,
+tracker hold and the timing change were merged. The
 miss-bandwidth and I/O read rows at layout size were taken with the first
 miss tracker change in place, before the poison path and the home gate were
 merged. None of them has the crossbar's grant register or the tracker's
@@ -205,7 +206,8 @@ The ring-message total holds at 0% and 10% stores and misses its target at
 25% and 49%. The `+stores` share is set by moving the store weight during
 the warm-up, and the test fails when the counted share is more than 3 points
 away from it. Without stores the workload costs 2.27 messages per remote
-miss: the request, its Data, and a few snoops and Retries on shared lines.
+miss (3,964 remote misses counted): the request, its Data, and a few snoops
+and Retries on shared lines.
 Each dirty victim adds its writeback, as the architecture's budget
 estimates, so the total passes 2.5 from about 15% stores on.
 
@@ -565,7 +567,7 @@ Not built or not measured:
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
-- `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
+- `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
 - `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
 
 Coverage gaps:
