@@ -161,7 +161,7 @@ tree of this release where the row gives no earlier tree.
 | Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | not run on this tree (earlier tree: 1.43 per line read, 2.01 per line stored, see the note below) | `make perf_stream` |
 | I/O streams of whole lines, ring build | reported | not run on this tree (earlier tree: 31.9 bytes per cycle written, 31.9 read) | `make perf_io_bandwidth` |
 | I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read, read address held off in 60.0% of cycles, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line | `make perf_sa_io_bandwidth` |
-| I/O read stream at layout size, ring build beside standalone | reported | not run on this tree (earlier tree: ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open; time to the memory read not measured; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line) | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
+| I/O read stream at layout size, ring build beside standalone | reported | ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open, 15.0 cycles from an I/O read address to the memory read of its line; standalone not run on this tree (earlier tree: 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles) | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
 | Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | not run on this tree (earlier tree: 99.3%, with 90% passed 1 cycle after the last transfer) | `make perf_gating` |
 | Cycles that waking a closed bank gate adds to the next hit | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
 | Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
@@ -172,7 +172,7 @@ tree of this release where the row gives no earlier tree.
 | The same at 25% stores (24.1% counted) | at most 2.5 | 2.64, missed (request 1.00, Data 0.99, writebacks 0.33, snoops 0.11 with 0.11 answers, retries 0.04 with 0.04 resends, grants 0.01), links 34% and 40% busy | `make perf_ring_messages_stores25_layout` |
 | The same at 49% stores (48.3% counted) | at most 2.5 | 2.93, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.12 with 0.12 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 45% busy | `make perf_ring_messages_stores49_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers a node | reported | not run on this tree (earlier tree: clean victims 6.4 bytes per cycle at a 149-cycle miss, 15.7 of 16 miss trackers busy, each held 156.5 cycles; dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
+| The same at layout size, 16 miss trackers a node | reported | clean victims 6.5 bytes per cycle at a 149.0-cycle miss, 15.7 of 16 miss trackers busy, each held 155.1 cycles, 5.2 of them after the Data was offered; dirty victims not run on this tree (earlier tree: dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
 | Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers | reported | not run on this tree (earlier tree: clean victims 6.3 bytes per cycle at a 151-cycle miss, 15.7 of 16 busy, each held 158.7 cycles; dirty victims 5.6 at a 149-cycle miss, 15.7 busy, held 181.1 cycles) | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
@@ -186,8 +186,9 @@ offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
 `make perf_hit_latency` was not run again after this change.
 
 Only the standalone hit latency, I/O streams and miss bandwidth at full size,
-the ring messages at layout size and the link utilization were measured on
-the tree of this release. `make perf` has not been run to its end
+the ring messages, the ring build's I/O read stream and the clean-victim miss
+bandwidth of four nodes at layout size, and the link utilization were
+measured on the tree of this release. `make perf` has not been run to its end
 on it, because its builds compile slowly on this shared machine: `perf_sa`
 took 25 minutes with three jobs and the four-node build of the tests 34
 minutes with two, at a load of 20 to 30. The other rows give the figures of earlier
@@ -591,7 +592,7 @@ Weaknesses found and not yet fixed:
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
-- Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open (`make perf_io_bandwidth_layout`). Its time from a read address to the memory read has not been taken on this tree. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
+- Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open, and 15.0 cycles passed from a read address to the memory read of its line (`make perf_io_bandwidth_layout`). Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
 - The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io`, the second attempt without the I/O agent, ran out of memory after 2,845 s with 13,590,000 states explored and 4,073,298 queued. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
 - The class-ordering proof (`make formal_ring_order`) is still a bounded check of 38 cycles, which covers little more than the first marked pair after reset. abc pdr did not close it in runs of 47 and 25 minutes. The injection bound of 33 cycles holds only under its assumption that the downstream stop returns a credit of each class every 4 cycles. The tracker proofs take snoops from free inputs rather than from the bank's snoop unit. `make formal` is not part of CI. Its last run passed all eight tasks in 1,293 s on a loaded machine (see `doc/formal.rst`).
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
