@@ -161,7 +161,7 @@ tree of this release where the row gives no earlier tree.
 | Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | not run on this tree (earlier tree: 1.43 per line read, 2.01 per line stored, see the note below) | `make perf_stream` |
 | I/O streams of whole lines, ring build | reported | not run on this tree (earlier tree: 31.9 bytes per cycle written, 31.9 read) | `make perf_io_bandwidth` |
 | I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read, read address held off in 60.0% of cycles, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line | `make perf_sa_io_bandwidth` |
-| I/O read stream at layout size, ring build beside standalone | reported | ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open, 15.0 cycles from an I/O read address to the memory read of its line; standalone not run on this tree (earlier tree: 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles) | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
+| I/O read stream at layout size, ring build beside standalone | reported | ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open, 15.0 cycles from an I/O read address to the memory read of its line; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
 | Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | not run on this tree (earlier tree: 99.3%, with 90% passed 1 cycle after the last transfer) | `make perf_gating` |
 | Cycles that waking a closed bank gate adds to the next hit | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
 | Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
@@ -174,7 +174,7 @@ tree of this release where the row gives no earlier tree.
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers a node | reported | clean victims 6.5 bytes per cycle at a 149.0-cycle miss, 15.7 of 16 miss trackers busy, each held 155.1 cycles, 5.2 of them after the Data was offered; dirty victims not run on this tree (earlier tree: dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
 | Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers | reported | not run on this tree (earlier tree: clean victims 6.3 bytes per cycle at a 151-cycle miss, 15.7 of 16 busy, each held 158.7 cycles; dirty victims 5.6 at a 149-cycle miss, 15.7 busy, held 181.1 cycles) | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
+| The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 153.1-cycle miss, 15.7 of 16 busy, each held 159.3 cycles, 5.1 of them after the Data was offered; dirty victims 5.6 at a 147.6-cycle miss, 15.5 busy, held 178.8 cycles, of which 26.1 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
@@ -186,9 +186,9 @@ offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
 `make perf_hit_latency` was not run again after this change.
 
 Only the standalone hit latency, I/O streams and miss bandwidth at full size,
-the ring messages, the ring build's I/O read stream and the clean-victim miss
-bandwidth of four nodes at layout size, and the link utilization were
-measured on the tree of this release. `make perf` has not been run to its end
+the ring messages, the I/O read streams, the standalone miss bandwidth and
+the four-node clean-victim miss bandwidth at layout size, and the link
+utilization were measured on the tree of this release. `make perf` has not been run to its end
 on it, because its builds compile slowly on this shared machine: `perf_sa`
 took 25 minutes with three jobs and the four-node build of the tests 34
 minutes with two, at a load of 20 to 30. The other rows give the figures of earlier
