@@ -177,61 +177,90 @@ known issues.
 ## Results
 
 Figures are in clock cycles from the testbench, at full size unless the row
-says otherwise. Each was measured by the make target named beside it.
+says otherwise. Each was measured by the make target named beside it, on the
+tree of this release where the row gives no earlier tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | 9 cycles before the crossbar's grant register, which adds one cycle (see below) | `make perf_hit_latency` |
-| Unloaded local hit, standalone build | at most 14 cycles | 9 cycles before the crossbar's grant register, which adds one cycle | `make perf_sa_hit_latency` |
-| Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | 99% (255 bytes per cycle) | `make perf_stream` |
-| Eight cores streaming stores, beside the read figure | reported | 383 bytes per cycle of fill and write data together | `make perf_stream` |
-| Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | 1.43 per line read, 2.01 per line stored, see the note below | `make perf_stream` |
-| I/O streams of whole lines, ring build | reported | 31.9 bytes per cycle written, 31.9 read | `make perf_io_bandwidth` |
-| I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read | `make perf_sa_io_bandwidth` |
-| I/O read stream at layout size, ring build beside standalone | reported | ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open; time to the memory read not measured; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
-| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | 99.3%, with 90% passed 1 cycle after the last transfer | `make perf_gating` |
-| Cycles that waking a closed bank gate adds to the next hit | at most 2 | 0 | `make perf_gating` |
-| Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | 0 | `make perf_gating` |
-| Cycles that waking an idle home adds to a miss, against the same kind of miss with every gate held open | at most 2 | 0 | `make perf_gating` |
-| Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, see the known issues | `make perf_ring_messages` |
-| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 33% in the busiest direction | `make perf_ring_messages_stores0_layout` |
-| The same at 10% stores | at most 2.5 | 2.44, met (request 1.00, Data 0.99, writebacks 0.15, snoops 0.11 with 0.10 answers, retries 0.04 with 0.04 resends, grants 0.01), links 30% and 35% busy | `make perf_ring_messages_stores10_layout` |
-| The same at 25% stores (23% counted) | at most 2.5 | 2.61, missed (request 1.00, Data 0.99, writebacks 0.32, snoops 0.12 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 34% and 39% busy | `make perf_ring_messages_stores25_layout` |
-| The same at 49% stores | at most 2.5 | 2.91, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.11 with 0.11 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 44% busy | `make perf_ring_messages_stores49_layout` |
-| Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, see the known issues | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers a node | reported | clean victims 6.4 bytes per cycle at a 149-cycle miss, 15.7 of 16 miss trackers busy, each held 156.5 cycles; dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
-| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | not measured, see the known issues | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 151-cycle miss, 15.7 of 16 busy, each held 158.7 cycles; dirty victims 5.6 at a 149-cycle miss, 15.7 busy, held 181.1 cycles | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
-| Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
+| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | not run on this tree (earlier tree: 9 cycles before the crossbar's grant register, which adds one cycle (see below)) | `make perf_hit_latency` |
+| Unloaded local hit, standalone build | at most 14 cycles | 10 cycles, met | `make perf_sa_hit_latency` |
+| Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | not run on this tree (earlier tree: 99% (255 bytes per cycle)) | `make perf_stream` |
+| Eight cores streaming stores, beside the read figure | reported | not run on this tree (earlier tree: 383 bytes per cycle of fill and write data together) | `make perf_stream` |
+| Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | not run on this tree (earlier tree: 1.43 per line read, 2.01 per line stored, see the note below) | `make perf_stream` |
+| I/O streams of whole lines, ring build | reported | not run on this tree (earlier tree: 31.9 bytes per cycle written, 31.9 read) | `make perf_io_bandwidth` |
+| I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read, read address held off in 60.0% of cycles, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line | `make perf_sa_io_bandwidth` |
+| I/O read stream at layout size, ring build beside standalone | reported | ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open, 15.0 cycles from an I/O read address to the memory read of its line; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
+| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | not run on this tree (earlier tree: 99.3%, with 90% passed 1 cycle after the last transfer) | `make perf_gating` |
+| Cycles that waking a closed bank gate adds to the next hit | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
+| Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
+| Cycles that waking an idle home adds to a miss, against the same kind of miss with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
+| Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_ring_messages` |
+| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.10 with 0.10 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 32% in the busiest direction | `make perf_ring_messages_stores0_layout` |
+| The same at 10% stores (11.5% counted) | at most 2.5 | 2.46, met (request 1.00, Data 0.99, writebacks 0.18, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 31% and 36% busy | `make perf_ring_messages_stores10_layout` |
+| The same at 25% stores (24.1% counted) | at most 2.5 | 2.64, missed (request 1.00, Data 0.99, writebacks 0.33, snoops 0.11 with 0.11 answers, retries 0.04 with 0.04 resends, grants 0.01), links 34% and 40% busy | `make perf_ring_messages_stores25_layout` |
+| The same at 49% stores (48.3% counted) | at most 2.5 | 2.93, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.12 with 0.12 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 45% busy | `make perf_ring_messages_stores49_layout` |
+| Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers a node | reported | clean victims 6.5 bytes per cycle at a 149.0-cycle miss, 15.7 of 16 miss trackers busy, each held 155.1 cycles, 5.2 of them after the Data was offered; dirty victims not run on this tree (earlier tree: dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
+| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 153.1-cycle miss, 15.7 of 16 busy, each held 159.3 cycles, 5.1 of them after the Data was offered; dirty victims 5.6 at a 147.6-cycle miss, 15.5 busy, held 178.8 cycles, of which 26.1 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
+| Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
 The response crossbar now registers its grants, so every hit and every miss
 fill reaches its core one cycle later than before, and a hit takes 10 cycles
 by the plan's count. The core port testbench measures 3 cycles from the bank's
-offer of a line to the first fill transfer, 2 before (`make coreport_basic`),
-and the standalone build at layout size takes 10 cycles from acceptance to the
-first fill transfer of a hit (`make top_sa_read_hit`). `make perf_hit_latency`
-and `make perf_sa_hit_latency` run on full-size builds and were not run again
-after this change.
+offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
+`make perf_sa_hit_latency` measures 10 cycles with the register in place.
+`make perf_hit_latency` was not run again after this change.
 
-The one-node hit, stream and I/O figures of both builds were taken at full
-size on an earlier tree, before the last changes to the snoop resend, the data
-array request, the snoop responder, the top-level testbench, the miss trackers,
-the core write data poison and the tag pipeline's writeback match. The gating
-figures were taken with the home pipeline gate in place, before the poison
-path, the miss tracker hold and the timing change were merged. The
-ring-message, miss-bandwidth and I/O read rows at layout size were taken with
-the miss tracker change in place, before the poison path and the home gate
-were merged. `make perf` has not been run to its end on the tree of this
-release.
+Only the standalone hit latency, I/O streams and miss bandwidth at full size,
+the ring messages, the I/O read streams, the standalone miss bandwidth and
+the four-node clean-victim miss bandwidth at layout size, and the link
+utilization were measured on the tree of this release. `make perf` has not been run to its end
+on it, because its builds compile slowly on this shared machine: `perf_sa`
+took 25 minutes with three jobs and the four-node build of the tests 34
+minutes with two, at a load of 20 to 30. The other rows give the figures of earlier
+trees. The one-node hit, stream and I/O figures of both builds are from a
+tree before the last changes to the snoop resend, the data array request, the
+snoop responder, the top-level testbench, the miss trackers, the core write
+data poison and the tag pipeline's writeback match. The gating figures were
+taken with the home pipeline gate in place, before the poison path, the miss
+tracker hold and the timing change were merged. The
+miss-bandwidth and I/O read rows at layout size were taken with the first
+miss tracker change in place, before the poison path and the home gate were
+merged. None of them has the crossbar's grant register or the tracker's
+earlier completion.
 
 The ring-message total holds at 0% and 10% stores and misses its target at
 25% and 49%. The `+stores` share is set by moving the store weight during
 the warm-up, and the test fails when the counted share is more than 3 points
 away from it. Without stores the workload costs 2.27 messages per remote
-miss: the request, its Data, and a few snoops and Retries on shared lines.
+miss (3,964 remote misses counted): the request, its Data, and a few snoops
+and Retries on shared lines.
 Each dirty victim adds its writeback, as the architecture's budget
 estimates, so the total passes 2.5 from about 15% stores on.
+
+The ring-message figure is taken at layout size, because `perf_complex` has
+not been built (see the known issues), and it stands for the full size. The
+messages per remote miss are set by the protocol and by the workload's shared
+and store fractions: a request and its Data for every miss, a writeback for
+every dirty victim, and snoops with their answers, Retries and resends only
+for shared lines and line conflicts. The cache size could change them only if
+the workload's lines fitted in the cache, and the test scales its footprint
+with the cache so that they never do. It uses one set of each home in each
+bank, and gives every core about a tenth of its lines shared and half as many lines
+again as those sets hold, divided among the node's cores.
+
+| Size | Sets in use per node | Lines they hold | Lines touched per node (private and shared) |
+|---|---|---|---|
+| Layout, 2 banks | 8 | 128 | 192 (176 and 16) |
+| Full, 8 banks | 32 | 512 | 768 (696 and 72) |
+
+Both sizes therefore touch 1.5 times the lines that their sets hold, and miss
+and evict in the same proportion. The full size has 64 home trackers a node
+instead of 16 and spreads the same cores over four times the lines, so its
+Retries, which come from busy lines and full home trackers, are not expected
+to be higher.
 
 At layout size the miss-bandwidth figure is bounded by its 16 trackers (16
 lines of 64 bytes over a 156-cycle hold is 6.6 bytes per cycle), so it does
@@ -246,23 +275,50 @@ Earlier figures counted every transfer on the fill channel, and with dirty
 victims that took in the WbDirty completion of each line, so the dirty-victim
 bandwidth was overstated by half and its hold time understated by a third.
 
+At full size the standalone node misses the trackers' sizing by a factor of
+three, and the trackers are not the limit. With clean victims all 64 trackers
+are busy, yet the node fills only 9.1 bytes per cycle, and the miss stays at
+440 cycles from the bank even at a memory latency of 1 cycle, with 58.6 of 64
+home trackers busy. A miss alone takes 17 cycles from the bank at that
+latency. The limit is the answer path into the banks. The cache agent steers
+every answer to the banks through one register, and a bank holds its Data
+there until the install pass has used it (see Held Data answers in
+`doc/interface/cache_bank.rst`). The register is then held for 7 cycles per
+line: the cycle in which the Data is offered, the cycle in which the tracker
+takes it and its install pass is chosen, then read, compare, decide and two
+data stages. A node therefore takes at most one line every 7 cycles, which is 9.1 bytes per cycle, whatever the number of trackers. Every
+build at every size has this bound, and at layout size the 16 trackers stay
+below it. Reaching the sizing needs the Data taken off that register at once,
+for example into a fill buffer in each bank, or one answer register per bank.
+
+With dirty victims the node fills 5.4 bytes per cycle at a 147.7-cycle miss,
+and a tracker waits 386 cycles for its writeback buffer reservation before
+its request leaves, so 46.5 trackers are busy and most of them wait for the
+reservation. The writebacks leave the node at about one line every 12 cycles.
+What limits them was not found. The home's 8 writeback slots, each freed when
+the memory port takes its write, and the memory port's write queue are the
+places to look.
+
 ### Miss tracker hold
 
 A tracker is held from its allocation to its completion. The tests time each
 step of every tracker that sent a request in the measured span. The averages
-below are cycles from allocation, four nodes at layout size
-(`make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`),
-taken before the earlier completion described below.
+below are cycles from allocation, one standalone node at full size
+(`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`). The
+miss is long because of the answer path described above, and the steps after
+the Data is offered do not depend on it.
 
 | Step | Clean victims | Dirty victims |
 |---|---|---|
-| Writeback buffer entry reserved | 0.1 | 1.0 |
-| Request leaves the bank | 1.1 | 2.0 |
-| Victim handled (tag retired, dirty data in the writeback buffer) | 5.3 | 6.8 |
-| Data offered at the bank | 150.3 | 149.5 |
-| Data taken by the tracker | 151.3 | 150.5 |
-| Fill written and first reply sent (install pass) | 155.5 | 154.7 |
-| Tracker free | 156.5 | 155.7 |
+| Writeback buffer entry reserved | 0.0 | 386.1 |
+| Request leaves the bank | 1.0 | 387.1 |
+| Victim handled (tag retired, dirty data in the writeback buffer) | 4.5 | 390.1 |
+| Data offered at the bank | 440.9 | 534.7 |
+| Data taken by the tracker | 441.9 | 535.7 |
+| Fill written, first reply sent and tracker free (install pass) | 446.0 | 539.7 |
+
+A tracker is therefore held 5.0 cycles after its Data is offered, with clean
+and with dirty victims.
 
 Two waits that the protocol does not need were removed from the tracker. A
 miss whose clean victim rides in `victim0` sent its request only after the
@@ -276,7 +332,8 @@ acknowledgments join the per-core count that the bank already keeps for hit
 fills, which holds back any core snoop to that core until they arrive. A
 tracker that holds a snoop still waits for every acknowledgment and answers
 the snoop after them. Before the change a tracker was held 13.5 cycles after
-its Data was offered (standalone build at layout size), and now 6.2 cycles.
+its Data was offered (standalone build at layout size), and after it 6.2
+cycles (four nodes at layout size).
 The clean and dirty holds now differ by under a cycle. Before, the clean one
 carried the retire pass and the dirty one looked shorter only because of the
 fill count above.
@@ -304,7 +361,8 @@ The completion does not wait for a reply of its own, because the first reply
 leaves in the install pass. It waits only when the response queue was full
 or readers merged, and those replies need the tracker's transaction numbers.
 With a 150-cycle miss, 64 trackers therefore carry at most 64 lines of 64
-bytes per 156 cycles, which is 26.3 bytes per cycle.
+bytes per 156 cycles, which is 26.3 bytes per cycle. The answer register
+bounds a node lower, to 9.1 bytes per cycle.
 
 The gating figure counts the flops of the eight banks with their miss
 trackers, the home agent with its tracker file and pipeline gate, and the
@@ -529,7 +587,7 @@ this release had.
 ## Known issues
 
 Not built or not measured:
-- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_stores0_layout` and its 10, 25 and 49% forms, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing. The trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
+- The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which has not been built on this 8-core, 24 GB machine. In its last attempt Verilator wrote 859 C++ files of about 3 MB each (the functions of `sp_node`, which the four nodes share) in about 6 minutes at a peak of 5.15 GB, and was then ended by the kernel when other builds had filled the machine's memory. Its compile jobs went on for about 20 minutes at `-O0`, each with about a third of a core, without finishing one of the model's files, and were stopped. At 90 s of processor time or more per file the build needs over 20 processor-hours. `make perf PERF_COMPLEX=0` leaves it out, and its three tests then fail as not built. The same workloads run on the four-node build of the tests at layout size, and the results table gives those figures, with the reason why the ring-message figure stands for the full size. At layout size a node has 16 miss trackers instead of 64, so the trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made. The units are timed alone instead, and the paths that cross unit boundaries are timed on joined unit netlists (see the synthesis results).
 - The bank and the home agent were not synthesized on this tree (the bank's run was ended by the kernel when the shared machine ran out of memory, and the home agent's run never got a slot), so the home agent has no figure and the bank figures are from the tree before the writeback match moved to the compare stage. On this tree the tag pipeline alone has +93.1 ps, below the 222 ps (10% of the period) that placement is expected to need. That path runs from the miss tracker state (`trackers`) through the snoop decision and the directory encoder into a directory macro, with the unit's 550 ps budget on `trackers`. In the bank those signals come from the miss trackers' own flops, so the bank figure should be larger, but it has not been measured.
 - `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) would fit, and its clocks are in `syn/unit.sdc`, but it was not laid out in the time that this release had. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
@@ -538,8 +596,8 @@ Not built or not measured:
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
-- `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
-- `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. A hold of the miss plus 6 cycles (see the miss tracker hold) bounds 64 trackers to 26.3 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
+- `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
+- `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
 
 Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory.
@@ -562,7 +620,7 @@ Weaknesses found and not yet fixed:
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
-- Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open (`make perf_io_bandwidth_layout`). Its time from a read address to the memory read has not been taken on this tree. Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
+- Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open, and 15.0 cycles passed from a read address to the memory read of its line (`make perf_io_bandwidth_layout`). Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
 - The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io`, the second attempt without the I/O agent, ran out of memory after 2,845 s with 13,590,000 states explored and 4,073,298 queued. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
 - `make formal` is not part of CI. Its last whole run took 1,433 s on a shared machine at a load average near 30 and passed nine of its eleven tasks. The two three-stop proofs `formal_ring_credit_three` and `formal_ring_order_three` reached their limit of 600 s in it and passed when run again with the limit of 1,800 s that they now have (see `doc/formal.rst`). The class-ordering proofs (`make formal_ring_order`, `make formal_ring_order_three`) are unbounded (k-induction at depth 3) at two and three stops in a line, and they assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
