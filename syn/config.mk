@@ -78,3 +78,15 @@ export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# The ring output link has 4,750 ports, which do not fit on the edge of a die sized at the default
+# utilization (the pin placer found 4,748 places), so its die is sized for the ports
+ifeq ($(SP_TOP),sp_ring_output)
+  export CORE_UTILIZATION = 15
+endif
+
+# The data array's 144 macros take nearly all of its area, so at the default utilization its die
+# is about three times the macros' own area and every read row crosses it to the decoder
+ifeq ($(SP_TOP),sp_data_array)
+  export CORE_UTILIZATION = 45
+endif

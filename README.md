@@ -450,11 +450,38 @@ synthesis above, that path has +300.4 ps into the directory macro before
 placement, and the worst path of the pipeline, +69.0 ps, runs from
 `wb_entry_addr` to the `decide_err` output without a flop.
 
-No layout had finished when this release was made. The layout of the tag
-arrays (`make pnr SP_TOP=sp_tag_pipe_array`) passed global routing, and the
-flow's metrics of that stage give the figures below. Timing there is the worst
-over both corners. Detailed routing, the DRC count and the figures by corner
-(`scripts/pnr_report.sh`) were not reached.
+Two units need their own floorplan setting in `syn/config.mk`. The ring
+stop's output link has 4,750 ports, and at the default utilization of 30% the
+pin placer found only 4,748 places on the die edge, so its die is sized at 15%.
+The data array's 144 macros take nearly all of its area, so it is sized at 45%
+to keep its read rows short. That setting has not yet been tried in a run.
+Every other unit keeps the default.
+
+The ring stop's output link (`sp_ring_output`) stands for the ring interface at
+the node clock, because the whole ring stop does not fit one layout. Its own
+synthesis in `make pnr SP_TOP=sp_ring_output` has 27,377 cells and 3,862 µm².
+The data array (`sp_data_array`) is the data RAM part of the bank. Neither
+layout has finished on this tree. The first run of the output link stopped in
+pin placement for the reason above. Its second run, with the die sized for its
+ports, and the run of the data array waited for a build slot, because the
+machine's memory was taken by other builds, and had not started when this
+release was made. When a layout finishes, `make pnr` prints its row with these
+columns:
+
+| Column | Source |
+|---|---|
+| Standard cells | Instances of the finished layout, tap cells and buffers included, fill cells not |
+| Area, utilization | Cell and macro area, and its share of the core area |
+| Worst and total negative setup slack | WC corner, propagated clocks, parasitics extracted from the routed layout |
+| Worst hold slack | BC corner, likewise |
+| DRC violations | Detailed routing, after its last pass |
+| Power | WC corner, from `report_power` |
+
+The layout of the tag arrays (`make pnr SP_TOP=sp_tag_pipe_array`) was stopped
+twice and is listed as a miss. Its best figures, from the flow's metrics after
+global routing in the second attempt, are given below. Timing there is the
+worst over both corners. Detailed routing, the DRC count and the figures by
+corner were not reached.
 
 | Figure | After global routing |
 |---|---|
@@ -465,9 +492,11 @@ over both corners. Detailed routing, the DRC count and the figures by corner
 | Worst hold slack | −0.06 ps at one endpoint |
 | Peak memory of one flow step | 1.5 GB (global routing) |
 
-The data array, the ring stop's output link and the snoop filter were not laid
-out, because layouts run one at a time and the tag arrays took the time that
-this release had.
+The ring stop (245,606 standard cells) and the home agent with its snoop
+filter (275,059) are too large for one layout here. The snoop filter alone,
+with 46,828 standard cells and 412 macros, is above the limit too. The node at
+layout size holds more than 520,665 standard cells, so it does not fit in this
+machine's memory and is not laid out as a whole.
 
 ## Known issues
 
@@ -475,8 +504,8 @@ Not built or not measured:
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes. Neither of two attempts to build it on this 24 GB machine finished: the last was still verilating at 3.6 GB after 35 minutes when it was stopped because the machine ran short of memory. The same workloads run on the four-node build of the tests at layout size (`make perf_ring_messages_stores0_layout` and its 10, 25 and 49% forms, `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout`), and their figures are given in the results table as the best ones measured. At layout size a node has two banks of 256 KiB and 16 miss trackers instead of 64, so the miss-bandwidth figure there does not test the trackers' full-size sizing. The trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made. The units are timed alone instead, and the paths that cross unit boundaries are timed on joined unit netlists (see the synthesis results).
 - The bank and the home agent were not synthesized on this tree (the bank's run was ended by the kernel when the shared machine ran out of memory, and the home agent's run never got a slot), so the home agent has no figure and the bank figures are from the tree before the writeback match moved to the compare stage. On this tree the tag pipeline alone has +93.1 ps, below the 222 ps (10% of the period) that placement is expected to need. That path runs from the miss tracker state (`trackers`) through the snoop decision and the directory encoder into a directory macro, with the unit's 550 ps budget on `trackers`. In the bank those signals come from the miss trackers' own flops, so the bank figure should be larger, but it has not been measured.
-- `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) would fit, and its clocks are in `syn/unit.sdc`, but it was not laid out in the time that this release had. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
-- The layout of the tag arrays (`make pnr SP_TOP=sp_tag_pipe_array`) has not finished. In its first attempt the ports were timed from the ideal clock edge after clock tree synthesis, and hold repair stopped at the flow's buffer limit after 6,854 buffers with −299.5 ps left at a directory macro's write enable. In the second, with the ports timed from one of the unit's flops, hold repair needed 1,862 buffers and global routing closed with +326.0 ps of setup slack and −0.06 ps of hold slack at one endpoint. Its runs were stopped five times, in macro placement, global placement, global routing and twice in detailed routing, because the machine had less than 2 GB of memory left to other builds. The flow resumes at the stage that was stopped, so the same `make pnr` command goes on from detailed routing. Its last run was stopped 30 minutes into detailed routing, at 30% of the first pass with 1,469 violations and 12 GB of memory, to leave the machine to the test run of this release. In the clock tree of the first attempt the macro clock pins came about 140 ps later than the flop clock pins at BC and 170 to 220 ps later at WC, so most hold buffers sit on the macro inputs.
+- `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, did not get a build slot before this release. The data array (`sp_data_array`, 24,085 cells and 144 macros) did not get a slot either. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
+- The layout of the tag arrays (`make pnr SP_TOP=sp_tag_pipe_array`) has not finished in two attempts, so it is listed as a miss with its best figures in the layout results. In its first attempt the ports were timed from the ideal clock edge after clock tree synthesis, and hold repair stopped at the flow's buffer limit after 6,854 buffers with −299.5 ps left at a directory macro's write enable. In the second, with the ports timed from one of the unit's flops, hold repair needed 1,862 buffers and global routing closed with +326.0 ps of setup slack and −0.06 ps of hold slack at one endpoint. Its runs were stopped five times, in macro placement, global placement, global routing and twice in detailed routing, because the machine had less than 2 GB of memory left to other builds. The flow resumes at the stage that was stopped, so the same `make pnr` command goes on from detailed routing. Its last run was stopped 30 minutes into detailed routing, at 30% of the first pass with 1,469 violations and 12 GB of memory, to leave the machine to the test run of this release. In the clock tree of the first attempt the macro clock pins came about 140 ps later than the flop clock pins at BC and 170 to 220 ps later at WC, so most hold buffers sit on the macro inputs.
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
