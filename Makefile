@@ -31,7 +31,7 @@ SIM_FLAGS := +verilator+rand+reset+2
 # Coverage builds add Verilator's line, branch, toggle and user coverage and the checkers' cover
 # groups (SP_COVER) to every build, and run_test.sh writes each test's data beside its result
 ifeq ($(COVERAGE),1)
-VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user +define+SP_COVER
+VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user +define+SP_COVER dv/coverage.vlt
 export SP_COVERAGE := 1
 
 # The four-node build with toggle coverage ran out of memory on a 24 GB machine, so it counts
@@ -231,7 +231,12 @@ perf: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 # then the standalone top, then the four nodes, and merges the data of every test. The stages
 # are targets of their own, so a build can run alone (for example under a memory lock).
 COVERAGE_BUILD_DIR := $(BUILD_DIR)/coverage
-COVERAGE_MAKE = $(MAKE) --no-print-directory -k -O COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD_DIR)
+
+# Coverage builds simulate several times slower than the test builds, so their tests get a longer
+# wall-clock limit than make test, unless a test sets its own
+COVERAGE_TIMEOUT ?= 3600
+COVERAGE_MAKE = $(MAKE) --no-print-directory -k -O COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD_DIR) \
+	TEST_TIMEOUT=$(COVERAGE_TIMEOUT)
 COVERAGE_STAGES := coverage-unit coverage-top-sa coverage-top-ring
 
 .PHONY: $(COVERAGE_STAGES) coverage-report coverage-report-unit coverage-build-sa coverage-build-ring

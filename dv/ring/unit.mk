@@ -61,3 +61,9 @@ $(foreach t,$(RING_TESTS) $(RING_PERF),$(eval $(call ring_test,$(t))))
 TEST_TARGETS += $(RING_TESTS)
 PERF_TARGETS += $(RING_PERF)
 MUTANT_TESTS += $(RING_TESTS)
+
+# Headers that arrive without a slot, on the input link alone
+ring_input_no_slot_TOP := tb_ring_input
+ring_input_no_slot_FILES := $(RING_SOURCES) dv/ring/tb_ring_input.sv
+VERILATOR_TESTS += ring_input_no_slot
+TEST_TARGETS += ring_input_no_slot
