@@ -42,6 +42,10 @@ EXCLUDED = [
 
 DESIGN_KINDS = ("line", "branch", "toggle")
 
+# Verilator 5.052 never counts a case item or if arm whose statements end in return, although
+# it counts the same arm when it assigns a variable, so such points are left out with this reason
+RETURN_ARM_REASON = "case item or if arm that ends in return, which Verilator 5.052 never counts"
+
 
 def matches(path, patterns):
     return any(fnmatch.fnmatch(path, p) for p in patterns)
@@ -73,6 +77,31 @@ def ranges(missed):
         else:
             runs.append([path, line, line, kind, what])
     return runs
+
+
+source_cache = {}
+
+
+def source_lines(path):
+    if path not in source_cache:
+        try:
+            with open(path, encoding="utf-8", errors="replace") as text:
+                source_cache[path] = text.read().split("\n")
+        except OSError:
+            source_cache[path] = None
+    return source_cache[path]
+
+
+def return_arm(path, fields):
+    """True for a case item or if arm whose last statement line holds a return."""
+    kind, arm = fields.get("t"), fields.get("o", "")
+    if not (kind == "branch" and arm in ("if", "else")) and \
+            not (kind == "line" and arm in ("case", "if", "elsif", "else")):
+        return False
+    text = source_lines(path)
+    lines = statement_lines(fields.get("S", "")) or [int(fields.get("l", "0"))]
+    last = max(lines)
+    return text is not None and 0 < last <= len(text) and "return" in text[last - 1]
 
 
 def parse(path):
@@ -122,6 +151,7 @@ def main():
     points = collections.defaultdict(int)
     bins = collections.defaultdict(int)
     unmapped = set()
+    return_arms = set()
     for fields, count in parse(merged):
         kind = fields.get("t", "")
         path = fields.get("f", "")
@@ -135,6 +165,9 @@ def main():
         unit = unit_of(path)
         if unit is None:
             unmapped.add(path)
+            continue
+        if return_arm(path, fields):
+            return_arms.add((path, fields.get("l", "0")))
             continue
 
         # A line is a source line inside the statements of a line or branch point
@@ -152,6 +185,10 @@ def main():
     if unmapped:
         print("FAIL coverage: design files with no unit: " + " ".join(sorted(unmapped)))
         return 1
+
+    print(f"coverage: {len(return_arms)} source points left out, each a {RETURN_ARM_REASON}")
+    for path, line in sorted(return_arms):
+        print(f"left out: {path}:{line}")
 
     # Tally per unit
     total = collections.defaultdict(int)

@@ -2,7 +2,7 @@
 
 // Call every test through the last class of the chain. Verilator keeps a class method as a
 // function of its own, where it would inline a module task into every caller.
-typedef sp_top_poison_tests all_tests;
+typedef sp_top_cover_tests all_tests;
 
 int seed;
 
@@ -354,6 +354,18 @@ initial begin
   if (test_name == "top_poison_snoop" || test_name == "top_sa_poison_snoop") begin
     test_matched = 1'b1;
     all_tests::test_poison_snoop();
+  end
+  if (test_name == "top_snp_errors" || test_name == "top_sa_snp_errors") begin
+    test_matched = 1'b1;
+    all_tests::test_snoop_errors();
+  end
+  if (test_name == "top_sa_rsp_queue_full") begin
+    test_matched = 1'b1;
+    all_tests::test_response_queue_full();
+  end
+  if (test_name == "top_sa_dirty_victim_burst") begin
+    test_matched = 1'b1;
+    all_tests::test_dirty_victim_burst();
   end
   if (!test_matched) begin
     tb_error($sformatf("unknown test %s", test_name));

@@ -17,6 +17,9 @@ TOP_TB_FILES := dv/regs/regs_tb.vlt $(BUILD_DIR)/gen/sp_node_regs_pkg.sv $(TOP_T
 # Probe bound into the snoop responder
 TOP_TB_FILES := $(TOP_TB_FILES) dv/top/sp_top_snoop_probe.sv
 
+# Probes of the cases that the coverage tests drive, ahead of the tests that read them
+TOP_TB_FILES := dv/top/sp_top_cover_probe.sv $(TOP_TB_FILES)
+
 TOP_BUILDS := top_ring top_sa perf_ring perf_sa
 
 # The four-node C++ is large, so the test builds trade run speed for compile time, and its
@@ -234,3 +237,12 @@ $(foreach t,$(TOP_RING_TESTS) $(TOP_SA_TESTS) $(TOP_PERF_TESTS),$(eval $(call to
 
 TEST_TARGETS += $(TOP_RING_TESTS) $(TOP_SA_TESTS)
 PERF_TARGETS += $(TOP_PERF_TESTS)
+
+# Cases that the coverage run had not reached: errors found by a snoop's lookup, a full bank
+# response queue, and dirty victims that fill the writeback buffer
+COVER_SA_TESTS := top_sa_snp_errors top_sa_rsp_queue_full top_sa_dirty_victim_burst
+$(foreach t,$(COVER_SA_TESTS),$(eval $(t)_BUILD := top_sa))
+$(foreach t,$(COVER_SA_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+$(foreach t,$(COVER_SA_TESTS),$(eval $(call top_test,$(t))))
+TOP_SA_TESTS += $(COVER_SA_TESTS)
+TEST_TARGETS += $(COVER_SA_TESTS)

@@ -37,7 +37,10 @@ module sp_tag_pipe_checker
     input logic       [                1:0] victim_hold_valid,
     input line_addr_t [                1:0] victim_hold_addr,
 
-    input logic walk_valid
+    input logic walk_valid,
+
+    input logic finish_pass,
+    input logic snoop_room
 );
 
   localparam int SET_BITS = cfg_set_bits(SIZE);
@@ -112,6 +115,11 @@ module sp_tag_pipe_checker
   assert property (@(posedge clk) disable iff (rst) victim_reserve |-> victim_free)
   else $error("victim register reserved while taken");
 
+  // The answer slot kept for the snoop worker is still free when its finish pass decides
+  finish_room :
+  assert property (@(posedge clk) disable iff (rst) finish_pass |-> snoop_room)
+  else $error("snoop finish pass found no answer slot");
+
   // The writeback match registered in the compare stage agrees with the entries and the victim
   // register as they stand in the decide stage
   logic writeback_now;
@@ -163,6 +171,8 @@ bind sp_tag_pipe sp_tag_pipe_checker #(
     .wb_entry_addr     (wb_entry_addr),
     .victim_hold_valid (victim_hold_valid),
     .victim_hold_addr  (victim_hold_addr),
-    .walk_valid        (walk_valid)
+    .walk_valid        (walk_valid),
+    .finish_pass       (is_finish),
+    .snoop_room        (snoop_room)
 );
 `endif
