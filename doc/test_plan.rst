@@ -1235,6 +1235,15 @@ TOP_JOBS=2``). Every test writes ``coverage.dat`` beside its result in
 ``build/coverage/test/<test>``. The merged data, the annotated sources and one
 list of uncovered points per unit are written to ``build/coverage``.
 
+Coverage builds simulate several times slower than the test builds, so their
+tests run with a wall-clock limit of 3,600 s (``COVERAGE_TIMEOUT``) unless a
+test sets a longer one. A test killed at its limit writes no coverage data.
+The coverage builds also read ``dv/coverage.vlt``, which turns off the line
+and branch points of the testbenches, the bound checkers and the generated
+register package. Those files are left out of the figures anyway, and without
+their points the top-level testbenches compile in less memory. The cover
+groups and cover properties of the checkers are kept.
+
 What is counted
 ~~~~~~~~~~~~~~~
 
@@ -1271,6 +1280,18 @@ A unit is a row of the status table in the README, matched by source file.
 The library wrappers and the node top, package and interfaces have no row of
 their own and are printed apart. Verilator's ``get_coverage()`` returns 0, so
 the figures come from the data files alone.
+
+Verilator 5.052 never counts a ``case`` item or ``if`` arm whose statements
+end in ``return`` inside a function, although it counts the same arm when it
+assigns a variable instead. A module of ten lines that calls one function of
+each form on every cycle shows it: every arm of the assigning form is hit and
+every arm of the returning form stays at 0. The script therefore leaves out
+every line or branch point whose source lines all hold a ``return`` and prints
+each one that it left out. In the design these are the arms of
+``source_class``, ``sink_class`` and ``steer`` in the message router and of
+``woken_by_event`` in the conflict queue. The steering and wake-ups that they
+decide are checked by ``router_random_ring``, ``router_random_standalone`` and
+``bank_conflicts``.
 
 .. list-table:: Sources left out of the design figures
    :header-rows: 1
@@ -1366,6 +1387,45 @@ state that decides them, as listed below.
        queue full
      - Every cycle
 
+Coverage tests
+~~~~~~~~~~~~~~
+
+The tests below drive points and bins that the other tests had left
+uncovered. Each one fails when its case was never reached, as seen by a probe
+(``dv/top/sp_top_cover_probe.sv``, bound into the tag pipeline, the bank
+response queue, the writeback buffer and the cache agent) or by the checks of
+its own testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Stimulus
+     - Fails when
+   * - ``ring_input_no_slot``
+     - The input link of a ring stop alone. Every request slot is taken by a
+       message that is not read, then a request with a line and one without
+       arrive, then a response.
+     - A request without a slot comes out, a slot is returned for it, the
+       response is not taken, or a later request is lost
+   * - ``top_sa_snp_errors``
+     - Single-bit and double-bit tag errors and a double-bit directory error
+       on lines that the node holds, each found by the lookup of the SnpShared
+       that an I/O read sends to the node
+     - No snoop lookup reports the error, or the counters, logs, interrupt or
+       data differ from the reference model
+   * - ``top_sa_rsp_queue_full``
+     - One core reads 32 lines of one bank that the bank holds and the core
+       does not, back to back, so the bank finishes lines faster than the
+       core port drains them
+     - No bank response queue fills within four rounds
+   * - ``top_sa_dirty_victim_burst``
+     - Misses on every way of two sets per bank, whose victims are all dirty,
+       with the victims taken back unique right behind them
+     - No writeback buffer reservation is refused, or the cache agent takes
+       no Data M, within four rounds
+
 Results
 ~~~~~~~
 
@@ -1449,49 +1509,115 @@ in these builds, 109 were hit. The seven never hit were
 tests (the ring stop's credit bins, the corner cases that need two nodes) have
 no result.
 
+Unit tests on this tree
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A second ``make coverage-report`` merged the data of the 48 unit tests that
+had finished in coverage builds on the tree with the coverage tests, among
+them ``ring_input_no_slot``. The standalone coverage build had not finished,
+so no top-level test is included, and the I/O port, register and power
+manager tests had not finished either. It leaves out the 16 points of the
+message router and the conflict queue that end in ``return``.
+
+.. list-table:: Unit tests, ``make coverage-report``
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Unit
+     - Lines
+     - Branches
+     - Toggles
+   * - Ring stop and message router
+     - 186/188, 98.9%
+     - 93/93, 100%
+     - 93.6%
+   * - Core port interface and response crossbar
+     - 304/304, 100%
+     - 127/127, 100%
+     - 95.7%
+   * - Tag pipeline, directory, miss trackers, bank clock gate
+     - 1185/1216, 97.5%
+     - 392/412, 95.1%
+     - 67.2%
+   * - Data array controller
+     - 32/32, 100%
+     - 16/16, 100%
+     - 100%
+   * - Writeback buffer and cache agent
+     - 236/236, 100%
+     - 83/83, 100%
+     - 84.4%
+   * - Coherence engine
+     - 91/91, 100%
+     - 38/38, 100%
+     - 80.5%
+   * - Remote snoop handler and snoop responder
+     - 226/255, 88.6%
+     - 102/110, 92.7%
+     - 48.3%
+   * - Home agent, snoop filter and memory port
+     - 953/959, 99.4%
+     - 396/398, 99.5%
+     - 86.7%
+   * - Flush walker
+     - 159/169, 94.1%
+     - 46/48, 95.8%
+     - 57.8%
+
+The coherence engine figure counts only the points that the bank tests reach,
+because its own tests had not finished. Of the 81 cover bins and cover
+properties in these builds, 75 were hit. The six never hit were
+``bank_events_cg.t10_snoop_in_backoff``, ``agent_rows_cg.t8_failed``,
+``agent_rows_cg.t4_granted.shared``, ``agent_rows_cg.t4_granted.modified``,
+``mem_port_events_cg.read_ids_all_out`` and
+``wb_buffer_events_cg.reservation_refused``.
+
 Uncovered lines and branches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The points below were left uncovered by the run above, grouped by unit and
-cause. ``make coverage-report`` writes the full list with every line number to
-``build/coverage/report``. Points that only the four-node build reaches are
-marked as such, because the four-node coverage build did not complete (see the
-README's known issues).
+The points below were left uncovered, grouped by unit and cause, by the unit
+tests on this tree where the unit is in that run, and by the 109 tests of the
+first run otherwise. ``make coverage-report`` writes the full list with every
+line number to ``build/coverage/report``. Points that only the four-node build
+reaches are marked as such, because the four-node coverage build did not
+complete (see the README's known issues).
 
 Ring stop and message router:
 
-- ``sp_msg_router.sv`` lines 73 to 83 and 101 to 108, the ``case`` items of
-  ``source_class``, ``sink_class`` and the sink choice. These functions are
-  called with constant source and sink numbers, so Verilator evaluates them
-  during elaboration and their points are never counted. The steering they
-  decide is checked by ``router_random_ring`` and ``router_random_standalone``.
-  Not counted by the tool.
-- ``sp_ring_input.sv`` lines 130 to 138, the rest of a message discarded after
-  its header was refused. Reachable but untested.
+- ``sp_msg_router.sv`` lines 89 and 90, the body of ``path_exists``. The
+  router calls it only in ``generate`` conditions, so it is evaluated during
+  elaboration and never counted. The paths it allows are checked by
+  ``router_random_ring`` and ``router_random_standalone``.
 
 Remote snoop handler and snoop responder:
 
 - ``sp_tag_pipe_snoop.sv`` lines 142 to 178, a tag double-bit, tag corrected
-  or directory double-bit error found by a snoop lookup, and line 221, a
-  finish pass that finds the answer queue full. Reachable but untested.
-- ``sp_bank_snoop.sv`` line 261, a worker pass that ends without an answer.
-  Reachable but untested.
+  or directory double-bit error found by a snoop lookup. The unit tests do
+  not reach them. ``top_sa_snp_errors`` reaches all three in the standalone
+  test build, but its coverage run had not finished. Line 166's ``else`` arm,
+  a directory error met while every miss tracker of the bank is busy, is
+  reached by no test.
+- ``sp_tag_pipe_snoop.sv`` lines 204 and 205, a SnpInv that hits a line with
+  no core copy while the line's tracker backs off (T10 with SnpInv). Reached
+  by the four-node snoop tests only.
+- ``sp_tag_pipe_snoop.sv`` lines 221 and 222 and the ``cond_else`` arm of
+  ``sp_bank_snoop.sv`` line 261, a finish pass that finds the answer queue
+  full. Unreachable. The tag pipeline keeps one answer slot for the snoop
+  worker while it is active, and the worker only starts from a lookup that
+  found a free slot with no slot kept, so its finish pass always has one.
+  ``sp_tag_pipe_checker`` asserts this (``finish_room``) in every test.
 
 Tag pipeline, directory, miss trackers, bank clock gate:
 
-- ``sp_bank_conflict_queue.sv`` lines 97 to 100, the ``case`` items of
-  ``woken_by_event``. Verilator counts no point inside this function's
-  ``case`` of ``return`` statements, while the wake-ups it decides are checked
-  by ``bank_conflicts``. Not counted by the tool.
 - ``sp_miss_tracker_entry.sv`` line 118, a RdUnique or Upgrade granted S, and
   line 360, the ``default`` arm over pass kinds. Unreachable: the home grants
   only E or M to these requests (H4 to H9), and every pass kind has its own
   arm.
 - ``sp_miss_tracker.sv`` lines 308 to 314, an answer that the tracker does not
-  expect (T12). Reachable but untested in this run.
+  expect (T12). Reachable, reached only by four-node tests.
 - ``sp_tag_pipe.sv`` lines 724 to 734, 809 and 1007 to 1013, the error
-  reports and recovery tracker of a snoop lookup. Reachable but untested, as
-  for the snoop handler above.
+  reports and recovery tracker of a snoop lookup, reached by
+  ``top_sa_snp_errors`` as for the snoop handler above.
 - ``sp_miss_tracker_entry.sv`` lines 294, 340, 345 and 366, and
   ``sp_tag_pipe_decide.sv`` lines 154, 211 and 339: a lost snoop on a tracker
   that is not an Upgrade, a failed tracker that installs, an aborted pass
@@ -1509,16 +1635,35 @@ Home agent, snoop filter and memory port:
 
 - ``sp_home_tracker_entry.sv`` line 177, memory data arriving after dirty or
   owner data of a tracker. Reachable but untested.
-- ``sp_mem_port.sv`` lines 70 to 75, the ring-build arm of the memory port,
+- ``sp_mem_port.sv`` lines 70 to 75, the ring-build arm of the memory port.
   Reachable but untested in this run.
 
-I/O coherence port:
+I/O coherence port (first run):
 
 - ``sp_io_port.sv`` lines 204 to 205, an answer the port does not expect (I5),
-  and ``sp_io_tracker.sv`` lines 85 to 86, a Comp for a read. Reachable but
-  untested in this run (``io_random`` and ``top_io_retry`` reach them).
+  and ``sp_io_tracker.sv`` lines 85 to 86, a Comp for a read. Reached by
+  ``io_random``, whose coverage run had not finished, and by ``top_io_retry``
+  in the four-node build.
 - ``sp_io_split.sv`` lines 75 to 79, a burst outside memory or of a type that
   is not served. Reachable but untested in this run.
+
+Cover bins:
+
+- ``agent_rows_cg.t8_failed`` needs a Comp with ``error`` for a request of the
+  cache agent, which the home sends only for a message type that a cache
+  agent must not send or a line of another home. A correct cache agent sends
+  neither, so only a corrupted message reaches it, and no test corrupts one.
+- ``agent_rows_cg.t4_granted.shared`` needs another die that holds the line,
+  so only the four-node build can reach it.
+- ``agent_rows_cg.t4_granted.modified`` and
+  ``wb_buffer_events_cg.reservation_refused`` are driven by
+  ``top_sa_dirty_victim_burst``, which has not reached them yet.
+- ``bank_rsp_queue_events_cg.response_queue_full`` is driven by
+  ``top_sa_rsp_queue_full``, which has not reached it yet.
+- ``mem_port_events_cg.read_ids_all_out`` needs 64 memory reads in flight. The
+  top-level tests run at layout size with 16 home trackers, and the memory
+  port tests keep fewer reads open.
+- ``io_rows_cg.i5_unexpected`` is reached by ``io_random``.
 
 Tests not written yet
 ---------------------

@@ -269,27 +269,36 @@ lookups.
 `make coverage` reruns the tests in coverage builds and prints line, branch
 and toggle figures per unit, as defined in the Coverage section of
 `doc/test_plan.rst`, where the uncovered lines are listed with their causes.
-The aim is 90% of lines and branches. The figures below are from `make
-coverage-report` over 109 tests (the unit tests except `io_random`, `io_reset`
-and the three formal harnesses, and every standalone top test). No four-node
-test is included, see the known issues.
+The aim is 90% of lines and branches. The table gives two runs of `make
+coverage-report`. The first merged 109 tests (the unit tests except
+`io_random`, `io_reset` and the three formal harnesses, and every standalone
+top test) on the tree before the coverage tests were added. The second merged
+the 48 unit tests that had finished in coverage builds on this tree, among
+them the new `ring_input_no_slot`. It has no standalone top test, because the
+standalone coverage build had not finished, so a unit that only the top tests
+reach has no figure there. No four-node test is included in either run, see
+the known issues.
 
-| Unit | Lines | Branches | Make target |
-|---|---|---|---|
-| Ring stop and message router | 90.1% | 86.7% | `make coverage` |
-| Core port interface and response crossbar | 100% | 100% | `make coverage` |
-| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | `make coverage` |
-| Data array controller | 100% | 100% | `make coverage` |
-| Writeback buffer and cache agent | 100% | 100% | `make coverage` |
-| Coherence engine | 100% | 100% | `make coverage` |
-| Remote snoop handler and snoop responder | 89.9% | 94.1% | `make coverage` |
-| Home agent, snoop filter and memory port | 99.4% | 99.5% | `make coverage` |
-| I/O coherence port | 96.7% | 96.5% | `make coverage` |
-| Registers | 100% | 100% | `make coverage` |
-| Flush walker | 94.1% | 93.8% | `make coverage` |
-| Power manager | 100% | 100% | `make coverage` |
+| Unit | Lines, 109 tests | Branches, 109 tests | Lines, 48 unit tests | Branches, 48 unit tests | Make target |
+|---|---|---|---|---|---|
+| Ring stop and message router | 90.1% | 86.7% | 98.9% | 100% | `make coverage` |
+| Core port interface and response crossbar | 100% | 100% | 100% | 100% | `make coverage` |
+| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | 97.5% | 95.1% | `make coverage` |
+| Data array controller | 100% | 100% | 100% | 100% | `make coverage` |
+| Writeback buffer and cache agent | 100% | 100% | 100% | 100% | `make coverage` |
+| Coherence engine | 100% | 100% | 100% | 100% | `make coverage` |
+| Remote snoop handler and snoop responder | 89.9% | 94.1% | 88.6% | 92.7% | `make coverage` |
+| Home agent, snoop filter and memory port | 99.4% | 99.5% | 99.4% | 99.5% | `make coverage` |
+| I/O coherence port | 96.7% | 96.5% | no data | no data | `make coverage` |
+| Registers | 100% | 100% | no data | no data | `make coverage` |
+| Flush walker | 94.1% | 93.8% | 94.1% | 95.8% | `make coverage` |
+| Power manager | 100% | 100% | no data | no data | `make coverage` |
 
-Of the 116 cover bins in these builds, 109 were hit.
+The second run leaves out 16 points of the message router and the conflict
+queue, each a `case` item or `if` arm that ends in `return`, which Verilator
+5.052 never counts. Most of the router's branch gain comes from that, and the
+rest from `ring_input_no_slot`. Of the 116 cover bins of the first run, 109
+were hit. Of the 81 cover bins in the builds of the second run, 75 were hit.
 
 ### Synthesis
 
@@ -480,14 +489,16 @@ Not built or not measured:
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
+- `top_sa_rsp_queue_full` and `top_sa_dirty_victim_burst` have not reached their cases. In their first versions the core sent each read or miss only after the fill of the one before, so no bank response queue filled, no writeback buffer reservation was refused and the cache agent took no Data M. The versions in the suite send each core's requests back to back, and the second holds the home's memory writes meanwhile, but neither has been run to its end on this tree.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.61 and 2.91 messages per remote miss, of which 0.32 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
 - `perf_sa_miss_bandwidth` and `perf_sa_miss_bandwidth_dirty` have not run, because the full-size standalone build `perf_sa` has not completed on this tree. Its one attempt was stopped after verilation, with 265 C++ files of about 2 MB still to compile at `-O0`. The hold measured at layout size (the miss plus 7 cycles) bounds 64 trackers to 26.1 bytes per cycle at a 150-cycle miss, so the sizing of 27 is not expected to be met there either. On the standalone build at layout size, misses with dirty victims also waited 25 cycles for a writeback buffer reservation before their request left (`make perf_sa_miss_bandwidth_dirty_layout`), which the four-node build does not show (1 cycle).
 
 Coverage gaps:
-- The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory.
-- The ring stop and message router misses the branch aim (86.7%) and the snoop handler the line aim (89.9%). Most of the misses are errors found by snoop lookups and router functions that Verilator folds at elaboration. The uncovered points and their causes are listed in `doc/test_plan.rst`. No test was added for the reachable ones yet.
-- Seven cover bins were never hit, among them T8 (a failed request), the S and M grants of Data at the cache agent, and I5 (an unexpected answer at the I/O port).
+- The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
+- The standalone coverage build with the coverage tests had not finished when this release was made, so the figures of the coverage tests `top_sa_snp_errors`, `top_sa_rsp_queue_full` and `top_sa_dirty_victim_burst` are not in the table. In the test build, `top_sa_snp_errors` reached a tag single-bit, a tag double-bit and a directory double-bit error at a snoop lookup, the lines that the snoop handler missed.
+- The snoop handler misses the line aim on the unit tests alone (88.6%). A finish pass that finds the snoop answer queue full (`sp_tag_pipe_snoop.sv`, `sp_bank_snoop.sv`) cannot happen, because the tag pipeline keeps an answer slot for the snoop worker while it is active. The checker asserts it (`finish_room`).
+- Six cover bins of the unit tests were never hit: T8 (a failed request), the S and M grants of Data at the cache agent, T10 (a snoop while the tracker backs off), all memory read IDs out, and a refused writeback buffer reservation. T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it. No test keeps 64 memory reads in flight, because the top-level tests run at layout size with 16 home trackers and the memory port tests keep fewer reads open. T10 was hit by the standalone tests of the first run. The S grant needs another die. `top_sa_dirty_victim_burst` drives the M grant and the refused reservation, but it has not reached them yet (see the failing tests).
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
