@@ -1288,10 +1288,11 @@ each form on every cycle shows it: every arm of the assigning form is hit and
 every arm of the returning form stays at 0. The script therefore leaves out
 every line or branch point whose source lines all hold a ``return`` and prints
 each one that it left out. In the design these are the arms of
-``source_class``, ``sink_class`` and ``steer`` in the message router and of
-``woken_by_event`` in the conflict queue. The steering and wake-ups that they
-decide are checked by ``router_random_ring``, ``router_random_standalone`` and
-``bank_conflicts``.
+``source_class``, ``sink_class`` and ``steer`` in the message router, of
+``woken_by_event`` in the conflict queue and of ``burst_fail`` in the I/O
+port's burst splitter. The steering, wake-ups and burst checks that they
+decide are checked by ``router_random_ring``, ``router_random_standalone``,
+``bank_conflicts`` and ``top_sa_io_axi_special``.
 
 .. list-table:: Sources left out of the design figures
    :header-rows: 1
@@ -1509,17 +1510,19 @@ in these builds, 109 were hit. The seven never hit were
 tests (the ring stop's credit bins, the corner cases that need two nodes) have
 no result.
 
-Unit tests on this tree
-~~~~~~~~~~~~~~~~~~~~~~~
+Tests on this tree
+~~~~~~~~~~~~~~~~~~
 
-A second ``make coverage-report`` merged the data of the 48 unit tests that
-had finished in coverage builds on the tree with the coverage tests, among
-them ``ring_input_no_slot``. The standalone coverage build had not finished,
-so no top-level test is included, and the I/O port, register and power
-manager tests had not finished either. It leaves out the 16 points of the
-message router and the conflict queue that end in ``return``.
+A second ``make coverage-report`` merged the data of the 111 tests that had
+finished in coverage builds on the tree with the coverage tests: 72 unit
+tests, among them ``ring_input_no_slot``, and 39 of the 46 standalone top
+tests, among them ``top_sa_snp_errors``. The register tests had not all
+finished. The standalone coverage build was made before the second versions
+of ``top_sa_rsp_queue_full`` and ``top_sa_dirty_victim_burst``, so it ran
+their first versions. The run leaves out the 18 points that end in
+``return``.
 
-.. list-table:: Unit tests, ``make coverage-report``
+.. list-table:: 111 tests on this tree, ``make coverage-report``
    :header-rows: 1
    :widths: 46 18 18 18
 
@@ -1530,15 +1533,15 @@ message router and the conflict queue that end in ``return``.
    * - Ring stop and message router
      - 186/188, 98.9%
      - 93/93, 100%
-     - 93.6%
+     - 94.3%
    * - Core port interface and response crossbar
      - 304/304, 100%
      - 127/127, 100%
-     - 95.7%
+     - 97.5%
    * - Tag pipeline, directory, miss trackers, bank clock gate
-     - 1185/1216, 97.5%
-     - 392/412, 95.1%
-     - 67.2%
+     - 1206/1216, 99.2%
+     - 405/412, 98.3%
+     - 79.1%
    * - Data array controller
      - 32/32, 100%
      - 16/16, 100%
@@ -1546,38 +1549,50 @@ message router and the conflict queue that end in ``return``.
    * - Writeback buffer and cache agent
      - 236/236, 100%
      - 83/83, 100%
-     - 84.4%
+     - 90.0%
    * - Coherence engine
-     - 91/91, 100%
-     - 38/38, 100%
-     - 80.5%
+     - 198/198, 100%
+     - 70/70, 100%
+     - 96.4%
    * - Remote snoop handler and snoop responder
-     - 226/255, 88.6%
-     - 102/110, 92.7%
-     - 48.3%
+     - 263/267, 98.5%
+     - 114/118, 96.6%
+     - 60.6%
    * - Home agent, snoop filter and memory port
      - 953/959, 99.4%
      - 396/398, 99.5%
-     - 86.7%
+     - 87.9%
+   * - I/O coherence port
+     - 268/268, 100%
+     - 141/142, 99.3%
+     - 96.8%
+   * - Registers
+     - 191/199, 96.0%
+     - 50/58, 86.2%
+     - 46.6%
    * - Flush walker
      - 159/169, 94.1%
      - 46/48, 95.8%
-     - 57.8%
+     - 64.9%
+   * - Power manager
+     - 133/133, 100%
+     - 56/56, 100%
+     - 89.1%
+   * - Library wrappers
+     - 59/59, 100%
+     - 32/32, 100%
+     - 95.9%
 
-The coherence engine figure counts only the points that the bank tests reach,
-because its own tests had not finished. Of the 81 cover bins and cover
-properties in these builds, 75 were hit. The six never hit were
-``bank_events_cg.t10_snoop_in_backoff``, ``agent_rows_cg.t8_failed``,
-``agent_rows_cg.t4_granted.shared``, ``agent_rows_cg.t4_granted.modified``,
-``mem_port_events_cg.read_ids_all_out`` and
-``wb_buffer_events_cg.reservation_refused``.
+Of the 116 cover bins and cover properties, 111 were hit. The five never hit
+were ``agent_rows_cg.t8_failed``, ``agent_rows_cg.t4_granted.shared``,
+``agent_rows_cg.t4_granted.modified``, ``mem_port_events_cg.read_ids_all_out``
+and ``wb_buffer_events_cg.reservation_refused``.
 
 Uncovered lines and branches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The points below were left uncovered, grouped by unit and cause, by the unit
-tests on this tree where the unit is in that run, and by the 109 tests of the
-first run otherwise. ``make coverage-report`` writes the full list with every
+The points below were left uncovered by the 111 tests on this tree, grouped
+by unit and cause. ``make coverage-report`` writes the full list with every
 line number to ``build/coverage/report``. Points that only the four-node build
 reaches are marked as such, because the four-node coverage build did not
 complete (see the README's known issues).
@@ -1591,12 +1606,9 @@ Ring stop and message router:
 
 Remote snoop handler and snoop responder:
 
-- ``sp_tag_pipe_snoop.sv`` lines 142 to 178, a tag double-bit, tag corrected
-  or directory double-bit error found by a snoop lookup. The unit tests do
-  not reach them. ``top_sa_snp_errors`` reaches all three in the standalone
-  test build, but its coverage run had not finished. Line 166's ``else`` arm,
-  a directory error met while every miss tracker of the bank is busy, is
-  reached by no test.
+- The ``else`` arm of ``sp_tag_pipe_snoop.sv`` line 166, a directory
+  double-bit error found by a snoop lookup while every miss tracker of the
+  bank is busy. Reachable but untested.
 - ``sp_tag_pipe_snoop.sv`` lines 204 and 205, a SnpInv that hits a line with
   no core copy while the line's tracker backs off (T10 with SnpInv). Reached
   by the four-node snoop tests only.
@@ -1609,43 +1621,44 @@ Remote snoop handler and snoop responder:
 
 Tag pipeline, directory, miss trackers, bank clock gate:
 
-- ``sp_miss_tracker_entry.sv`` line 118, a RdUnique or Upgrade granted S, and
-  line 360, the ``default`` arm over pass kinds. Unreachable: the home grants
-  only E or M to these requests (H4 to H9), and every pass kind has its own
-  arm.
-- ``sp_miss_tracker.sv`` lines 308 to 314, an answer that the tracker does not
-  expect (T12). Reachable, reached only by four-node tests.
-- ``sp_tag_pipe.sv`` lines 724 to 734, 809 and 1007 to 1013, the error
-  reports and recovery tracker of a snoop lookup, reached by
-  ``top_sa_snp_errors`` as for the snoop handler above.
-- ``sp_miss_tracker_entry.sv`` lines 294, 340, 345 and 366, and
-  ``sp_tag_pipe_decide.sv`` lines 154, 211 and 339: a lost snoop on a tracker
-  that is not an Upgrade, a failed tracker that installs, an aborted pass
-  end, a merge into an installed tracker, and a decision without a response
-  slot or free tracker. Reachable but untested.
+- ``sp_miss_tracker_entry.sv`` line 301, the ``else`` arm of a snoop that took
+  the node's copy while a request that is not an Upgrade backed off, line
+  367, the empty ``default`` arm over pass kinds, and lines 373 and 374, a
+  reader that merges into a failed tracker that installs. The ``default`` arm
+  is unreachable because every pass kind has its own arm. The others are
+  reachable but untested.
+- ``sp_tag_pipe.sv`` lines 741 and 742, the ``cond_then`` arms of a flush
+  walker failure, and lines 826 and 827, a corrected directory error found
+  by a snoop lookup. Reachable but untested.
+- ``sp_tag_pipe_decide.sv`` line 211 and lines 227 to 231, a directory
+  double-bit error met by a lookup while every miss tracker of the bank is
+  busy. Reachable but untested.
 
 Flush walker:
 
-- ``sp_bank_flush.sv`` line 182, the walk end waiting for a victim move, and
-  ``sp_tag_pipe_flush.sv`` lines 177 to 191, a directory double-bit error found
+- ``sp_tag_pipe_flush.sv`` lines 177 to 191, a directory double-bit error found
   by the walker and a walker error report delayed by another. Reachable but
   untested.
 
+Registers:
+
+- ``sp_regs.sv`` lines 129 to 132 and 207 to 210 and two ``cond_then`` arms of
+  ``sp_regs_errors.sv``, register accesses and error reports that
+  ``regs_unit`` and ``regs_unit_layout`` reach. Their coverage runs had not
+  finished when the run was taken, and the first run had every register point
+  covered.
+
 Home agent, snoop filter and memory port:
 
-- ``sp_home_tracker_entry.sv`` line 177, memory data arriving after dirty or
-  owner data of a tracker. Reachable but untested.
-- ``sp_mem_port.sv`` lines 70 to 75, the ring-build arm of the memory port.
-  Reachable but untested in this run.
+- The ``else`` arm of ``sp_home_tracker_entry.sv`` line 177, memory data
+  arriving after dirty or owner data of a tracker, and ``sp_mem_port.sv``
+  lines 70 to 75, the ring-build arm of the memory port. Reachable, reached
+  only by four-node tests.
 
-I/O coherence port (first run):
+I/O coherence port:
 
-- ``sp_io_port.sv`` lines 204 to 205, an answer the port does not expect (I5),
-  and ``sp_io_tracker.sv`` lines 85 to 86, a Comp for a read. Reached by
-  ``io_random``, whose coverage run had not finished, and by ``top_io_retry``
-  in the four-node build.
-- ``sp_io_split.sv`` lines 75 to 79, a burst outside memory or of a type that
-  is not served. Reachable but untested in this run.
+- The ``else`` arm of ``sp_io_tracker.sv`` line 141, a Retry of a request
+  whose retry count is already at its limit. Reachable but untested.
 
 Cover bins:
 
@@ -1658,12 +1671,12 @@ Cover bins:
 - ``agent_rows_cg.t4_granted.modified`` and
   ``wb_buffer_events_cg.reservation_refused`` are driven by
   ``top_sa_dirty_victim_burst``, which has not reached them yet.
-- ``bank_rsp_queue_events_cg.response_queue_full`` is driven by
-  ``top_sa_rsp_queue_full``, which has not reached it yet.
+- ``bank_rsp_queue_events_cg.response_queue_full`` was hit by the standalone
+  tests, although not by the first version of ``top_sa_rsp_queue_full``.
 - ``mem_port_events_cg.read_ids_all_out`` needs 64 memory reads in flight. The
   top-level tests run at layout size with 16 home trackers, and the memory
   port tests keep fewer reads open.
-- ``io_rows_cg.i5_unexpected`` is reached by ``io_random``.
+- ``io_rows_cg.i5_unexpected`` was hit by ``io_random``.
 
 Tests not written yet
 ---------------------

@@ -5,6 +5,7 @@ import collections
 import fnmatch
 import glob
 import os
+import re
 import subprocess
 import sys
 
@@ -101,7 +102,8 @@ def return_arm(path, fields):
     text = source_lines(path)
     lines = statement_lines(fields.get("S", "")) or [int(fields.get("l", "0"))]
     last = max(lines)
-    return text is not None and 0 < last <= len(text) and "return" in text[last - 1]
+    return text is not None and 0 < last <= len(text) and \
+        re.search(r"\breturn\b", text[last - 1]) is not None
 
 
 def parse(path):

@@ -273,32 +273,34 @@ The aim is 90% of lines and branches. The table gives two runs of `make
 coverage-report`. The first merged 109 tests (the unit tests except
 `io_random`, `io_reset` and the three formal harnesses, and every standalone
 top test) on the tree before the coverage tests were added. The second merged
-the 48 unit tests that had finished in coverage builds on this tree, among
-them the new `ring_input_no_slot`. It has no standalone top test, because the
-standalone coverage build had not finished, so a unit that only the top tests
-reach has no figure there. No four-node test is included in either run, see
-the known issues.
+the 111 tests that had finished in coverage builds on this tree (main at
+d388e06 with the coverage tests): 72 unit tests, among them
+`ring_input_no_slot`, and 39 of the 46 standalone top tests, among them
+`top_sa_snp_errors`. The register tests had not all finished, so the
+registers' figures of the second run are low. No four-node test is included
+in either run, see the known issues.
 
-| Unit | Lines, 109 tests | Branches, 109 tests | Lines, 48 unit tests | Branches, 48 unit tests | Make target |
+| Unit | Lines, 109 tests | Branches, 109 tests | Lines, 111 tests | Branches, 111 tests | Make target |
 |---|---|---|---|---|---|
 | Ring stop and message router | 90.1% | 86.7% | 98.9% | 100% | `make coverage` |
 | Core port interface and response crossbar | 100% | 100% | 100% | 100% | `make coverage` |
-| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | 97.5% | 95.1% | `make coverage` |
+| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | 99.2% | 98.3% | `make coverage` |
 | Data array controller | 100% | 100% | 100% | 100% | `make coverage` |
 | Writeback buffer and cache agent | 100% | 100% | 100% | 100% | `make coverage` |
 | Coherence engine | 100% | 100% | 100% | 100% | `make coverage` |
-| Remote snoop handler and snoop responder | 89.9% | 94.1% | 88.6% | 92.7% | `make coverage` |
+| Remote snoop handler and snoop responder | 89.9% | 94.1% | 98.5% | 96.6% | `make coverage` |
 | Home agent, snoop filter and memory port | 99.4% | 99.5% | 99.4% | 99.5% | `make coverage` |
-| I/O coherence port | 96.7% | 96.5% | no data | no data | `make coverage` |
-| Registers | 100% | 100% | no data | no data | `make coverage` |
+| I/O coherence port | 96.7% | 96.5% | 100% | 99.3% | `make coverage` |
+| Registers | 100% | 100% | 96.0% | 86.2% | `make coverage` |
 | Flush walker | 94.1% | 93.8% | 94.1% | 95.8% | `make coverage` |
-| Power manager | 100% | 100% | no data | no data | `make coverage` |
+| Power manager | 100% | 100% | 100% | 100% | `make coverage` |
 
-The second run leaves out 16 points of the message router and the conflict
-queue, each a `case` item or `if` arm that ends in `return`, which Verilator
-5.052 never counts. Most of the router's branch gain comes from that, and the
-rest from `ring_input_no_slot`. Of the 116 cover bins of the first run, 109
-were hit. Of the 81 cover bins in the builds of the second run, 75 were hit.
+The second run leaves out 18 points of the message router, the conflict queue
+and the I/O burst splitter, each a `case` item or `if` arm that ends in
+`return`, which Verilator 5.052 never counts. Most of the router's branch gain
+comes from that, and the rest from `ring_input_no_slot`. The snoop handler's
+gain comes from `top_sa_snp_errors`. Of the 116 cover bins, 109 were hit in
+the first run and 111 in the second.
 
 ### Synthesis
 
@@ -496,9 +498,9 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 
 Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
-- The standalone coverage build with the coverage tests had not finished when this release was made, so the figures of the coverage tests `top_sa_snp_errors`, `top_sa_rsp_queue_full` and `top_sa_dirty_victim_burst` are not in the table. In the test build, `top_sa_snp_errors` reached a tag single-bit, a tag double-bit and a directory double-bit error at a snoop lookup, the lines that the snoop handler missed.
-- The snoop handler misses the line aim on the unit tests alone (88.6%). A finish pass that finds the snoop answer queue full (`sp_tag_pipe_snoop.sv`, `sp_bank_snoop.sv`) cannot happen, because the tag pipeline keeps an answer slot for the snoop worker while it is active. The checker asserts it (`finish_room`).
-- Six cover bins of the unit tests were never hit: T8 (a failed request), the S and M grants of Data at the cache agent, T10 (a snoop while the tracker backs off), all memory read IDs out, and a refused writeback buffer reservation. T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it. No test keeps 64 memory reads in flight, because the top-level tests run at layout size with 16 home trackers and the memory port tests keep fewer reads open. T10 was hit by the standalone tests of the first run. The S grant needs another die. `top_sa_dirty_victim_burst` drives the M grant and the refused reservation, but it has not reached them yet (see the failing tests).
+- Seven of the 46 standalone top tests had not finished in their coverage build when the second run was taken, and the register tests had not all finished, so the registers miss the branch aim there (86.2%) where the first run had 100%.
+- The snoop handler's remaining misses are a directory error met while every miss tracker of the bank is busy, a SnpInv while the line's tracker backs off (four-node tests only), and a finish pass that finds the snoop answer queue full (`sp_tag_pipe_snoop.sv`, `sp_bank_snoop.sv`). The last cannot happen, because the tag pipeline keeps an answer slot for the snoop worker while it is active. The checker asserts it (`finish_room`).
+- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it. No test keeps 64 memory reads in flight, because the top-level tests run at layout size with 16 home trackers and the memory port tests keep fewer reads open. The S grant needs another die. `top_sa_dirty_victim_burst` drives the M grant and the refused reservation, but it has not reached them yet (see the failing tests).
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
