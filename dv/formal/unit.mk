@@ -45,14 +45,21 @@ TEST_TARGETS += $(FORMAL_SIM_TESTS)
 
 # Proofs: each runs one task of an sby file and fails unless the task passes
 FORMAL_PROOFS := formal_ring_credit formal_ring_gate formal_ring_order formal_ring_reach \
+	formal_ring_credit_three formal_ring_order_three formal_ring_reach_three \
 	formal_output_priority formal_output_bound formal_tracker formal_tracker_cover
 
 formal_ring_credit_TASK := ring credit
 formal_ring_gate_TASK := ring gate
 formal_ring_order_TASK := ring order
-# The last frames of the bounded check take minutes each on a loaded machine
-formal_ring_order_TIMEOUT := 1800
 formal_ring_reach_TASK := ring reach
+formal_ring_credit_three_TASK := ring credit_three
+formal_ring_order_three_TASK := ring order_three
+formal_ring_reach_three_TASK := ring reach_three
+# The three-stop tasks ran past 600 s beside other builds, the order task
+# still in its Yosys elaboration
+formal_ring_credit_three_TIMEOUT := 1800
+formal_ring_order_three_TIMEOUT := 1800
+formal_ring_reach_three_TIMEOUT := 1800
 formal_output_priority_TASK := output priority
 formal_output_bound_TASK := output bound
 formal_tracker_TASK := tracker prove
