@@ -1514,7 +1514,8 @@ Tests on this tree
 ~~~~~~~~~~~~~~~~~~
 
 A second ``make coverage-report`` merged the data of the 111 tests that had
-finished in coverage builds on the tree with the coverage tests: 72 unit
+finished in coverage builds of main at d388e06 with the coverage tests,
+before the RTL of main at 20ce209 was merged: 72 unit
 tests, among them ``ring_input_no_slot``, and 39 of the 46 standalone top
 tests, among them ``top_sa_snp_errors``. The register tests had not all
 finished. The standalone coverage build was made before the second versions

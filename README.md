@@ -330,8 +330,8 @@ The aim is 90% of lines and branches. The table gives two runs of `make
 coverage-report`. The first merged 109 tests (the unit tests except
 `io_random`, `io_reset` and the three formal harnesses, and every standalone
 top test) on the tree before the coverage tests were added. The second merged
-the 111 tests that had finished in coverage builds on this tree (main at
-d388e06 with the coverage tests): 72 unit tests, among them
+the 111 tests that had finished in coverage builds of main at d388e06 with
+the coverage tests, before this release's RTL (main at 20ce209) was merged: 72 unit tests, among them
 `ring_input_no_slot`, and 39 of the 46 standalone top tests, among them
 `top_sa_snp_errors`. The register tests had not all finished, so the
 registers' figures of the second run are low. No four-node test is included
