@@ -384,27 +384,38 @@ lookups.
 `make coverage` reruns the tests in coverage builds and prints line, branch
 and toggle figures per unit, as defined in the Coverage section of
 `doc/test_plan.rst`, where the uncovered lines are listed with their causes.
-The aim is 90% of lines and branches. The figures below are from `make
-coverage-report` over 109 tests (the unit tests except `io_random`, `io_reset`
-and the three formal harnesses, and every standalone top test). No four-node
-test is included, see the known issues.
+The aim is 90% of lines and branches. The table gives two runs of `make
+coverage-report`. The first merged 109 tests (the unit tests except
+`io_random`, `io_reset` and the three formal harnesses, and every standalone
+top test) on the tree before the coverage tests were added. The second merged
+the 111 tests that had finished in coverage builds of main at d388e06 with
+the coverage tests, before this release's RTL (main at 20ce209) was merged: 72 unit tests, among them
+`ring_input_no_slot`, and 39 of the 46 standalone top tests, among them
+`top_sa_snp_errors`. The register tests had not all finished, so the
+registers' figures of the second run are low. No four-node test is included
+in either run, see the known issues.
 
-| Unit | Lines | Branches | Make target |
-|---|---|---|---|
-| Ring stop and message router | 90.1% | 86.7% | `make coverage` |
-| Core port interface and response crossbar | 100% | 100% | `make coverage` |
-| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | `make coverage` |
-| Data array controller | 100% | 100% | `make coverage` |
-| Writeback buffer and cache agent | 100% | 100% | `make coverage` |
-| Coherence engine | 100% | 100% | `make coverage` |
-| Remote snoop handler and snoop responder | 89.9% | 94.1% | `make coverage` |
-| Home agent, snoop filter and memory port | 99.4% | 99.5% | `make coverage` |
-| I/O coherence port | 96.7% | 96.5% | `make coverage` |
-| Registers | 100% | 100% | `make coverage` |
-| Flush walker | 94.1% | 93.8% | `make coverage` |
-| Power manager | 100% | 100% | `make coverage` |
+| Unit | Lines, 109 tests | Branches, 109 tests | Lines, 111 tests | Branches, 111 tests | Make target |
+|---|---|---|---|---|---|
+| Ring stop and message router | 90.1% | 86.7% | 98.9% | 100% | `make coverage` |
+| Core port interface and response crossbar | 100% | 100% | 100% | 100% | `make coverage` |
+| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | 99.2% | 98.3% | `make coverage` |
+| Data array controller | 100% | 100% | 100% | 100% | `make coverage` |
+| Writeback buffer and cache agent | 100% | 100% | 100% | 100% | `make coverage` |
+| Coherence engine | 100% | 100% | 100% | 100% | `make coverage` |
+| Remote snoop handler and snoop responder | 89.9% | 94.1% | 98.5% | 96.6% | `make coverage` |
+| Home agent, snoop filter and memory port | 99.4% | 99.5% | 99.4% | 99.5% | `make coverage` |
+| I/O coherence port | 96.7% | 96.5% | 100% | 99.3% | `make coverage` |
+| Registers | 100% | 100% | 96.0% | 86.2% | `make coverage` |
+| Flush walker | 94.1% | 93.8% | 94.1% | 95.8% | `make coverage` |
+| Power manager | 100% | 100% | 100% | 100% | `make coverage` |
 
-Of the 116 cover bins in these builds, 109 were hit.
+The second run leaves out 18 points of the message router, the conflict queue
+and the I/O burst splitter, each a `case` item or `if` arm that ends in
+`return`, which Verilator 5.052 never counts. Most of the router's branch gain
+comes from that, and the rest from `ring_input_no_slot`. The snoop handler's
+gain comes from `top_sa_snp_errors`. Of the 116 cover bins, 109 were hit in
+the first run and 111 in the second.
 
 ### Synthesis
 
@@ -652,14 +663,16 @@ Not built or not measured:
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
+- `top_sa_rsp_queue_full` and `top_sa_dirty_victim_burst` have not reached their cases. In their first versions the core sent each read or miss only after the fill of the one before, so no bank response queue filled, no writeback buffer reservation was refused and the cache agent took no Data M. The versions in the suite send each core's requests back to back, and the second holds the home's memory writes meanwhile, but neither has been run to its end on this tree.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
 - `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
 
 Coverage gaps:
-- The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory.
-- The ring stop and message router misses the branch aim (86.7%) and the snoop handler the line aim (89.9%). Most of the misses are errors found by snoop lookups and router functions that Verilator folds at elaboration. The uncovered points and their causes are listed in `doc/test_plan.rst`. No test was added for the reachable ones yet.
-- Seven cover bins were never hit, among them T8 (a failed request), the S and M grants of Data at the cache agent, and I5 (an unexpected answer at the I/O port).
+- The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
+- Seven of the 46 standalone top tests had not finished in their coverage build when the second run was taken, and the register tests had not all finished, so the registers miss the branch aim there (86.2%) where the first run had 100%.
+- The snoop handler's remaining misses are a directory error met while every miss tracker of the bank is busy, a SnpInv while the line's tracker backs off (four-node tests only), and a finish pass that finds the snoop answer queue full (`sp_tag_pipe_snoop.sv`, `sp_bank_snoop.sv`). The last cannot happen, because the tag pipeline keeps an answer slot for the snoop worker while it is active. The checker asserts it (`finish_room`).
+- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it. No test keeps 64 memory reads in flight, because the top-level tests run at layout size with 16 home trackers and the memory port tests keep fewer reads open. The S grant needs another die. `top_sa_dirty_victim_burst` drives the M grant and the refused reservation, but it has not reached them yet (see the failing tests).
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
