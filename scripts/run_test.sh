@@ -3,6 +3,7 @@
 #
 # Usage: run_test.sh <test> <timeout-seconds> <command> [args...]
 # The result line goes to build/test/<test>/result, or under SP_TEST_ROOT when it is set.
+# With SP_TEST_CPU_LIMIT set, the limit is on the test's processor time.
 set -uo pipefail
 
 test_name=$1
@@ -19,9 +20,23 @@ if [ -n "${SP_COVERAGE:-}" ]; then
   set -- "$@" "+verilator+coverage+file+$dir/coverage.dat"
 fi
 
+# Under make test the limit is on processor time, with a wall-clock backstop at ten times that.
+# There a test shares the cores with builds and other tests at a lower priority and may get a
+# small fraction of one, so a wall-clock limit alone failed tests that did not hang.
+wall_limit=$time_limit
+cpu_limit=unlimited
+if [ -n "${SP_TEST_CPU_LIMIT:-}" ]; then
+  wall_limit=$((time_limit * 10))
+  cpu_limit=$time_limit
+fi
+
 # Keep the simulator's own output on screen and in the log
 started=$(date +%s)
-timeout --kill-after=10 "$time_limit" "$@" 2>&1 | tee "$dir/run.log"
+(
+  [ "$cpu_limit" = unlimited ] || ulimit -c 0
+  ulimit -S -t "$cpu_limit"
+  exec timeout --kill-after=10 "$wall_limit" "$@"
+) 2>&1 | tee "$dir/run.log"
 status=${PIPESTATUS[0]}
 echo "time $test_name: $(($(date +%s) - started)) s"
 
@@ -41,8 +56,10 @@ if [ -z "$own" ]; then
 fi
 
 # A timeout or a non-zero exit overrides whatever the test printed
-if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-  result="FAIL $test_name: wall-clock timeout after ${time_limit}s"
+if [ "$status" -eq 152 ]; then
+  result="FAIL $test_name: processor time limit of ${cpu_limit}s reached"
+elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+  result="FAIL $test_name: wall-clock timeout after ${wall_limit}s"
 elif [ "$status" -ne 0 ]; then
   first_error=$(grep -m 1 -E "%Error|%Fatal|Assertion failed" "$dir/run.log" | cut -c 1-160 || true)
   result="FAIL $test_name: exit status $status${first_error:+, $first_error}"
