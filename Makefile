@@ -14,6 +14,12 @@ LINT_TOOLS := verilator slang
 CORES := $(shell nproc)
 JOBS ?= $(shell n=$(CORES); echo $$(( n > 3 ? n / 2 : 1 )))
 
+# The four-node build and its tests are the longest chain, so they run at the normal priority and
+# everything else at a lower one, which takes the cores they leave idle. A compiler process of the
+# four-node build takes up to 3.3 GB, so it gets no more jobs than cores.
+SIDE_NICE ?= 10
+TOP_JOBS ?= $(shell n=$(CORES); echo $$(( n < 4 ? n : 4 )))
+
 VERILATOR ?= verilator
 
 # Compile through ccache when it is installed. Mutant copies of the tree set CCACHE_DIR to the
@@ -101,7 +107,7 @@ LINT_JOBS := lint-lib $(foreach c,$(filter-out lib,$(CHECK_ORDER)),$(foreach t,$
 
 lint:
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j $(CORES) -O $(LINT_JOBS) || status=1; \
+	nice -n $(SIDE_NICE) $(MAKE) --no-print-directory -k -j $(CORES) -O $(LINT_JOBS) || status=1; \
 	$(call step_time,lint); exit $$status
 
 $(addprefix lint-,$(COMBINATIONS)): lint-%:
@@ -120,7 +126,8 @@ ELAB_FULL := $(filter %-full,$(COMBINATIONS))
 
 elab:
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix elab-,$(ELAB_CI)) || status=1; \
+	nice -n $(SIDE_NICE) $(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix elab-,$(ELAB_CI)) \
+		|| status=1; \
 	$(call step_time,elab); exit $$status
 
 elab-full:
@@ -209,14 +216,17 @@ group-$(1):
 endef
 $(foreach g,$(UNIT_GROUPS),$(eval $(call unit_group,$(g))))
 
+# Limit the processor time of each test, because the tests share the cores at two priorities
+test: export SP_TEST_CPU_LIMIT := 1
+
 # Generate the register package before the test makes start. A build that waits on a
 # prerequisite is otherwise queued behind every other goal.
 test: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@rm -f $(foreach t,$(TEST_TARGETS),$(BUILD_DIR)/test/$(t)/result)
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(CORES) -O $(RING_TEST_ORDER) & ring=$$!; \
-	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(TOP_SA_TESTS) $(addprefix group-,$(UNIT_GROUPS)) \
-		|| true; \
+	nice -n $(SIDE_NICE) $(MAKE) --no-print-directory -k -j $(JOBS) -O $(TOP_SA_TESTS) \
+		$(addprefix group-,$(UNIT_GROUPS)) || true; \
 	wait $$ring || true; \
 	$(call step_time,test)
 	@$(call build_times)
