@@ -116,6 +116,190 @@ Per-core signals are packed arrays indexed by core.
 ``node_id`` must be stable from reset onwards. ``test_enable`` forces every
 clock gate open and is low in normal operation.
 
+Port list
+~~~~~~~~~
+
+The core ports are listed signal by signal in the Core port section. Every
+other port of ``sp_node`` is listed below, and its section gives the
+behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock of the whole node
+   * - ``rst``
+     - in
+     - 1
+     - Synchronous reset of the whole node, active high
+   * - ``node_id``
+     - in
+     - 2
+     - Node number on the ring, a strap
+   * - ``test_enable``
+     - in
+     - 1
+     - Forces every clock gate open
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, registered (Registers)
+   * - ``power_req_valid``, ``power_req_on``
+     - in
+     - 1 each
+     - SoC power request and its direction, 1 to turn the cache on (Power
+       manager)
+   * - ``power_accept``, ``power_deny``
+     - out
+     - 1 each
+     - One-cycle answer to the SoC power request
+
+Each ring link bundle has the seven signals of the Ring links section. The
+ports are named ``<link>_<signal>``, with ``class`` for the link signal
+``flit_class``. In the standalone build every ring output is tied low and the
+ring inputs are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Direction
+     - Width
+   * - ``east_out_flit``, ``west_out_flit``
+     - out
+     - 256
+   * - ``east_out_valid``, ``west_out_valid``
+     - out
+     - 1
+   * - ``east_out_class``, ``west_out_class``
+     - out
+     - 2 (``msg_class_e``)
+   * - ``east_out_last``, ``west_out_last``
+     - out
+     - 1
+   * - ``east_out_credit``, ``west_out_credit``
+     - out
+     - 3, one bit per class
+   * - ``east_out_wake``, ``west_out_wake``
+     - out
+     - 1
+   * - ``east_out_ready``, ``west_out_ready``
+     - out
+     - 1
+   * - ``east_in_flit``, ``west_in_flit``
+     - in
+     - 256
+   * - ``east_in_valid``, ``west_in_valid``
+     - in
+     - 1
+   * - ``east_in_class``, ``west_in_class``
+     - in
+     - 2 (``msg_class_e``)
+   * - ``east_in_last``, ``west_in_last``
+     - in
+     - 1
+   * - ``east_in_credit``, ``west_in_credit``
+     - in
+     - 3, one bit per class
+   * - ``east_in_wake``, ``west_in_wake``
+     - in
+     - 1
+   * - ``east_in_ready``, ``west_in_ready``
+     - in
+     - 1
+
+The memory master has 7-bit IDs, 46-bit addresses, 512-bit data and 2 bits
+of user poison per beat. The Memory port section gives the value of every
+field. A port listed without a width in the AXI tables has one bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Outputs
+     - Inputs
+   * - Write address
+     - ``m_axi_awid`` (7), ``m_axi_awaddr`` (46), ``m_axi_awlen`` (8),
+       ``m_axi_awsize`` (3), ``m_axi_awburst`` (2), ``m_axi_awvalid``
+     - ``m_axi_awready``
+   * - Write data
+     - ``m_axi_wdata`` (512), ``m_axi_wstrb`` (64), ``m_axi_wlast``,
+       ``m_axi_wuser`` (2), ``m_axi_wvalid``
+     - ``m_axi_wready``
+   * - Write response
+     - ``m_axi_bready``
+     - ``m_axi_bid`` (7), ``m_axi_bresp`` (2), ``m_axi_bvalid``
+   * - Read address
+     - ``m_axi_arid`` (7), ``m_axi_araddr`` (46), ``m_axi_arlen`` (8),
+       ``m_axi_arsize`` (3), ``m_axi_arburst`` (2), ``m_axi_arvalid``
+     - ``m_axi_arready``
+   * - Read data
+     - ``m_axi_rready``
+     - ``m_axi_rid`` (7), ``m_axi_rdata`` (512), ``m_axi_rresp`` (2),
+       ``m_axi_rlast``, ``m_axi_ruser`` (2), ``m_axi_rvalid``
+
+The I/O slave has 4-bit IDs, 46-bit addresses and 256-bit data, and no
+cache, protection, QoS or user signals. The I/O coherence port section gives
+the bursts it serves and its answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Inputs
+     - Outputs
+   * - Write address
+     - ``s_axi_awid`` (4), ``s_axi_awaddr`` (46), ``s_axi_awlen`` (8),
+       ``s_axi_awsize`` (3), ``s_axi_awburst`` (2), ``s_axi_awlock``,
+       ``s_axi_awvalid``
+     - ``s_axi_awready``
+   * - Write data
+     - ``s_axi_wdata`` (256), ``s_axi_wstrb`` (32), ``s_axi_wlast``,
+       ``s_axi_wvalid``
+     - ``s_axi_wready``
+   * - Write response
+     - ``s_axi_bready``
+     - ``s_axi_bid`` (4), ``s_axi_bresp`` (2), ``s_axi_bvalid``
+   * - Read address
+     - ``s_axi_arid`` (4), ``s_axi_araddr`` (46), ``s_axi_arlen`` (8),
+       ``s_axi_arsize`` (3), ``s_axi_arburst`` (2), ``s_axi_arlock``,
+       ``s_axi_arvalid``
+     - ``s_axi_arready``
+   * - Read data
+     - ``s_axi_rready``
+     - ``s_axi_rid`` (4), ``s_axi_rdata`` (256), ``s_axi_rresp`` (2),
+       ``s_axi_rlast``, ``s_axi_rvalid``
+
+The register port is an APB3 completer (Registers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+   * - ``apb_paddr``
+     - in
+     - 12
+   * - ``apb_pwdata``
+     - in
+     - 32
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1 each
+   * - ``apb_prdata``
+     - out
+     - 32
+
 .. include:: interface/core_port.rst
 
 .. include:: interface/protocol.rst
