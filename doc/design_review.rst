@@ -7,9 +7,9 @@ mode changes in mid-operation, and the budgets recomputed. Each row below is a
 fault that could be shown with a case, the change made to the design, and the
 test or run that covers it. Tests run under ``make test`` unless the row says
 otherwise, and protocol model runs under ``make model``, with counterexamples
-numbered as in the protocol specification. A test named as not written yet is
-still owed, and a test that is written but fails is listed in the README's
-known issues.
+numbered as in the protocol specification. A test that is written but fails
+is listed in the README's known issues. A row marked open has no passing test
+or run yet, and gives the reason.
 
 .. list-table::
    :header-rows: 1
@@ -92,8 +92,8 @@ known issues.
        wait.
      - ``make model`` (filter error), ``bank_ecc`` (tag and directory
        errors), ``top_err_dir_ue``, ``top_err_filter_ue``,
-       ``top_err_corrected``. ``top_err_tag_ue`` is written and fails until
-       the flush walker is built
+       ``top_err_corrected``, ``top_err_tag_ue`` (the other lines of the
+       failed way written back by the flush walker)
    * - R7
      - A poisoned dirty line written to memory over AXI4 returns clean to the
        next reader.
@@ -144,7 +144,8 @@ known issues.
        miss, so links saturate at a dirty fraction of 0.24.
      - minor
      - The budget states it.
-     - ``ring_util`` reports link utilization at the ring stop.
+     - ``ring_util`` under ``make perf`` reports link utilization at the
+       ring stop.
        ``perf_ring_messages`` reports the load of every link direction
        under the four-node random workload. It has run only at layout size,
        because its four-node full-size build has not completed here.
@@ -157,20 +158,23 @@ known issues.
        also when its clean victim rides in ``victim0``. A tracker completes
        after its last reply and hands open fill acknowledgments to the
        per-core fill counts, unless it holds a snoop.
-     - ``perf_miss_bandwidth`` and ``perf_miss_bandwidth_dirty`` report
-       fill bandwidth, tracker occupancy and hold time at a 150-cycle miss,
-       with the time of each step of a tracker's life.
-       Both are written but have not run, for the same reason as
-       ``perf_ring_messages``. Their ``_layout`` forms run at layout size,
-       and ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty``
-       run the workload on one standalone node at full size
+     - Open. ``perf_miss_bandwidth`` and ``perf_miss_bandwidth_dirty``
+       report fill bandwidth, tracker occupancy and hold time at a 150-cycle
+       miss, with the time of each step of a tracker's life, but their
+       four-node full-size build has not completed here, so they have not
+       run. ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty``
+       run the workload on one standalone node at full size, and their build
+       has not completed either. The ``_layout`` forms of all four run, and
+       fail because a node at layout size has 16 miss trackers. Every one of
+       these tests is a known issue, so no test shows the 27 bytes per cycle
+       of the trackers' sizing
    * - R13
      - Credit slots were sized for the three classes together, but the
        response class carries three quarters of the flits.
      - minor
      - Slots are sized per class.
-     - ``ring_util`` (three quarters of the flits in the response class, 12
-       cycles of link delay)
+     - ``ring_util`` under ``make perf`` (three quarters of the flits in the
+       response class, 12 cycles of link delay)
    * - R14
      - A SoC power request and a software write of the hold bit in the same
        cycle, with the deny check using the old value.
