@@ -16,7 +16,7 @@ JOBS ?= $(shell n=$(CORES); echo $$(( n > 3 ? n / 2 : 1 )))
 
 # The four-node build and its tests are the longest chain, so they run at the normal priority and
 # everything else at a lower one, which takes the cores they leave idle. A compiler process of the
-# four-node build takes up to 3.3 GB, so it gets no more jobs than cores.
+# four-node build takes up to 2.5 GB, so it gets no more jobs than cores.
 SIDE_NICE ?= 10
 TOP_JOBS ?= $(shell n=$(CORES); echo $$(( n < 4 ? n : 4 )))
 
