@@ -78,11 +78,12 @@ counters and the checkers' cover groups, and on two cores the rebuild and the
 slower runs would take CI far past its time limit.
 
 A test that fails for a known reason is listed in `dv/known_issues.txt`. It
-still runs and is reported, but it does not fail `make test`. CI
-(`.ci/run`) runs `make test`, with `make lint elab` beside it at a lower
-priority. It prints the time of each step, build and test, and closes with
-one `N passed, N failed` line. `make elab` reads both builds at layout size,
-and `make elab-full` reads them at full size. The full-size source is still
+still runs and is reported, but it does not fail `make test`. CI (`.ci/run`)
+installs its Debian packages, checks the tools and runs the test command as
+`make -k -j 3 lint elab test`, so that the three steps run side by side. It
+prints the time of each step, build and test, and closes with one
+`N passed, N failed` line. `make elab` reads both builds at layout size, and
+`make elab-full` reads them at full size. The full-size source is still
 linted in CI and read by `make synth`.
 
 These targets are not part of CI, because on a two-core machine they would
@@ -93,12 +94,25 @@ any change to the full-size parameters. Their last whole results are given
 below and in the known issues.
 
 `make test` runs the four-node tests in a make of their own with one job per
-core, slowest first, because that build is the longest. A second make runs the
-standalone top tests and, as one job per build, every unit build followed by
-its tests, bank and home first. Make starts a waiting job in the order it
-became ready, so when every test was a job of that second make, each test
-waited behind all the builds queued before it. `make lint` runs Verilator and
-slang on each build and size as separate jobs, one per core.
+core, slowest first, at the normal priority, because their build and tests
+are the longest chain. A second make runs the standalone top tests and, as one
+job per build, every unit build followed by its tests, bank and home first.
+That make, `make lint` and `make elab` run at `nice` 10 (`SIDE_NICE`), so
+they take the cores that the four-node chain leaves idle, for example while
+Verilator converts the four-node design on one thread. Make starts a waiting
+job in the order it became ready, so when every test was a job of one make,
+each test waited behind all the builds queued before it. `make lint` runs
+Verilator and slang on each build and size as separate jobs, one per core.
+The four-node build compiles with one job per core, at most four
+(`TOP_JOBS`), because each of its compiler processes can take 2.5 GB.
+
+Under `make test` a test's limit (`TEST_TIMEOUT`, 900 s, or its own
+`<test>_TIMEOUT`) is on its processor time, and the wall clock stops it only
+at ten times that. A test at the lower priority may get a small part of one
+core, and with a wall-clock limit alone `top_sa_way_shutdown_victim` and
+`top_sa_cache_off_traffic` failed after 900 s in a two-core run beside other
+work. A test run by its own target (`make top_sa_random`), as `make mutants`
+runs them, keeps the wall-clock limit.
 
 Each mutant waits until its test has a result on the unchanged tree, so the
 shared compiler cache already holds every file that its fault leaves alone,
