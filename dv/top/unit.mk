@@ -194,13 +194,15 @@ gate_flops:
 perf_gating: gate_flops
 
 # Each build is compiled once and its tests run that binary with +test and +seed, so a test
-# names its build in <test>_BUILD instead of listing sources of its own
+# names its build in <test>_BUILD instead of listing sources of its own. Under a make with a job
+# server, Verilator started its compile make without -j, which then took the job slots of the make
+# above it instead of TOP_JOBS and ran the machine out of memory, so MAKEFLAGS is cleared for it.
 define top_build
 .PHONY: $(1)_build
 $(1)_build:
 	@mkdir -p $(BUILD_DIR)/test/$(1)
 	@echo "build $(1)"
-	@$(VERILATOR) $$(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
+	@MAKEFLAGS= $(VERILATOR) $$(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/test/$(1)/obj -o sim $$($(1)_FILES) \
 		> $(BUILD_DIR)/test/$(1)/build.log 2>&1 || { \
 		grep -E "^%Error" $(BUILD_DIR)/test/$(1)/build.log | head -n 20; \
