@@ -16,9 +16,8 @@ JOBS ?= $(shell n=$(CORES); echo $$(( n > 3 ? n / 2 : 1 )))
 
 # The four-node build and its tests are the longest chain, so they run at the normal priority and
 # everything else at a lower one, which takes the cores they leave idle. A compiler process of the
-# four-node build takes up to 3.3 GB, beside Verilator at 2.4 GB, so the build gets no more jobs
-# than cores, and one job on two cores. There a second compiler process was ended by the kernel
-# when a shared machine ran out of memory, and the chain has time to spare.
+# four-node build has taken up to 4.7 GB, beside Verilator at 2.4 GB, so the build gets no more
+# jobs than cores, and one job on two cores, where the chain has time to spare.
 SIDE_NICE ?= 10
 TOP_JOBS ?= $(shell n=$(CORES); echo $$(( n <= 2 ? 1 : n < 4 ? n : 4 )))
 

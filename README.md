@@ -104,8 +104,8 @@ job in the order it became ready, so when every test was a job of one make,
 each test waited behind all the builds queued before it. `make lint` runs
 Verilator and slang on each build and size as separate jobs, one per core.
 The four-node build compiles with one job per core, at most four, and with
-one job on two cores (`TOP_JOBS`), because each of its compiler processes can
-take 3.3 GB while Verilator stays resident at 2.4 GB.
+one job on two cores (`TOP_JOBS`), because one of its compiler processes has
+taken 4.7 GB while Verilator stays resident at 2.4 GB.
 
 Under `make test` a test's limit (`TEST_TIMEOUT`, 900 s, or its own
 `<test>_TIMEOUT`) is on its processor time, and the wall clock stops it only
