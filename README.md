@@ -122,6 +122,7 @@ the 8-core machine, with other work on the remaining cores.
 | Cores | Command | Tree and ordering | Time | Result |
 |---|---|---|---|---|
 | 6 | `taskset -c 2-7 bash .ci/run` | the tree before the release 1.0 RTL changes, tests at one priority with lint and elab beside them at `nice` 5 | 1,794 s (lint 231 s, elab 449 s, tests 1,787 s), 9,052 s of processor time | 198 passed, 0 failed |
+| 6 | `taskset -c 2-7 bash .ci/run` | this release, with a layout and a synthesis running on the same cores | 2,579 s (lint 1,202 s, elab 1,766 s, tests 2,573 s), 7,269 s of processor time | 202 passed, 0 failed |
 | 2 | `taskset -c 0,1 bash .ci/run` | the release RTL, with the priorities above, before the coverage, bank and ring input tests were added | stopped unfinished after about 2,410 s, when the work that had started it ended: lint 543 s, elab 775 s, four-node build 946 s (187 s of verilation, 732 s of compile on one job), and 118 of 198 results by 2,407 s | no test had failed |
 
 Each mutant waits until its test has a result on the unchanged tree, so the
@@ -722,6 +723,6 @@ Weaknesses found and not yet fixed:
 - `make formal` is not part of CI. Its last whole run took 1,433 s on a shared machine at a load average near 30 and passed nine of its eleven tasks. The two three-stop proofs `formal_ring_credit_three` and `formal_ring_order_three` reached their limit of 600 s in it and passed when run again with the limit of 1,800 s that they now have (see `doc/formal.rst`). The class-ordering proofs (`make formal_ring_order`, `make formal_ring_order_three`) are unbounded (k-induction at depth 3) at two and three stops in a line, and they assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
-- CI misses its aim of ten minutes, and its aim of at most 90 minutes on two cores is not shown, because no two-core run has finished. The six-core run in the Running section used 9,052 s of processor time, so two cores need at least about 75 minutes for the same work. The first two-core run, on the tree before the release 1.0 RTL and with the earlier ordering, shared cores 0 and 1 with a full-size four-node compile of other work while the machine ran out of memory. Its lint step took 3,111 s and its elaboration 3,623 s, and it was stopped after 6,100 s with 81 of 198 results. In it `top_sa_way_shutdown_victim` and `top_sa_cache_off_traffic` failed at their 900 s wall-clock limit, although alone each needs about 12 s of processor time and passes, which is why `make test` now limits processor time. Two runs of this release were stopped because the kernel's out-of-memory killer ended a compiler process of the four-node build (at 3.4 GB and 4.7 GB), which would have failed every four-node test with a build error. In the second of them the four-node build compiled on two jobs although `TOP_JOBS` was 1, because Verilator's compile make took the job slots of the make above it, and the top-level builds now clear `MAKEFLAGS`. The third run of this release is the two-core row of the table in the Running section. It was stopped unfinished after about 2,410 s with 118 of 198 results and no failure, so no two-core time is measured.
+- CI misses its aim of ten minutes, and its aim of at most 90 minutes on two cores is not shown, because no two-core run has finished. The closing six-core run of this release in the Running section used 7,269 s of processor time (the earlier one 9,052 s), so two cores need at least about 61 minutes for the same work, and the four-node chain and the queueing of the two makes add to that. The first two-core run, on the tree before the release 1.0 RTL and with the earlier ordering, shared cores 0 and 1 with a full-size four-node compile of other work while the machine ran out of memory. Its lint step took 3,111 s and its elaboration 3,623 s, and it was stopped after 6,100 s with 81 of 198 results. In it `top_sa_way_shutdown_victim` and `top_sa_cache_off_traffic` failed at their 900 s wall-clock limit, although alone each needs about 12 s of processor time and passes, which is why `make test` now limits processor time. Two runs of this release were stopped because the kernel's out-of-memory killer ended a compiler process of the four-node build (at 3.4 GB and 4.7 GB), which would have failed every four-node test with a build error. In the second of them the four-node build compiled on two jobs although `TOP_JOBS` was 1, because Verilator's compile make took the job slots of the make above it, and the top-level builds now clear `MAKEFLAGS`. The third run of this release is the two-core row of the table in the Running section. It was stopped unfinished after about 2,410 s with 118 of 198 results and no failure, so no two-core time is measured.
 
 
