@@ -602,6 +602,13 @@ the way with a double-bit error. After the walk the way is out of service in
 every set until reset. Only the failed entries are lost, and the cores may
 keep copies of their lines, which is why the error is fatal.
 
+A lookup or snoop that fails several ways counts every failed word in its one
+report. The walker keeps, for each failed way, the set at which its word was
+last reported, and a walk pass does not report that word again. It keeps one
+set per way, so when the walk itself reports a second word of a way, the set
+kept for that way is replaced, and a later visit of the first set reports its
+word again.
+
 Snoops from homes
 -----------------
 

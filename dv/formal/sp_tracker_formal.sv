@@ -475,7 +475,6 @@ module sp_tracker_formal
       .group_sleep           ('0),
       .fail_valid            (),
       .fail_ways             (),
-      .fail_way              (),
       .fail_set              (),
       .decide_err            (decide_err),
       .data_err              (data_err),

@@ -96,7 +96,6 @@ module sp_bank
   set_t       [WAYS-1:0] noted_set;
   logic                  fail_valid;
   way_mask_t             fail_ways;
-  way_t                  fail_way;
   set_t                  fail_set;
   logic                  victim_busy;
 
@@ -115,7 +114,6 @@ module sp_bank
       .wake         (flush_wake),
       .fail_valid   (fail_valid),
       .fail_ways    (fail_ways),
-      .fail_way     (fail_way),
       .fail_set     (fail_set),
       .pass_request (flush_request),
       .pass_addr    (flush_addr),
@@ -701,7 +699,6 @@ module sp_bank
       .group_sleep           (group_sleep),
       .fail_valid            (fail_valid),
       .fail_ways             (fail_ways),
-      .fail_way              (fail_way),
       .fail_set              (fail_set),
       .decide_err            (decide_err),
       .data_err              (data_err),

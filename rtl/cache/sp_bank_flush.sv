@@ -22,7 +22,6 @@ module sp_bank_flush
     // Ways whose tag failed, from lookups, snoops and walker passes
     input logic      fail_valid,
     input way_mask_t fail_ways,
-    input way_t      fail_way,
     input set_t      fail_set,
 
     // Passes in the tag pipeline
@@ -128,7 +127,7 @@ module sp_bank_flush
       // Record the failed ways and the set already reported for each
       if (fail_valid) begin
         failed_ways <= failed_ways | fail_ways;
-        noted_valid[fail_way] <= 1'b1;
+        noted_valid <= noted_valid | fail_ways;
       end
 
       // Count passes between issue and decide
@@ -197,9 +196,12 @@ module sp_bank_flush
     end
   end
 
+  // Note the set of every way that failed together, since one report counted them all
   always_ff @(posedge clk) begin
-    if (fail_valid) begin
-      noted_set[fail_way] <= fail_set;
+    for (int w = 0; w < WAYS; w++) begin
+      if (fail_valid && fail_ways[w]) begin
+        noted_set[w] <= fail_set;
+      end
     end
   end
 

@@ -182,7 +182,6 @@ module sp_tag_pipe
     input  logic [WAY_GROUPS-1:0] group_sleep,
     output logic                  fail_valid,
     output way_mask_t             fail_ways,
-    output way_t                  fail_way,
     output set_t                  fail_set,
 
     output err_report_t [1:0] decide_err,
@@ -679,7 +678,6 @@ module sp_tag_pipe
   err_report_t    flush_err;
   logic           flush_fail_valid;
   way_mask_t      flush_fail_ways;
-  way_t           flush_fail_way;
 
   assign is_flush = op_d.valid && (op_d.kind == PASS_FLUSH);
 
@@ -716,30 +714,16 @@ module sp_tag_pipe
       .clean_report_addr (flush_report_addr),
       .report            (flush_err),
       .fail_valid        (flush_fail_valid),
-      .fail_ways         (flush_fail_ways),
-      .fail_way          (flush_fail_way)
+      .fail_ways         (flush_fail_ways)
   );
 
   assign flush_visit_valid = is_flush;
   assign flush_visit_done  = op_d.tag_write || flush_visit_done_set;
 
-  // The lowest failed way is the one whose address was reported
-  way_t ue_lowest;
-
-  always_comb begin
-    ue_lowest = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (look_d.tag_ue[w]) begin
-        ue_lowest = way_t'(w);
-      end
-    end
-  end
-
   // A failed tag takes its way out of allocation and starts a walk of it
   assign fail_valid = (is_lookup && (|decide_disable)) || (is_snoop && (|snoop_disable)) ||
       flush_fail_valid;
   assign fail_ways = flush_fail_valid ? flush_fail_ways : (decide_disable | snoop_disable);
-  assign fail_way = flush_fail_valid ? flush_fail_way : ue_lowest;
   assign fail_set = set_index(op_d.addr);
 
   assign snoop_decide_valid     = is_snoop;

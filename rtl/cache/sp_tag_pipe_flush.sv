@@ -50,8 +50,7 @@ module sp_tag_pipe_flush
     output line_addr_t     clean_report_addr,
     output err_report_t    report,
     output logic           fail_valid,
-    output way_mask_t      fail_ways,
-    output way_t           fail_way
+    output way_mask_t      fail_ways
 );
 
   localparam int SET_BITS = cfg_set_bits(SIZE);
@@ -149,7 +148,6 @@ module sp_tag_pipe_flush
     report              = '0;
     fail_valid          = 1'b0;
     fail_ways           = '0;
-    fail_way            = visit_d.ue_way;
 
     // Take the line as the victim of a tracker that requests nothing
     alloc.addr          = visit_d.target_addr;

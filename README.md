@@ -708,7 +708,6 @@ Coverage gaps:
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
 - The bank's worst path on the final tree, from a miss tracker entry to the writeback buffer reservation request (`wb.reserve_valid`), has +19.9 ps against the 550 ps budget outside the bank (`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`), below the 222 ps (10% of the period) that placement is expected to need. The request comes from the tracker's allocation logic without a register, and the path has not been timed across into the writeback buffer. No fix has been made yet. The join files `syn/joins/bank.txt` (bank 0 with the cache agent, the snoop handler, the coherence engine and the power manager) and `syn/joins/bank_core.txt` (bank 0 with the core ports) are written but were not run. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`. The home agent with its snoop filter has never been synthesized at full size. A run started at the end of this release was stopped in technology mapping, when the machine ran short of memory beside a layout and the closing CI run.
-- `bank_flush_ue_count` fails. A lookup that fails two tag ways at once reports both words in one `ERR_TAG_UE` report that counts two, but the flush walker notes only the lowest of them (`fail_way`) as reported at that set. Its walk of the two ways then reports the word of the higher way again, so 3 reports are counted for 2 failed words (`rtl/cache/sp_bank_flush.sv`, `noted_valid` and `noted_set`). The walker would have to note every way of `fail_ways` at `fail_set`. No fix has been made yet.
 - M053 makes `quiesced` rise with `quiesce` alone (`rtl/cache/sp_core_ports.sv`) and survives `coreport_basic`. The core port testbench quiesces the ports but never checks when `quiesced` rises, so `make mutants` fails on this row. A check that `quiesced` stays low until the ports have stopped offering requests, the crossbar is empty and the return buffers have drained would catch it. No such check has been written.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
