@@ -309,3 +309,42 @@ task automatic test_flush_ue_count();
   check_capacity();
   report_counts();
 endtask
+
+// One way fails at two sets, and the walk reports the word that the lookup did not meet before it
+// reaches the set of the lookup
+task automatic test_flush_ue_two_sets();
+  int         walk_set;
+  int         lookup_set;
+  int         earlier;
+  line_addr_t walk_lines  [WAYS];
+  line_addr_t lookup_lines[WAYS];
+
+  foreach (expect_err[k]) begin
+    expect_err.delete(k);
+  end
+  expect_err[ERR_TAG_UE] = 1'b1;
+  walk_set   = cfg_sets(SIZE) - 40;
+  lookup_set = cfg_sets(SIZE) - 12;
+
+  $display("[%0d] tag double-bit errors in way %0d of sets %0d and %0d", cycle, HIGH_WAY, walk_set,
+           lookup_set);
+  fill_set(walk_set, 'hA00, walk_lines);
+  fill_set(lookup_set, 'hC00, lookup_lines);
+  earlier = seen_count(ERR_TAG_UE);
+  fail_tag(walk_set, HIGH_WAY, walk_lines[HIGH_WAY]);
+  fail_tag(lookup_set, HIGH_WAY, lookup_lines[HIGH_WAY]);
+  single_request(1, CORE_RD_SHARED, make_line(lookup_set, 'hB01), 1'b0);
+  wait_flush(200000, 1'b0);
+  drain(20000);
+
+  // Each failed word is reported once
+  if (seen_count(ERR_TAG_UE) != earlier + 2) begin
+    fail($sformatf("%0d tag error reports for two failed words", seen_count(ERR_TAG_UE) - earlier));
+  end
+  if (!reported(flipped_line(walk_lines[HIGH_WAY]))) begin
+    fail($sformatf("no tag error report for %h, found by the walk",
+                   flipped_line(walk_lines[HIGH_WAY])));
+  end
+  check_capacity();
+  report_counts();
+endtask

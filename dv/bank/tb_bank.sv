@@ -1500,6 +1500,7 @@ module tb_bank;
       "bank_flush_sweep": test_flush_sweep();
       "bank_flush_noted": test_flush_noted();
       "bank_flush_ue_count": test_flush_ue_count();
+      "bank_flush_ue_two_sets": test_flush_ue_two_sets();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
 

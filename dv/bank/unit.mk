@@ -38,6 +38,7 @@ bank_poison_RUN := full +TEST=bank_poison +SEED=1
 bank_flush_sweep_RUN := full +TEST=bank_flush_sweep +SEED=1
 bank_flush_noted_RUN := full +TEST=bank_flush_noted +SEED=1
 bank_flush_ue_count_RUN := full +TEST=bank_flush_ue_count +SEED=1
+bank_flush_ue_two_sets_RUN := full +TEST=bank_flush_ue_two_sets +SEED=1
 
 BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout \
 	bank_snoops
@@ -46,7 +47,7 @@ BANK_TESTS += bank_flush
 BANK_TESTS += bank_wb_take bank_worker_slot
 BANK_TESTS += bank_snoop_resend bank_snoop_release
 BANK_TESTS += bank_poison
-BANK_TESTS += bank_flush_sweep bank_flush_noted bank_flush_ue_count
+BANK_TESTS += bank_flush_sweep bank_flush_noted bank_flush_ue_count bank_flush_ue_two_sets
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build

@@ -695,6 +695,7 @@ Not built or not measured:
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `top_sa_rsp_queue_full` and `top_sa_dirty_victim_burst` have not reached their cases. In their first versions the core sent each read or miss only after the fill of the one before, so no bank response queue filled, no writeback buffer reservation was refused and the cache agent took no Data M. The versions in the suite send each core's requests back to back, and the second holds the home's memory writes meanwhile, but neither has been run to its end on this tree.
+- `bank_flush_ue_two_sets` fails with 3 tag error reports for 2 failed words. The flush walker keeps one reported set per way (`noted_set` in `rtl/cache/sp_bank_flush.sv`). A lookup at set 500 reports the failed word of way 9 there, the walk then reports the word of way 9 at set 472 and keeps 472 in place of 500, and it reports the word at set 500 again when it gets there. `bank_flush_noted` counts 4 reports for 3 words in the same way after its reset, which that test accepts. When a walk sweeps the sets again, it likewise reports again every failed word of a way but the last one reported. No fix has been made yet.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
 - `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
