@@ -196,7 +196,8 @@ snoop takes first and the WB offer otherwise.
      - The bank may take one entry reservation this cycle
    * - ``reserve_valid``
      - in
-     - The bank takes a reservation, only while ``reserve_allow`` is high
+     - The bank asks for one reservation. It is taken in a cycle in which
+       ``reserve_allow`` is also high, and refused otherwise
    * - ``release_valid``
      - in
      - The bank gives back one reservation that it will not push
@@ -240,7 +241,9 @@ held, both as registered at the start of the cycle. Each cycle the buffer
 allows ``min(room, banks)`` banks to reserve, taking bank ``(turn + i) mod
 banks`` for ``i`` below ``room``, where ``turn`` advances by one every cycle
 from 0 after reset. A bank takes at most one reservation a cycle and may
-give one back in any cycle. The count of reservations never exceeds the free
+give one back in any cycle. A request made while ``reserve_allow`` is low is
+refused and counts nothing, so the bank can drive ``reserve_valid`` from a
+register and ask again in the next cycle. The count of reservations never exceeds the free
 entries, so a push always finds a free entry.
 
 One push is taken per cycle, round-robin over the pushing banks, into the

@@ -350,14 +350,21 @@ Two rules keep the ring out of these waits.
 
 Writeback buffer reservation. A miss whose victim may be dirty (node state M,
 or an owner core that may have written it) reserves a writeback buffer entry
-before it sends its request or starts the back-invalidation of its victim.
-The retire pass then either pushes the victim into the reserved entry or,
-when the victim turned out clean, gives the reservation back. Every line that
-enters the victim register holds a reservation. Dirty data that a core returns
-for a victim that had none, which a core can only do against the protocol,
-takes a reservation before it leaves the head of the engine done queue, and a
-pass that loads the victim register for any other reason must also reserve
-first. The buffer allows reservations while it has free entries beyond those
+before it sends its request or starts the back-invalidation of its victim. The
+retire pass then either pushes the victim into the reserved entry or, when the
+victim turned out clean, gives the reservation back. Every line that enters
+the victim register holds a reservation. Dirty data that a core returns for a
+victim that had none, which a core can only do against the protocol, takes a
+reservation before it leaves the head of the engine done queue, and a pass
+that loads the victim register for any other reason must also reserve first.
+The bank asks the buffer for one reservation at a time from a register, while
+a tracker or the engine done queue waits for one, and hands the reservation
+out in the cycle in which the buffer takes the request. A reservation that no
+one can use in that cycle is kept for the next user, and the bank asks for no
+other while it keeps one. A miss with a dirty victim therefore gets its
+reservation two cycles after it is allocated at the earliest. A reservation
+that the retire pass gives back reaches the buffer one cycle after the pass is
+issued. The buffer allows reservations while it has free entries beyond those
 already reserved, one bank per spare entry, and the banks take turns. A miss
 that is not allowed one keeps its tracker and holds its request back, so no
 answer for it can arrive. Its wait can last until homes take the oldest WBs,

@@ -1149,6 +1149,7 @@ task automatic test_wb_full();
            queue_max, CQ_ENTRIES);
   $display("  buffer full for %0d cycles, longest answer wait %0d cycles", full_cycles,
            home_wait_max);
+  $display("  reservation requests refused: %0d", wb_refused);
 
   // Let the WBs go and finish everything
   $display("[%0d] writeback buffer released", cycle);
@@ -1160,4 +1161,5 @@ task automatic test_wb_full();
   require(waiting_max > 0, "miss waiting for a writeback buffer entry");
   require(full_cycles > 1000, "writeback buffer held full");
   require(queue_max == CQ_ENTRIES, "full conflict queue");
+  require(wb_refused > 0, "refused writeback buffer reservation");
 endtask

@@ -888,6 +888,7 @@ module tb_bank;
   int                          wb_capacity;
   bit                          wb_stall;
   int                          wb_reserved;
+  int                          wb_refused;
 
   // WB sent this cycle, registered
   logic                        sent_valid;
@@ -1004,11 +1005,11 @@ module tb_bank;
         wb_reserved--;
       end
     end
-    if (wb.reserve_valid) begin
-      if (!wb.reserve_allow) begin
-        fail("writeback reservation taken while not allowed");
-      end
+    // Count a request only while allowed, as the buffer does
+    if (wb.reserve_valid && wb.reserve_allow) begin
       wb_reserved++;
+    end else if (wb.reserve_valid) begin
+      wb_refused++;
     end
 
     // Send no WB in a cycle that may carry a take, nor right after a take

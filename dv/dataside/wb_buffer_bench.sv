@@ -122,6 +122,7 @@ module wb_buffer_bench
   int                 held        [      BANKS];
   int                 reserves;
   int                 releases;
+  int                 reserve_refusals;
 
   task automatic fail(string message);
     errors++;
@@ -169,10 +170,11 @@ module wb_buffer_bench
     return total;
   endfunction
 
-  // Take reservations where allowed, and give some back unused
+  // Ask for reservations, mostly where allowed, and give some back unused
   task automatic new_reservations(int percent);
     for (int b = 0; b < BANKS; b++) begin
-      reserve_valid[b] = reserve_allow[b] && ($urandom_range(99) < percent);
+      reserve_valid[b] = ($urandom_range(99) < percent) &&
+          (reserve_allow[b] || ($urandom_range(3) == 0));
       release_valid[b] = (held[b] > (push_valid[b] ? 1 : 0)) && ($urandom_range(99) < percent / 4);
     end
   endtask
@@ -412,9 +414,11 @@ module wb_buffer_bench
         held[b]--;
         releases++;
       end
-      if (reserve_valid[b]) begin
+      if (reserve_valid[b] && reserve_allow[b]) begin
         held[b]++;
         reserves++;
+      end else if (reserve_valid[b]) begin
+        reserve_refusals++;
       end
       if (push_valid[b] && push_ready[b]) begin
         entry_t entry;
@@ -507,6 +511,7 @@ module wb_buffer_bench
     refusals = 0;
     reserves = 0;
     releases = 0;
+    reserve_refusals = 0;
     for (int b = 0; b < BANKS; b++) begin
       held[b]        = 0;
       push_addr[b]   = '0;
@@ -550,10 +555,12 @@ module wb_buffer_bench
     $display(
         "  %s: %0d pushes, %0d sends, %0d take hits, %0d misses, %0d races, %0d holds, %0d full cycles",
         NAME, pushes, sends, take_hits, take_misses, races, holds, full_cycles);
-    $display("  %s: %0d reservations, %0d given back, %0d take requests refused", NAME, reserves,
-             releases, refusals);
-    if (races == 0 || holds == 0 || full_cycles == 0 || releases == 0 || refusals == 0) begin
-      fail("a race, a hold, a full buffer, a released reservation or a refused take was never reached");
+    $display("  %s: %0d reservations, %0d given back, %0d refused, %0d take requests refused",
+             NAME, reserves, releases, reserve_refusals, refusals);
+    if (races == 0 || holds == 0 || full_cycles == 0 || releases == 0 || refusals == 0 ||
+        reserve_refusals == 0) begin
+      fail({"a race, a hold, a full buffer, a released reservation, a refused reservation or a ",
+            "refused take was never reached"});
     end
     done = 1'b1;
   end

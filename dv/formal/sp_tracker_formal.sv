@@ -510,6 +510,7 @@ module sp_tracker_formal
       .home_consume        (home_consume),
       .wb_allow            (1'b1),
       .wb_reserve          (),
+      .wb_wanted           (),
       .wb_release          (),
       .trackers            (trackers),
       .snoop_block         (snoop_block),

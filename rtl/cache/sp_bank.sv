@@ -281,8 +281,11 @@ module sp_bank
   logic                                    wb_allow;
   logic                                    tracker_wb_allow;
   logic                                    tracker_wb_reserve;
+  logic                                    tracker_wb_wanted;
   logic                                    tracker_wb_release;
   logic                                    engine_wb_reserve;
+  logic                                    engine_wb_wanted;
+  logic                                    reserve_busy;
 
   tracker_mask_t                           engine_sent;
   tracker_mask_t                           victim_sent;
@@ -326,6 +329,7 @@ module sp_bank
       .home_consume        (home_consume),
       .wb_allow            (tracker_wb_allow),
       .wb_reserve          (tracker_wb_reserve),
+      .wb_wanted           (tracker_wb_wanted),
       .wb_release          (tracker_wb_release),
       .trackers            (trackers),
       .tracker_busy        (tracker_busy),
@@ -408,6 +412,7 @@ module sp_bank
       .victim_load_poison(engine_victim_poison),
       .wb_allow         (wb_allow),
       .wb_reserve       (engine_wb_reserve),
+      .wb_wanted        (engine_wb_wanted),
       .busy             (engine_busy)
   );
 
@@ -430,6 +435,7 @@ module sp_bank
       .engine_free       (engine_victim_free),
       .wb_allow          (wb_allow),
       .wb_reserve        (engine_wb_reserve || tracker_wb_reserve),
+      .wb_wanted         (engine_wb_wanted || tracker_wb_wanted),
       .wb_release        (tracker_wb_release),
       .take_request      (take_request),
       .take_valid        (take_valid),
@@ -437,7 +443,8 @@ module sp_bank
       .wb                (wb),
       .hold_valid        (victim_hold_valid),
       .hold_addr         (victim_hold_addr),
-      .busy              (victim_busy)
+      .busy              (victim_busy),
+      .reserve_busy      (reserve_busy)
   );
 
   // ---------------------------------------------------------------------
@@ -752,7 +759,7 @@ module sp_bank
   assign idle = !busy && !flush_busy;
 
   assign busy = flush_busy || !init_done || input_busy || (|queue_valid) || tracker_slice_busy ||
-      engine_busy || victim_busy || pipe_busy || (rsp_count != '0) || errors_busy ||
+      engine_busy || victim_busy || reserve_busy || pipe_busy || (rsp_count != '0) || errors_busy ||
       clean_victim_valid || snoop_busy;
 
 endmodule

@@ -47,6 +47,7 @@ module sp_bank_engine_port
     // Writeback buffer entry for dirty data of a victim that held none
     input  logic       wb_allow,
     output logic       wb_reserve,
+    output logic       wb_wanted,
 
     output logic busy
 );
@@ -265,6 +266,10 @@ module sp_bank_engine_port
       done_pop = 1'b1;
     end
   end
+
+  // Ask for another reservation while a dirty victim at the head has none
+  assign wb_wanted = done_valid && !head_claimed && !head_snoop && head_victim &&
+      done_head.dirty && !trackers[head_tracker].wb_held && !wb_reserve;
 
   always_ff @(posedge clk) begin
     if (rst) begin

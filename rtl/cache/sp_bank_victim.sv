@@ -22,9 +22,10 @@ module sp_bank_victim
     input  poison_t    engine_load_poison,
     output logic       engine_free,
 
-    // Writeback buffer reservations, passed to the buffer
+    // Writeback buffer reservations, asked for from a register and handed out here
     output logic wb_allow,
     input  logic wb_reserve,
+    input  logic wb_wanted,
     input  logic wb_release,
 
     // Snoop take of an unsent writeback, passed to the buffer
@@ -38,7 +39,8 @@ module sp_bank_victim
     output logic       [1:0] hold_valid,
     output line_addr_t [1:0] hold_addr,
 
-    output logic busy
+    output logic busy,
+    output logic reserve_busy
 );
 
   logic       valid;
@@ -94,9 +96,33 @@ module sp_bank_victim
   assign wb.push_data = data;
   assign wb.push_poison = poison;
 
-  assign wb_allow = wb.reserve_allow;
-  assign wb.reserve_valid = wb_reserve;
-  assign wb.release_valid = wb_release;
+  // Reservation requests and releases leave the bank from flops, because the
+  // path from the trackers through the pass arbitration leaves no time for the buffer.
+  logic reserve_request;
+  logic reserve_stock;
+  logic release_request;
+  logic reserve_accepted;
+  logic stock_next;
+
+  assign reserve_accepted = reserve_request && wb.reserve_allow;
+  assign wb_allow         = reserve_stock || reserve_accepted;
+  assign stock_next       = wb_allow && !wb_reserve;
+
+  // Keep a reservation that no one took, and ask again only while none is kept
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reserve_request <= 1'b0;
+      reserve_stock   <= 1'b0;
+      release_request <= 1'b0;
+    end else begin
+      reserve_stock   <= stock_next;
+      reserve_request <= wb_wanted && !stock_next;
+      release_request <= wb_release;
+    end
+  end
+
+  assign wb.reserve_valid = reserve_request;
+  assign wb.release_valid = release_request;
 
   assign wb.take_request = take_request;
   assign wb.take_valid = take_valid;
@@ -106,5 +132,8 @@ module sp_bank_victim
   assign hold_addr = {pushed_addr, addr};
 
   assign busy = valid || reserved || pushed_valid;
+
+  // The request and release flops must see a clock edge after the buffer counts them
+  assign reserve_busy = reserve_request || reserve_stock || release_request;
 
 endmodule

@@ -36,6 +36,7 @@ module sp_miss_tracker
     // Writeback buffer reservations for victims that may be dirty
     input  logic wb_allow,
     output logic wb_reserve,
+    output logic wb_wanted,
     output logic wb_release,
 
     // Tracker state for the tag pipeline
@@ -180,6 +181,7 @@ module sp_miss_tracker
 
   assign wb_reserve = wb_allow && (|wb_waiting);
   assign wb_grant   = wb_reserve ? wb_pick : '0;
+  assign wb_wanted  = |(wb_waiting & ~wb_grant);
 
   // A retire pass with nothing to push gives its reservation back
   assign wb_release = pass_issue_valid && (pass_op[pass_issue_index].kind == PASS_RETIRE) &&

@@ -42,6 +42,14 @@ module sp_bank_checker
     input line_addr_t push_addr,
     input line_data_t push_data,
 
+    // Writeback buffer reservations and where the bank keeps them
+    input logic reserve_valid,
+    input logic reserve_allow,
+    input logic release_valid,
+    input logic reserve_stock,
+    input logic victim_reserved,
+    input logic victim_valid,
+
     input logic      err_valid,
     input err_kind_e err_kind,
 
@@ -144,6 +152,51 @@ module sp_bank_checker
       {push_addr, push_data}
   ))
   else $error("writeback push changed before it was taken");
+
+  // Count the reservations that the buffer holds for this bank
+  int reserve_owned;
+  int reserve_kept;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reserve_owned <= 0;
+    end else begin
+      reserve_owned <= reserve_owned + ((reserve_valid && reserve_allow) ? 1 : 0) -
+          (release_valid ? 1 : 0) - ((push_valid && push_ready) ? 1 : 0);
+    end
+  end
+
+  logic tracker_waiting;
+
+  // Find each of them in the bank: kept unused, held by a tracker, in the victim register, or
+  // being given back
+  always_comb begin
+    reserve_kept = int'(reserve_stock) + int'(victim_reserved) + int'(victim_valid) +
+        int'(release_valid);
+    tracker_waiting = 1'b0;
+    for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
+      reserve_kept += (trackers[t].busy && trackers[t].wb_held) ? 1 : 0;
+      tracker_waiting |= trackers[t].busy && trackers[t].wb_wait;
+    end
+  end
+
+  reservations_kept :
+  assert property (@(posedge clk) disable iff (rst) reserve_owned == reserve_kept)
+  else
+    $error(
+        "buffer counts %0d reservations for the bank, which holds %0d", reserve_owned, reserve_kept
+    );
+
+  // A request is made only while no reservation is kept, so one is never taken twice
+  reserve_one_kept :
+  assert property (@(posedge clk) disable iff (rst) reserve_valid |-> !reserve_stock)
+  else $error("reservation requested while one is kept");
+
+  // A refused request is made again while a tracker still waits
+  reserve_asked_again :
+  assert property (@(posedge clk) disable iff (rst)
+      reserve_valid && !reserve_allow && tracker_waiting |=> reserve_valid)
+  else $error("refused reservation request dropped while a tracker waits");
 
   // The bank holds Data at its input, so the source must keep it
   home_rsp_held :
@@ -416,6 +469,12 @@ bind sp_bank sp_bank_checker u_sp_bank_checker (
     .push_ready        (wb.push_ready),
     .push_addr         (wb.push_addr),
     .push_data         (wb.push_data),
+    .reserve_valid     (wb.reserve_valid),
+    .reserve_allow     (wb.reserve_allow),
+    .release_valid     (wb.release_valid),
+    .reserve_stock     (u_victim.reserve_stock),
+    .victim_reserved   (u_victim.reserved),
+    .victim_valid      (u_victim.valid),
     .err_valid         (err.valid),
     .err_kind          (err.kind),
     .clean_victim_valid(clean_victim_valid),

@@ -86,10 +86,12 @@ module sp_wb_buffer_checker
   assert property (@(posedge clk) disable iff (rst) !entry_duplicate)
   else $error("writeback buffer holds one line twice");
 
-  // Reservations
-  reserve_when_allowed :
-  assert property (@(posedge clk) disable iff (rst) (reserve_valid & ~reserve_allow) == '0)
-  else $error("writeback buffer reservation taken while not allowed");
+  // Reservations. A bank asks from a register, and a request made while not allowed is refused.
+  reserve_taken_fit :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(held_count) + int'(reserved_count) + $countones(reserve_valid & reserve_allow) <=
+      ENTRIES)
+  else $error("writeback buffer took more reservations than it has free entries");
 
   push_reserved :
   assert property (@(posedge clk) disable iff (rst) |push_grant |-> reserved_count != '0)

@@ -704,7 +704,7 @@ Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
 - Seven of the 46 standalone top tests had not finished in their coverage build when the second run was taken, and the register tests had not all finished, so the registers miss the branch aim there (86.2%) where the first run had 100%.
 - The snoop handler's remaining misses are a directory error met while every miss tracker of the bank is busy, a SnpInv while the line's tracker backs off (four-node tests only), and a finish pass that finds the snoop answer queue full (`sp_tag_pipe_snoop.sv`, `sp_bank_snoop.sv`). The last cannot happen, because the tag pipeline keeps an answer slot for the snoop worker while it is active. The checker asserts it (`finish_room`).
-- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it. No test keeps 64 memory reads in flight, because the top-level tests run at layout size with 16 home trackers and the memory port tests keep fewer reads open. The S grant needs another die. `top_sa_dirty_victim_burst` drives the M grant and the refused reservation, but it has not reached them yet (see the failing tests).
+- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it. No test keeps 64 memory reads in flight, because the top-level tests run at layout size with 16 home trackers and the memory port tests keep fewer reads open. The S grant needs another die. `top_sa_dirty_victim_burst` drives the M grant and the refused reservation, but it has not reached them yet (see the failing tests). The banks now ask for reservations from a register, and a request made while the buffer allows none is refused (`bank_wb_full` counts 6,113 refused requests in the bank testbench), but no coverage run has been made since.
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
@@ -713,7 +713,7 @@ Weaknesses found and not yet fixed:
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
-- The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench (`bank_wb_full` for the writeback buffer reservation, `bank_worker_slot` for the answer queue slot kept for the snoop worker) and one at the top level that reaches the case through the node's ports (`top_snp_wb_full`, `top_snp_worker_slot`).
+- The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves, and the bank's registered reservation request costs it one more. Each half has a directed test in the bank testbench (`bank_wb_full` for the writeback buffer reservation, `bank_worker_slot` for the answer queue slot kept for the snoop worker) and one at the top level that reaches the case through the node's ports (`top_snp_wb_full`, `top_snp_worker_slot`).
 - The specification bounds the wait of a reserved request in transactions on its line (at most eight others), as the home agent's bound checker does, and gives no bound in cycles. `top_retry_starvation` therefore checks the transaction count and only prints the cycles from reservation to grant (at most 371 in its run, 209 on average over 63 reservations).
 - Under saturated miss traffic a way shutdown is slow (66,000 cycles for one group over 24 busy sets in `bank_flush`), because every sweep visits all sets and the walker takes free trackers one at a time. The walk also waits for the victim register to empty.
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
