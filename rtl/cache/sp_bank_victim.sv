@@ -102,13 +102,21 @@ module sp_bank_victim
   logic reserve_stock;
   logic release_request;
   logic reserve_accepted;
+  logic unused_reserve;
   logic stock_next;
+  logic give_back;
 
   assign reserve_accepted = reserve_request && wb.reserve_allow;
   assign wb_allow         = reserve_stock || reserve_accepted;
-  assign stock_next       = wb_allow && !wb_reserve;
+  assign unused_reserve   = wb_allow && !wb_reserve;
 
-  // Keep a reservation that no one took, and ask again only while none is kept
+  // Keep an untaken reservation only while someone still waits for one or a
+  // release leaves in the same cycle. Otherwise give it back, so that a stock
+  // never holds the bank busy and its clock open.
+  assign stock_next = unused_reserve && (wb_wanted || wb_release);
+  assign give_back  = unused_reserve && !wb_wanted && !wb_release;
+
+  // Ask again only while none is kept
   always_ff @(posedge clk) begin
     if (rst) begin
       reserve_request <= 1'b0;
@@ -117,7 +125,7 @@ module sp_bank_victim
     end else begin
       reserve_stock   <= stock_next;
       reserve_request <= wb_wanted && !stock_next;
-      release_request <= wb_release;
+      release_request <= wb_release || give_back;
     end
   end
 
