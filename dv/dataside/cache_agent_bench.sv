@@ -17,6 +17,7 @@ module cache_agent_bench
   localparam int QUEUE_DEPTH = 4;
   localparam int STREAM_DEPTH = 2;
   localparam int REQUEST_DEPTH = 2;
+  localparam int ANSWER_DEPTH = 2;
   localparam int WINDOW_LIMIT = 127;
   localparam int BLOCK_DISTANCE = 126;
   localparam int LINE_POOL = 12;
@@ -99,8 +100,8 @@ module cache_agent_bench
   msg_hdr_t                   request_queue      [          $];
   logic                       request_waking;
   logic       [NUM_NODES-1:0] blocked_registered;
-  logic                       response_pending;
-  message_t                   response_expected;
+  message_t                   answer_queue       [      BANKS] [        $];
+  logic                       answer_room        [      BANKS];
   window_t                    window             [   TRACKERS];
   logic                       tracker_busy       [   TRACKERS];
   logic                       tracker_sent       [   TRACKERS];
@@ -517,40 +518,44 @@ module cache_agent_bench
       staged_victims = raw_victims;
     end
 
-    // Responses steered to the bank named by the transaction
+    // Responses queued for the bank named by the transaction, two per bank
     if (!rst) begin
-      logic drain;
-      int   bank;
-      bank = (int'(response_expected.hdr.txn) / TRACKERS_PER_BANK) % BANKS;
+      int bank;
+      bank = (int'(rsp_message.hdr.txn) / TRACKERS_PER_BANK) % BANKS;
       for (int b = 0; b < BANKS; b++) begin
         logic expect_valid;
-        expect_valid = response_pending && bank == b;
+        expect_valid = answer_queue[b].size() != 0;
         if (bank_rsp_valid[b] != expect_valid) begin
           fail($sformatf(
                "bank %0d response valid %b, expected %b", b, bank_rsp_valid[b], expect_valid));
-        end else if (expect_valid && (bank_rsp_hdr[b] != response_expected.hdr ||
-                                      bank_rsp_data[b] != response_expected.data)) begin
+        end else if (expect_valid && (bank_rsp_hdr[b] != answer_queue[b][0].hdr ||
+                                      bank_rsp_data[b] != answer_queue[b][0].data)) begin
           fail($sformatf("bank %0d response differs", b));
         end
       end
-      drain = response_pending && bank_rsp_ready[bank];
-      if (rsp_in.ready != (!response_pending || drain)) begin
-        fail($sformatf(
-             "response input ready %b, expected %b", rsp_in.ready, !response_pending || drain));
+      if (rsp_in.ready != answer_room[bank]) begin
+        fail($sformatf("response input ready %b for bank %0d, expected %b", rsp_in.ready, bank,
+                       answer_room[bank]));
       end
-      if (drain) begin
-        response_pending = 1'b0;
-        responses++;
+      for (int b = 0; b < BANKS; b++) begin
+        if (answer_queue[b].size() != 0 && bank_rsp_ready[b]) begin
+          void'(answer_queue[b].pop_front());
+          responses++;
+        end
       end
       if (rsp_valid && rsp_in.ready) begin
-        response_pending = 1'b1;
-        response_expected = rsp_message;
+        answer_queue[bank].push_back(rsp_message);
         rsp_taken = 1'b1;
         if (int'(rsp_message.hdr.txn) < TRACKERS) begin
           window[int'(rsp_message.hdr.txn)].valid = 1'b0;
           tracker_busy[int'(rsp_message.hdr.txn)] = 1'b0;
         end
       end
+    end
+
+    // Room is registered, so a full queue takes nothing in the cycle it drains
+    for (int b = 0; b < BANKS; b++) begin
+      answer_room[b] = !rst && answer_queue[b].size() < ANSWER_DEPTH;
     end
 
     // Ordered stream: WB and snoop responses alternate when both are offered
@@ -612,7 +617,9 @@ module cache_agent_bench
       reported.delete();
       select_pending = 1'b0;
       request_queue.delete();
-      response_pending = 1'b0;
+      foreach (answer_queue[b]) begin
+        answer_queue[b].delete();
+      end
       for (int t = 0; t < TRACKERS; t++) begin
         window[t].valid = 1'b0;
         tracker_busy[t] = 1'b0;
@@ -692,7 +699,9 @@ module cache_agent_bench
     request_waking = 1'b1;
     stream_waking = 1'b1;
     blocked_registered = '0;
-    response_pending = 1'b0;
+    foreach (answer_room[b]) begin
+      answer_room[b] = 1'b0;
+    end
     done = 1'b0;
     errors = 0;
     cycle = 0;

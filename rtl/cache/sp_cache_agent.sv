@@ -27,6 +27,7 @@ module sp_cache_agent
   localparam int TRACKER_INDEX_BITS = $clog2(TRACKERS_PER_BANK);
   localparam int TXN_BANK_BITS = TXN_BITS - TRACKER_INDEX_BITS;
   localparam int VICTIM_DEPTH = 4;
+  localparam int ANSWER_DEPTH = 2;
   typedef logic [TXN_BANK_BITS-1:0] txn_bank_t;
 
   typedef struct packed {
@@ -38,6 +39,7 @@ module sp_cache_agent
   logic     [BANKS-1:0] bank_req_valid;
   msg_hdr_t             bank_req_hdr       [BANKS];
   logic     [BANKS-1:0] bank_rsp_ready;
+  msg_hdr_t [BANKS-1:0] bank_rsp_hdr;
 
   // Take one bank request per cycle into the select register
   logic     [BANKS-1:0] request_grant;
@@ -190,47 +192,58 @@ module sp_cache_agent
   assign req_out.hdr   = request_out;
   assign req_out.data  = '0;
 
-  // Steer each response by the bank field of its transaction number
-  logic       rsp_valid_q;
-  msg_hdr_t   rsp_hdr_q;
-  line_data_t rsp_data_q;
-  txn_bank_t  rsp_bank_q;
-  logic       rsp_target_ready;
-  logic       rsp_drain;
-  logic       rsp_load;
-  logic       rsp_accept;
-  logic       rsp_answer;
+  // Queue each answer for the bank named by its transaction number
+  logic      [BANKS-1:0] answer_room;
+  logic      [BANKS-1:0] answer_push;
+  logic      [BANKS-1:0] answer_valid;
+  message_t              answer_in;
+  message_t              answer_out   [BANKS];
+  txn_bank_t             rsp_bank;
+  logic                  rsp_room;
+  logic                  rsp_accept;
+  logic                  rsp_answer;
 
   // A response that names no bank of this size goes to the bank of its low
   // bank bits, whose trackers take it as unexpected and log it
+  assign rsp_bank = rsp_in.hdr.txn[TXN_BITS-1:TRACKER_INDEX_BITS] & txn_bank_t'(BANKS - 1);
+
   always_comb begin
-    rsp_target_ready = 1'b1;
+    rsp_room = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      if (rsp_bank_q == txn_bank_t'(b)) begin
-        rsp_target_ready = bank_rsp_ready[b];
+      if (rsp_bank == txn_bank_t'(b)) begin
+        rsp_room = answer_room[b];
       end
     end
   end
 
-  assign rsp_drain = rsp_valid_q && rsp_target_ready;
-  assign rsp_load = !rst && (!rsp_valid_q || rsp_drain);
-  assign rsp_in.ready = rsp_load;
-  assign rsp_accept = rsp_in.valid && rsp_load;
+  assign rsp_in.ready   = !rst && rsp_room;
+  assign rsp_accept     = rsp_in.valid && rsp_in.ready;
+  assign answer_in.hdr  = rsp_in.hdr;
+  assign answer_in.data = rsp_in.data;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rsp_valid_q <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_valid_q <= rsp_in.valid;
-    end
-  end
+  // Keep a queue per bank. A bank holds Data at its input until its install
+  // pass has written it, so a shared register would stop the answers of every
+  // other bank behind that Data.
+  for (genvar b = 0; b < BANKS; b++) begin : gen_answer
+    assign answer_push[b] = rsp_accept && (rsp_bank == txn_bank_t'(b));
 
-  always_ff @(posedge clk) begin
-    if (rsp_accept) begin
-      rsp_hdr_q  <= rsp_in.hdr;
-      rsp_data_q <= rsp_in.data;
-      rsp_bank_q <= rsp_in.hdr.txn[TXN_BITS-1:TRACKER_INDEX_BITS] & txn_bank_t'(BANKS - 1);
-    end
+    // The fill level is not needed, so its pin is left open
+    /* verilator lint_off PINCONNECTEMPTY */
+    sp_fifo #(
+        .DEPTH (ANSWER_DEPTH),
+        .data_t(message_t)
+    ) u_answer (
+        .clk      (clk),
+        .rst      (rst),
+        .in_valid (answer_push[b]),
+        .in_ready (answer_room[b]),
+        .in_data  (answer_in),
+        .out_valid(answer_valid[b]),
+        .out_ready(bank_rsp_ready[b] && !rst),
+        .out_data (answer_out[b]),
+        .count    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // Close the writeback window of a request on its answer
@@ -338,13 +351,15 @@ module sp_cache_agent
     assign bank_req_hdr[b]   = bank_req[b].hdr;
     assign bank_req[b].ready = request_grant[b];
 
-    assign bank_rsp[b].valid = rsp_valid_q && (rsp_bank_q == txn_bank_t'(b)) && !rst;
-    assign bank_rsp[b].hdr   = rsp_hdr_q;
-    assign bank_rsp[b].data  = rsp_data_q;
+    assign bank_rsp[b].valid = answer_valid[b] && !rst;
+    assign bank_rsp_hdr[b]   = answer_out[b].hdr;
+    assign bank_rsp[b].hdr   = bank_rsp_hdr[b];
+    assign bank_rsp[b].data  = answer_out[b].data;
     assign bank_rsp_ready[b] = bank_rsp[b].ready;
   end
 
   // Queued clean-victim addresses are only hints, so they may be lost in a reset
-  assign idle = !select_valid && (stage_valid == '0) && !request_fifo_valid && !rsp_valid_q;
+  assign idle = !select_valid && (stage_valid == '0) && !request_fifo_valid &&
+      (answer_valid == '0);
 
 endmodule

@@ -15,10 +15,12 @@ module sp_cache_agent_checker
     input logic                                         req_valid,
     input logic                                         req_ready,
     input msg_hdr_t                                     req_hdr,
+    input logic                                         rsp_in_valid,
     input logic                                         rsp_in_ready,
-    input logic                                         rsp_valid_q,
-    input logic                                         rsp_drain,
-    input msg_hdr_t                                     rsp_hdr_q,
+    input msg_hdr_t                                     rsp_in_hdr,
+    input logic       [    BANKS-1:0]                   bank_rsp_valid,
+    input logic       [    BANKS-1:0]                   bank_rsp_ready,
+    input msg_hdr_t   [    BANKS-1:0]                   bank_rsp_hdr,
     input logic                                         wb_in_ready,
     input logic                                         snoop_rsp_in_ready,
     input logic                                         rsp_out_valid,
@@ -56,12 +58,14 @@ module sp_cache_agent_checker
   ))
   else $error("cache agent request changed while waiting");
 
-  bank_rsp_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      rsp_valid_q && !rsp_drain |=> rsp_valid_q && $stable(
-      rsp_hdr_q
-  ))
-  else $error("cache agent bank response changed while waiting");
+  for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+    bank_rsp_stable :
+    assert property (@(posedge clk) disable iff (rst)
+        bank_rsp_valid[b] && !bank_rsp_ready[b] |=> bank_rsp_valid[b] && $stable(
+        bank_rsp_hdr[b]
+    ))
+    else $error("cache agent response to bank %0d changed while waiting", b);
+  end
 
   rsp_out_stable :
   assert property (@(posedge clk) disable iff (rst_always_on)
@@ -172,7 +176,7 @@ module sp_cache_agent_checker
   logic answer_taken;
 
   assign request_sent = req_valid && req_ready;
-  assign answer_taken = rsp_valid_q && rsp_drain;
+  assign answer_taken = rsp_in_valid && rsp_in_ready;
 
   // Requester rows, by the message the cache agent sends or takes
   covergroup agent_rows_cg @(posedge clk iff !rst);
@@ -187,15 +191,15 @@ module sp_cache_agent_checker
       bins upgrade = {MSG_UPGRADE};
     }
     t9_reserved_resend: coverpoint request_sent && req_hdr.reserved {bins hit = {1'b1};}
-    answer: coverpoint rsp_hdr_q.msg_type iff (answer_taken) {
+    answer: coverpoint rsp_in_hdr.msg_type iff (answer_taken) {
       bins t4_data = {MSG_DATA};
       bins t5_grant_e = {MSG_GRANT_E};
       bins t6_retry = {MSG_RETRY};
     }
-    t8_failed: coverpoint answer_taken && rsp_hdr_q.msg_type == MSG_COMP && rsp_hdr_q.error {
+    t8_failed: coverpoint answer_taken && rsp_in_hdr.msg_type == MSG_COMP && rsp_in_hdr.error {
       bins hit = {1'b1};
     }
-    t4_granted: coverpoint rsp_hdr_q.state iff (answer_taken && rsp_hdr_q.msg_type == MSG_DATA) {
+    t4_granted: coverpoint rsp_in_hdr.state iff (answer_taken && rsp_in_hdr.msg_type == MSG_DATA) {
       bins shared = {STATE_S};
       bins exclusive = {STATE_E};
       bins modified = {STATE_M};
@@ -237,10 +241,12 @@ bind sp_cache_agent sp_cache_agent_checker #(
     .req_valid         (req_out.valid),
     .req_ready         (req_out.ready),
     .req_hdr           (req_out.hdr),
+    .rsp_in_valid      (rsp_in.valid),
     .rsp_in_ready      (rsp_in.ready),
-    .rsp_valid_q       (rsp_valid_q),
-    .rsp_drain         (rsp_drain),
-    .rsp_hdr_q         (rsp_hdr_q),
+    .rsp_in_hdr        (rsp_in.hdr),
+    .bank_rsp_valid    (answer_valid),
+    .bank_rsp_ready    (bank_rsp_ready),
+    .bank_rsp_hdr      (bank_rsp_hdr),
     .wb_in_ready       (wb_in.ready),
     .snoop_rsp_in_ready(snoop_rsp_in.ready),
     .rsp_out_valid     (rsp_out.valid),
