@@ -3,8 +3,8 @@ Cache agent and writeback buffer
 
 The cache agent (``sp_cache_agent``) is the node's requester agent toward the
 homes. It takes the miss trackers' requests from the banks, completes their
-headers and sends them to the router. It steers the answers back to the bank
-whose tracker is named by ``txn``. It also merges writebacks and snoop
+headers and sends them to the router. It queues the answers for the bank whose
+tracker is named by ``txn``. It also merges writebacks and snoop
 responses into one ordered stream toward the router. The writeback buffer
 (``sp_wb_buffer``) holds the dirty victims of every bank until their WB
 messages join that stream, and gives their data to a snoop that asks for it
@@ -52,7 +52,7 @@ Cache agent ports
        ``cache_rsp_out``
    * - ``idle``
      - out
-     - The select register, victim staging, request queue and answer register
+     - The select register, victim staging, request queue and answer queues
        are empty. Queued clean-victim addresses do not count, because they
        are hints that a reset may drop
 
@@ -122,12 +122,21 @@ slot is filled.
 Answers to the banks
 --------------------
 
-A message on ``rsp_in`` goes to ``bank_rsp[txn[6:3]]`` through one register,
-so it is offered to the bank in the cycle after it is taken. ``rsp_in`` takes
-a new message in the same cycle as the register empties. A message whose
-``txn`` names no bank of this size goes to the bank given by the low bits of
-``txn[6:3]``. Its trackers do not expect it, so the bank consumes it and logs
-it as ``ERR_PROTOCOL`` (T12).
+Each bank has its own answer queue of two messages. A message on ``rsp_in``
+joins the queue of bank ``txn[6:3]`` and is offered on ``bank_rsp`` from the
+next cycle if it is at the head. Each queue offers its messages in the order
+they were taken, and the queues of different banks move independently.
+``rsp_in.ready`` is high when the queue of the bank named by the offered
+``txn`` had room at the start of the cycle, so a full queue takes nothing in
+the cycle in which it drains, and no queue takes anything in the first cycle
+after ``rst``. A message whose ``txn`` names no bank of this size goes to the
+bank given by the low bits of ``txn[6:3]``. Its trackers do not expect it, so
+the bank consumes it and logs it as ``ERR_PROTOCOL`` (T12).
+
+A bank holds a Data answer at its input until the install pass has written
+the line, about 7 cycles. The queues let Data for the other banks pass it,
+and a second answer for the same bank waits in its queue behind it. Only a
+third answer for that bank stops ``rsp_in``.
 
 Response stream and writeback numbering
 ---------------------------------------
@@ -301,7 +310,7 @@ Resets
      - Clears the writeback buffer, its reservations and its take
        allowance, the select
        register and output queue of the requests, the victim queues and
-       staging, the answer register and the record of unanswered requests.
+       staging, the answer queues and the record of unanswered requests.
        Held WBs and queued addresses are lost. The ports of these parts take
        nothing while it is high
    * - ``rst_always_on`` (node)
@@ -328,7 +337,7 @@ stopped until every buffer is full, and a phase draining at full rate.
   ``done`` pulses, a reset in mid-traffic with a push in the first cycle after
   it, and the standalone ``dst_node``.
 - ``cache_agent_basic`` checks every request header against a model of the
-  victim queues and WB counters, the round-robin bound, steering of answers,
+  victim queues and WB counters, the round-robin bound, the answer queue of every bank,
   the order and numbering of the response stream, stray answers at the
   layout size going to the bank of their low bank bits, a WB held back 128 numbers
   ahead of an unanswered request, a cache-domain reset in mid-traffic with the

@@ -314,8 +314,9 @@ Held Data answers
 -----------------
 
 Data for a miss stays at the ``home_rsp`` input until the miss's install pass
-writes it, and the cache agent steers answers to all banks through one
-register, so a held Data answer stops every answer to the node behind it. In
+writes it. The cache agent queues two answers for each bank, so a held Data
+answer stops every answer to the node behind it once a third answer for the
+same bank arrives. In
 the ring build those answers share the response class with the WBs and snoop
 answers that other homes wait for. An install must therefore never wait for
 anything that needs the ring to move. The install pass of a tracker waits

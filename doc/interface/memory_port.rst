@@ -28,12 +28,19 @@ The home side is ``sp_mem_if.port``.
        is SLVERR or DECERR.
    * - ``write_valid``, ``write_addr``, ``write_data``, ``write_mask``,
        ``write_poison``, ``write_ready``
-     - A line write of the bytes in ``write_mask``. The port holds up to 8
-       writes from acceptance until their write response, and ``write_ready``
-       is low while all 8 are held.
+     - A line write of the bytes in ``write_mask``. The port tracks up to 64
+       writes from acceptance until their write response, and keeps the line
+       of up to 8 of them until it is sent on W. ``write_ready`` is low while
+       64 writes are tracked or 8 lines wait to be sent.
 
-``read_ready`` and ``write_ready`` are low during ``rst``. A read and a write
-taken in the same cycle count as the read first.
+``read_ready`` and ``write_ready`` are low during ``rst``. ``write_ready`` is
+also low in the first cycle after ``rst``. A read and a write taken in the
+same cycle count as the read first.
+
+After W a write entry keeps only its line address, which is all that the
+ordering rules below need until the write response. The port can therefore
+have 64 writes open, one write response latency long, with 8 lines of
+storage.
 
 AXI4 master
 -----------
@@ -56,7 +63,7 @@ AXI4 master
    * - WLAST
      - 1
    * - AWID
-     - Write entry (0 to 7)
+     - Write entry (0 to 63)
    * - ARID
      - ``read_id``
    * - BREADY, RREADY

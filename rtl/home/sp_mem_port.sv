@@ -56,8 +56,9 @@ module sp_mem_port
     output err_report_t err
 );
 
-  localparam int WRITES = 8;
+  localparam int WRITES = 64;
   localparam int WRITE_BITS = $clog2(WRITES);
+  localparam int WRITE_LINES = 8;
   localparam int READ_QUEUE = 8;
   localparam int READ_QUEUE_BITS = $clog2(READ_QUEUE);
   localparam int READ_IDS = MEM_READ_IDS;
@@ -83,24 +84,23 @@ module sp_mem_port
   typedef logic [READ_QUEUE-1:0] queue_mask_t;
 
   typedef struct packed {
-    line_addr_t addr;
-    byte_mask_t mask;
-    poison_t    poison;
-  } write_entry_t;
+    logic [WRITE_BITS-1:0] entry;
+    byte_mask_t            mask;
+    poison_t               poison;
+    line_data_t            data;
+  } write_line_t;
 
   typedef struct packed {
     line_addr_t             addr;
     logic [MEM_ID_BITS-1:0] id;
   } read_entry_t;
 
-  // Writes live in a buffer from acceptance until their response
-  write_entry_t [         WRITES-1:0]                 writes;
-  line_data_t   [         WRITES-1:0]                 write_lines;
+  // A write keeps its entry from acceptance until its response, and its line only until sent
+  line_addr_t   [         WRITES-1:0]                 write_addr;
   write_mask_t                                        write_valid;
   read_mask_t   [         WRITES-1:0]                 write_wait_reads;
   write_mask_t  [         WRITES-1:0]                 write_wait_writes;
-  logic         [         WRITES-1:0][WRITE_BITS-1:0] write_order;
-  logic         [       WRITE_BITS:0]                 write_order_count;
+  logic                                               write_line_room;
 
   // Reads wait in a pool until their line is free, then are tracked by ID until their data
   read_entry_t  [     READ_QUEUE-1:0]                 read_queue;
@@ -127,7 +127,7 @@ module sp_mem_port
     end
   end
 
-  assign mem.write_ready = !rst && write_free_valid;
+  assign mem.write_ready = !rst && write_free_valid && write_line_room;
   assign mem.read_ready  = !rst && (read_count != (READ_QUEUE_BITS + 1)'(READ_QUEUE));
 
   logic write_accept;
@@ -160,16 +160,18 @@ module sp_mem_port
       new_write_reads[mem.read_id[$clog2(READ_IDS)-1:0]] = 1'b1;
     end
     for (int i = 0; i < WRITES; i++) begin
-      if (write_valid[i] && !write_ending[i] && writes[i].addr == mem.write_addr) begin
+      if (write_valid[i] && !write_ending[i] && write_addr[i] == mem.write_addr) begin
         new_write_writes[i] = 1'b1;
       end
-      if (write_valid[i] && !write_ending[i] && writes[i].addr == mem.read_addr) begin
+      if (write_valid[i] && !write_ending[i] && write_addr[i] == mem.read_addr) begin
         new_read_writes[i] = 1'b1;
       end
     end
   end
 
-  // Write issue in acceptance order, AW and W each handshaken once
+  // Queue the lines in acceptance order until sent
+  write_line_t           write_line_in;
+  write_line_t           write_line_head;
   logic                  write_head_valid;
   logic [WRITE_BITS-1:0] write_head;
   logic                  write_head_ready;
@@ -179,23 +181,46 @@ module sp_mem_port
   logic                  b_accept;
   logic [WRITE_BITS-1:0] b_index;
 
-  assign write_head_valid = write_order_count != '0;
-  assign write_head = write_order[0];
+  assign write_line_in.entry  = write_free;
+  assign write_line_in.mask   = mem.write_mask;
+  assign write_line_in.poison = mem.write_poison;
+  assign write_line_in.data   = mem.write_data;
+
+  // The fill level is not needed, so its pin is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  sp_fifo #(
+      .DEPTH (WRITE_LINES),
+      .data_t(write_line_t)
+  ) u_write_lines (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (write_accept),
+      .in_ready (write_line_room),
+      .in_data  (write_line_in),
+      .out_valid(write_head_valid),
+      .out_ready(write_issued),
+      .out_data (write_line_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Issue writes in acceptance order, AW and W each handshaken once
+  assign write_head = write_line_head.entry;
   assign write_head_ready = write_head_valid && !(|write_wait_reads[write_head]) &&
       !(|write_wait_writes[write_head]);
 
   assign m_axi_awvalid = write_head_ready && !aw_done;
   assign m_axi_awid = MEM_ID_BITS'(write_head);
-  assign m_axi_awaddr = channel_addr(writes[write_head].addr);
+  assign m_axi_awaddr = channel_addr(write_addr[write_head]);
   assign m_axi_awlen = '0;
   assign m_axi_awsize = AXI_SIZE_LINE;
   assign m_axi_awburst = AXI_BURST_INCR;
 
   assign m_axi_wvalid = write_head_ready && !w_done;
-  assign m_axi_wdata = write_lines[write_head];
-  assign m_axi_wstrb = writes[write_head].mask;
+  assign m_axi_wdata = write_line_head.data;
+  assign m_axi_wstrb = write_line_head.mask;
   assign m_axi_wlast = 1'b1;
-  assign m_axi_wuser = writes[write_head].poison;
+  assign m_axi_wuser = write_line_head.poison;
 
   assign write_issued = write_head_ready && (aw_done || (m_axi_awvalid && m_axi_awready)) &&
       (w_done || (m_axi_wvalid && m_axi_wready));
@@ -228,7 +253,6 @@ module sp_mem_port
   always_ff @(posedge clk) begin
     if (rst) begin
       write_valid <= '0;
-      write_order_count <= '0;
     end else begin
       if (write_accept) begin
         write_valid[write_free] <= 1'b1;
@@ -236,30 +260,12 @@ module sp_mem_port
       if (b_accept) begin
         write_valid[b_index] <= 1'b0;
       end
-
-      // Issue order: shift out the head, append the new entry
-      if (write_issued) begin
-        for (int i = 0; i < WRITES - 1; i++) begin
-          write_order[i] <= write_order[i+1];
-        end
-        if (write_accept) begin
-          write_order[write_order_count-1] <= write_free;
-        end else begin
-          write_order_count <= write_order_count - 1'b1;
-        end
-      end else if (write_accept) begin
-        write_order[write_order_count[WRITE_BITS-1:0]] <= write_free;
-        write_order_count <= write_order_count + 1'b1;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (write_accept) begin
-      writes[write_free].addr   <= mem.write_addr;
-      writes[write_free].mask   <= mem.write_mask;
-      writes[write_free].poison <= mem.write_poison;
-      write_lines[write_free]   <= mem.write_data;
+      write_addr[write_free] <= mem.write_addr;
     end
   end
 
@@ -412,7 +418,7 @@ module sp_mem_port
       report = err_report(ERR_MEM_READ, read_addr[m_axi_rid[$clog2(READ_IDS)-1:0]]);
     end
     if (b_accept && (m_axi_bresp != AXI_RESP_OKAY)) begin
-      report = err_merge(report, err_report(ERR_MEM_WRITE, writes[b_index].addr));
+      report = err_merge(report, err_report(ERR_MEM_WRITE, write_addr[b_index]));
     end
   end
 

@@ -15,9 +15,12 @@ module sp_cache_agent_checker
     input logic                                         req_valid,
     input logic                                         req_ready,
     input msg_hdr_t                                     req_hdr,
+    // Answer taken, read by the cover groups
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic                                         rsp_in_valid,
     input logic                                         rsp_in_ready,
     input msg_hdr_t                                     rsp_in_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [    BANKS-1:0]                   bank_rsp_valid,
     input logic       [    BANKS-1:0]                   bank_rsp_ready,
     input msg_hdr_t   [    BANKS-1:0]                   bank_rsp_hdr,
