@@ -16,6 +16,7 @@ module tb_coreport
   logic rst = 1'b1;
   logic init_done = 1'b0;
   logic quiesce = 1'b0;
+  logic quiesced;
 
   always #5 clk = ~clk;
 
@@ -69,6 +70,7 @@ module tb_coreport
       .rst              (rst),
       .init_done        (init_done),
       .quiesce          (quiesce),
+      .quiesced         (quiesced),
       .core_req_valid   (core_req_valid),
       .core_req_op      (core_req_op),
       .core_req_txn     (core_req_txn),
@@ -295,6 +297,70 @@ module tb_coreport
     end
   end
 
+  // Quiesced against the traffic seen at the ports. A line is in the ports from the cycle after
+  // a bank hands it over until its last fill transfer, and an illegal opcode until both its
+  // report and its error completion have gone out.
+  int     lines_open  [NUM_CORES][TXNS];
+  int     illegal_open[NUM_CORES][TXNS];
+  int     reports_open = 0;
+  bit     taken_last = 0;
+  longint quiesced_required = 0;
+  longint quiesced_kept_low = 0;
+
+  function automatic bit last_fill_transfer(int c);
+    return core_fill_valid[c] && (core_fill_kind[c] != CORE_FILL_DATA || core_fill_beat[c]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (lines_open[c, t]) begin
+        lines_open[c][t]   = 0;
+        illegal_open[c][t] = 0;
+      end
+      reports_open = 0;
+      taken_last   = 0;
+    end else begin
+      automatic int lines = 0;
+      automatic int illegal = reports_open;
+      automatic bit busy;
+      automatic bit expected;
+
+      // Check this cycle against what earlier cycles left in flight
+      foreach (lines_open[c, t]) begin
+        lines += lines_open[c][t];
+        illegal += illegal_open[c][t];
+      end
+      busy = (|bank_any_valid) || taken_last || lines != 0;
+      expected = quiesce && quiesce_last && !busy;
+      if (quiesced && !expected) begin
+        fail($sformatf("quiesced high with quiesce %0b/%0b, %0d lines in the ports, offered %b",
+                       quiesce_last, quiesce, lines + int'(taken_last), bank_any_valid));
+      end else if (!quiesced && expected && illegal == 0) begin
+        fail("quiesced low with nothing in flight from the second cycle of quiesce");
+      end
+      if (expected && illegal == 0) quiesced_required++;
+      if (quiesce && quiesce_last && busy) quiesced_kept_low++;
+
+      // Record this cycle's transfers
+      taken_last = |bank_taken;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (bank_taken[b]) lines_open[bank_taken_core[b]][bank_taken_txn[b]]++;
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        automatic int t = int'(core_fill_txn[c]);
+        if (last_fill_transfer(c)) begin
+          if (lines_open[c][t] > 0) lines_open[c][t]--;
+          else if (illegal_open[c][t] > 0) illegal_open[c][t]--;
+        end
+        if (core_req_valid[c] && core_req_op[c] > CORE_EVICT_CLEAN) begin
+          illegal_open[c][int'(core_req_txn[c])]++;
+          reports_open++;
+        end
+      end
+      if (err.valid && reports_open > 0) reports_open--;
+    end
+  end
+
   // Common steps
   // Test steps change inputs at the falling edge, away from the sampling edge
   task automatic wait_cycles(int count);
@@ -466,6 +532,7 @@ module tb_coreport
 
   // Test sequences
   task automatic test_basic();
+    longint required_before;
     reset_node(20);
     check_grants();
     unloaded_reads();
@@ -499,6 +566,35 @@ module tb_coreport
     $display("[%0d] %0d poisoned writeback beats sent", cycle, wb_poison_beats);
     if (wb_poison_beats == 0) begin
       fail("no poisoned writeback beat was sent");
+    end
+
+    // Quiesce with nothing in flight, so quiesced follows from the second cycle
+    required_before = quiesced_required;
+    quiesce = 1'b1;
+    wait_cycles(4);
+    quiesce = 1'b0;
+    $display("[%0d] idle quiesce: quiesced high in %0d of 4 cycles", cycle,
+             quiesced_required - required_before);
+    if (quiesced_required - required_before != 3) begin
+      fail("quiesced not required from the second cycle of an idle quiesce");
+    end
+
+    // Quiesce traffic with no illegal opcode, so quiesced must rise once the ports drain
+    illegal_percent = 0;
+    traffic_on = '1;
+    run("traffic without illegal opcodes", 1000);
+    required_before = quiesced_required;
+    quiesce = 1'b1;
+    run("quiesce until drained", 400);
+    quiesce = 1'b0;
+    if (quiesced_required == required_before) begin
+      fail("the ports never drained during quiesce");
+    end
+    drain();
+    $display("[%0d] quiesced checked: kept low %0d cycles with traffic in flight, required %0d",
+             cycle, quiesced_kept_low, quiesced_required);
+    if (quiesced_kept_low == 0) begin
+      fail("no quiesce cycle had traffic in flight");
     end
     finish("coreport_basic", "");
   endtask
