@@ -133,6 +133,8 @@ module cache_agent_bench
   int                         wbs;
   int                         snoop_responses;
   int                         responses;
+  int                         granted        [state_e];
+  int                         failed_requests;
   int                         blocked_cycles;
   int                         wait_count         [      BANKS];
 
@@ -308,6 +310,14 @@ module cache_agent_bench
         rsp_message.hdr.addr = random_addr();
         rsp_message.hdr.has_data = rsp_message.hdr.msg_type == MSG_DATA;
         rsp_message.hdr.state = STATE_E;
+
+        // Grant every node state with Data, and fail some requests with Comp
+        if (rsp_message.hdr.msg_type == MSG_DATA) begin
+          rsp_message.hdr.state = state_e'($urandom_range(int'(STATE_S), int'(STATE_M)));
+        end
+        if (rsp_message.hdr.msg_type == MSG_COMP) begin
+          rsp_message.hdr.error = $urandom_range(3) == 0;
+        end
         rsp_message.data = rsp_message.hdr.has_data ? random_line() : '0;
         tracker_sent[txn] = 1'b0;
       end
@@ -541,6 +551,12 @@ module cache_agent_bench
       if (drain) begin
         response_pending = 1'b0;
         responses++;
+        if (response_expected.hdr.msg_type == MSG_DATA) begin
+          granted[response_expected.hdr.state]++;
+        end
+        if (response_expected.hdr.msg_type == MSG_COMP && response_expected.hdr.error) begin
+          failed_requests++;
+        end
       end
       if (rsp_valid && rsp_in.ready) begin
         response_pending = 1'b1;
@@ -704,6 +720,7 @@ module cache_agent_bench
     wbs = 0;
     snoop_responses = 0;
     responses = 0;
+    failed_requests = 0;
     blocked_cycles = 0;
     node_id = node_id_t'($urandom);
     ring_enable = 1'b1;
@@ -765,6 +782,11 @@ module cache_agent_bench
     $display("  %s: %0d WBs, %0d snoop responses, %0d bank responses, %0d blocked cycles", NAME,
              wbs, snoop_responses, responses, blocked_cycles);
     $display("  %s: %0d stray answers steered by their low bank bits", NAME, strays);
+    $display("  %s: Data taken in S %0d, E %0d, M %0d, %0d Comp with error", NAME,
+             granted[STATE_S], granted[STATE_E], granted[STATE_M], failed_requests);
+    if (granted[STATE_S] == 0 || granted[STATE_M] == 0 || failed_requests == 0) begin
+      fail("Data in S or M, or a failed request, never reached a bank");
+    end
     if ((BANKS < 8) && (strays == 0)) begin
       fail("no stray answer was sent");
     end
