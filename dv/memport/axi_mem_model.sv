@@ -12,6 +12,9 @@ module axi_mem_model
     input int read_error_rate,
     input int write_error_rate,
 
+    // Return no read data while set
+    input logic read_hold,
+
     input  logic [MEM_ID_BITS-1:0] awid,
     input  logic [    PA_BITS-1:0] awaddr,
     input  logic [            7:0] awlen,
@@ -207,7 +210,7 @@ module axi_mem_model
         foreach (reads[i]) begin
           if (reads[i].due <= cycle) pick.push_back(i);
         end
-        if (pick.size() > 0 && $urandom_range(0, 99) < 80) begin
+        if (pick.size() > 0 && !read_hold && $urandom_range(0, 99) < 80) begin
           int index;
           read_t entry;
           index = pick[$urandom_range(0, pick.size()-1)];

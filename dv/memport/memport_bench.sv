@@ -79,6 +79,7 @@ module memport_bench
   ) u_memory (
       .clk             (clk),
       .rst             (rst),
+      .read_hold       (read_hold),
       .read_error_rate (ERRORS ? 10 : 0),
       .write_error_rate(ERRORS ? 10 : 0),
       .awid            (awid),
@@ -160,6 +161,8 @@ module memport_bench
   int    cycle;
   logic  read_taken;
   logic  write_taken;
+  logic  read_hold = 1'b0;
+  int    reads_open_max;
 
   initial begin
     void'($urandom(SEED));
@@ -320,6 +323,30 @@ module memport_bench
     @(negedge clk);
     mem.read_valid  = 1'b0;
     mem.write_valid = 1'b0;
+    repeat (400) @(posedge clk);
+
+    // Keep every read ID out at once while memory holds the read data
+    $display("%s: every read ID outstanding", NAME);
+    read_hold = 1'b1;
+    reads_open_max = 0;
+    for (int id = 0; id < READ_IDS; id++) begin
+      @(negedge clk);
+      mem.read_valid = 1'b1;
+      mem.read_id = MEM_ID_BITS'(id);
+      mem.read_addr = pool[id % LINES];
+      do @(negedge clk); while (!read_taken);
+      mem.read_valid = 1'b0;
+    end
+    repeat (200) begin
+      @(posedge clk);
+      if (reads_open > reads_open_max) reads_open_max = reads_open;
+    end
+    $display("%s: %0d of %0d read IDs outstanding", NAME, reads_open_max, READ_IDS);
+    if (reads_open_max != READ_IDS) begin
+      $display("FAIL %s: the read IDs were never all outstanding", NAME);
+      errors++;
+    end
+    read_hold = 1'b0;
 
     // Drain
     repeat (400) @(posedge clk);
