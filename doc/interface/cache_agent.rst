@@ -333,3 +333,5 @@ stopped until every buffer is full, and a phase draining at full rate.
   layout size going to the bank of their low bank bits, a WB held back 128 numbers
   ahead of an unanswered request, a cache-domain reset in mid-traffic with the
   WB numbering carried across it, a node reset, and the standalone build.
+  Its Data answers grant S, E and M, about a quarter of its Comp answers carry
+  ``error`` = 1, and the test fails unless each of these reaches a bank.

@@ -519,3 +519,16 @@ port has one of its four snoop places free, and each answer is returned on
 whole line with the poison bits of its beats on ``response_poison``. The port
 answers only once it has the whole line. ``err`` carries at most one report
 per cycle.
+
+Verification
+------------
+
+``make coreport_basic`` compares ``quiesced`` in every cycle with what it sees
+at the ports. A line is counted in the ports from the cycle after a bank hands
+it over until its last fill transfer. ``quiesced`` must be low in the first
+cycle of quiesce, while a request is offered to a bank and while a line is in
+the ports, and high in every other cycle from the second cycle of quiesce on
+in which no illegal opcode waits for its report or its error completion. The
+test quiesces the ports in mid-traffic, with nothing in flight, and under
+traffic without illegal opcodes until they drain. Snoops are not counted,
+because ``quiesced`` does not wait for them.

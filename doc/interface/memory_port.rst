@@ -131,7 +131,9 @@ response and samples a read when it sends the data, so a read or write let
 through out of order returns stale data. The order test checks every read
 against a line store updated in acceptance order. The error test injects SLVERR
 and DECERR on a tenth of the responses and checks that every one is delivered
-and reported once.
+and reported once. Both tests end by holding the read data in the memory model
+and sending a read with each of the 64 IDs, which must all be outstanding at
+once.
 
 ``make memport_bypass`` holds the write response of one line and reads that
 line twice behind the write, then reads 48 other lines. Each of those must be
