@@ -3,7 +3,8 @@
 package sp_top_cover_pkg;
   import sp_pkg::*;
 
-  // Counted over every node and bank since the last clear
+  // Counted over every node and bank since the last clear. A refusal is a cycle in which a miss
+  // tracker waits for a writeback buffer reservation that the buffer does not allow its bank.
   int snoop_errors[err_kind_e];
   int response_queue_full;
   int reservations_refused;
@@ -61,20 +62,18 @@ module sp_top_rsp_queue_probe #(
 
 endmodule
 
-// Writeback buffer reservations refused, and the state of every Data taken by the cache agent
+// The state of every Data taken by the cache agent
 module sp_top_agent_probe
   import sp_pkg::*;
 (
     input logic     clk,
     input logic     rst,
-    input logic     refused,
     input logic     answer_taken,
     input msg_hdr_t answer
 );
 
   always @(posedge clk) begin
     if (rst === 1'b0) begin
-      if (refused === 1'b1) sp_top_cover_pkg::reservations_refused++;
       if (answer_taken === 1'b1 && answer.msg_type == MSG_DATA) begin
         if (!sp_top_cover_pkg::data_granted.exists(answer.state))
           sp_top_cover_pkg::data_granted[answer.state] = 0;
@@ -100,18 +99,9 @@ bind sp_bank_rsp_queue sp_top_rsp_queue_probe #(
     .count(count)
 );
 
-bind sp_wb_buffer sp_top_agent_probe u_cover_probe (
-    .clk         (clk),
-    .rst         (rst),
-    .refused     ((reserve_valid & ~reserve_allow) != '0),
-    .answer_taken(1'b0),
-    .answer      ('0)
-);
-
 bind sp_cache_agent sp_top_agent_probe u_cover_probe (
     .clk         (clk),
     .rst         (rst),
-    .refused     (1'b0),
     .answer_taken(rsp_valid_q && rsp_drain),
     .answer      (rsp_hdr_q)
 );

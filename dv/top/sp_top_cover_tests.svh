@@ -1,6 +1,30 @@
 // Coverage tests
 
 localparam int COVER_SET_FIRST = 80;
+localparam int MEMORY_PORT_WRITES = 8;
+localparam int FLOOD_OFFSET[4] = '{-1, 2, -4, 5};
+
+// Misses that wait for a writeback buffer reservation while the buffer allows their bank none
+for (genvar n = 0; n < NODES; n++) begin : refusal_probe
+  for (genvar b = 0; b < MAX_BANKS; b++) begin : bank
+    if (b < cfg_banks(SIZE)) begin : used
+      logic allowed;
+      logic [MISS_TRACKERS_PER_BANK-1:0] waiting;
+
+      assign allowed = nodes[n].dut.u_wb_buffer.u_sp_wb_buffer_checker.reserve_allow[b];
+      for (genvar t = 0; t < MISS_TRACKERS_PER_BANK; t++) begin : entry
+        assign waiting[t] =
+            nodes[n].dut.g_bank[b].u_bank.u_tracker.u_sp_miss_tracker_checker.trackers[t].busy &&
+            nodes[n].dut.g_bank[b].u_bank.u_tracker.u_sp_miss_tracker_checker.trackers[t].wb_wait;
+      end
+
+      always @(posedge clk) begin
+        if (node_rst[n] === 1'b0 && allowed === 1'b0 && waiting != '0)
+          sp_top_cover_pkg::reservations_refused++;
+      end
+    end
+  end
+end
 
 class sp_top_cover_tests extends sp_top_poison_tests;
   // Fail the test when a case that it drives was never seen by its probe
@@ -91,36 +115,53 @@ class sp_top_cover_tests extends sp_top_poison_tests;
   endtask
 
   // ---------------------------------------------------------------------
-  // One core keeps a bank busy with hits faster than its port drains them
+  // Hits from a few cores in every bank, finished faster than their ports drain them
+
+  // Each port drains half a line a cycle and each bank finishes one, so fewer readers than twice
+  // the banks outrun the ports, and three at layout size keep the most lines waiting.
+  static function automatic int queue_readers();
+    return (2 * banks - 1 < NUM_CORES) ? 2 * banks - 1 : NUM_CORES;
+  endfunction
 
   static task automatic test_response_queue_full();
-    line_addr_t lines[$];
+    int readers = queue_readers();
+    int per_reader = 48;
+    line_addr_t lines[NUM_CORES][$];
     int rounds = 0;
     start_complex();
     sp_top_cover_pkg::clear();
 
-    // Place the lines in one bank
-    for (int k = 0; k < 32; k++) lines.push_back(make_line(0, 0, COVER_SET_FIRST + k % 8, 5200 + k));
-    foreach (lines[k]) begin
-      issue(0, 0, CMD_RD_SHARED, lines[k]);
-      issue(0, 0, CMD_EVICT_CLEAN, lines[k]);
+    // Place each reader's lines across the banks, with no core copy left
+    for (int core = 0; core < readers; core++) begin
+      ack_delay_max[slot_of(0, core)] = 0;
+      for (int k = 0; k < per_reader; k++) begin
+        line_addr_t line = make_line(0, k % banks, COVER_SET_FIRST + (k / banks) % 8,
+                                     5200 + 64 * core + k);
+        lines[core].push_back(line);
+        issue(0, core, CMD_RD_SHARED, line);
+        issue(0, core, CMD_EVICT_CLEAN, line);
+      end
     end
     wait_idle();
+    $display("[%0d] %0d readers hold no copy of their %0d lines", cycle, readers, per_reader);
 
-    // Read them back to back, each a hit in the bank and a miss in the core
+    // Read them back to back, each a hit in its bank and a miss in the core
     while (sp_top_cover_pkg::response_queue_full == 0 && rounds < 4) begin
-      foreach (lines[k]) issue(0, 0, CMD_RD_SHARED, lines[k]);
+      for (int core = 0; core < readers; core++)
+      foreach (lines[core][k]) issue(0, core, CMD_RD_SHARED, lines[core][k]);
       wait_idle();
-      foreach (lines[k]) issue(0, 0, CMD_EVICT_CLEAN, lines[k]);
+      for (int core = 0; core < readers; core++)
+      foreach (lines[core][k]) issue(0, core, CMD_EVICT_CLEAN, lines[core][k]);
       wait_idle();
       rounds++;
+      $display("[%0d] round %0d: a bank response queue held its last transfer in %0d cycles",
+               cycle, rounds, sp_top_cover_pkg::response_queue_full);
     end
-    $display("[%0d] %0d rounds of %0d hits from one core", cycle, rounds, lines.size());
     require_case(sp_top_cover_pkg::response_queue_full, "a full bank response queue");
   endtask
 
   // ---------------------------------------------------------------------
-  // Misses with dirty victims in both banks at once, and the victims taken back unique at once
+  // Writebacks backed up at a home whose memory writes are held
 
   // Take lines unique in one core, store to each and write each back. A core sends its requests
   // back to back only while no store waits at the head of its queue.
@@ -136,41 +177,83 @@ class sp_top_cover_tests extends sp_top_poison_tests;
     for (int core = 0; core < NUM_CORES; core++) make_dirty_lines(node, core, per_core[core]);
   endfunction
 
+  // Dirty lines for the sets that feed the writebacks, spread over the banks
+  static function automatic void flood_lines(int home, int count, ref int next_tag,
+                                             ref line_addr_t lines[$]);
+    lines.delete();
+    for (int k = 0; k < count; k++) begin
+      lines.push_back(make_line(home, k % banks, COVER_SET_FIRST + (k / banks) % 2, next_tag));
+      next_tag++;
+    end
+  endfunction
+
   static task automatic test_dirty_victim_burst();
     int home = ring_on() ? 1 : 0;
-    int sets = 2;
-    line_addr_t old_lines[$];
-    line_addr_t new_lines[$];
+    int merge_sets = 2;
+    int next_tag = 5300;
+    line_addr_t flood[$];
+    line_addr_t owned[$];
+    line_addr_t clean[$];
+    line_addr_t fresh[$];
     int round = 0;
     start_complex();
     sp_top_cover_pkg::clear();
+    for (int slot = 0; slot < slots(); slot++) skip_illegal[slot] = 1;
 
-    // Fill every way of two sets of each bank with lines dirty in the array alone
-    for (int bank = 0; bank < banks; bank++)
-    for (int set = 0; set < sets; set++)
-    for (int way = 0; way < WAYS; way++)
-    old_lines.push_back(make_line(home, bank, COVER_SET_FIRST + set, 5300 + way));
-    spread_dirty(0, old_lines, 0);
+    // Fill every way of two sets of each bank with lines dirty in the arrays
+    flood_lines(home, 2 * banks * WAYS, next_tag, flood);
+    spread_dirty(0, flood, 0);
     wait_idle();
-    $display("[%0d] %0d lines dirty in the arrays", cycle, old_lines.size());
+    $display("[%0d] %0d lines dirty in the arrays", cycle, flood.size());
 
-    // Each round misses on every set at once while the home holds its memory writes, so the
-    // writebacks back up, and takes the evicted lines back unique right behind them
     while (round < 4 && (sp_top_cover_pkg::reservations_refused == 0 ||
                          sp_top_cover_pkg::granted_of(STATE_M) == 0)) begin
-      new_lines.delete();
+      int set_first = COVER_SET_FIRST + 2 + round * merge_sets;
+
+      // Give each merge set a dirty line first and clean lines in its other ways, so the dirty
+      // line is the next victim and the way after it is clean
+      owned.delete();
+      clean.delete();
+      fresh.delete();
       for (int bank = 0; bank < banks; bank++)
-      for (int set = 0; set < sets; set++)
-      for (int k = 0; k < WAYS / 2; k++)
-      new_lines.push_back(make_line(home, bank, COVER_SET_FIRST + set, 5400 + 16 * round + k));
+      for (int set = set_first; set < set_first + merge_sets; set++) begin
+        owned.push_back(make_line(home, bank, set, next_tag++));
+        for (int way = 1; way < WAYS; way++) clean.push_back(make_line(home, bank, set, next_tag++));
+        fresh.push_back(make_line(home, bank, set, next_tag++));
+      end
+      foreach (owned[k]) make_dirty_lines(0, k % NUM_CORES, owned[k:k]);
+      wait_idle();
+      foreach (clean[k]) begin
+        issue(0, k % NUM_CORES, CMD_RD_SHARED, clean[k]);
+        issue(0, k % NUM_CORES, CMD_EVICT_CLEAN, clean[k]);
+      end
+      wait_idle();
+
+      // Hold memory writes and send about as many writebacks as the memory port and the home's
+      // writeback slots take, so one of the next writebacks waits at the home's input. The
+      // count moves from round to round in case a stage holds one more or one fewer.
       mem_write_hold[home] = 1;
-      spread_dirty(0, new_lines, 0);
-      spread_dirty(0, old_lines, 3);
-      tick(1500);
+      flood_lines(home, MEMORY_PORT_WRITES + cfg_home_wb_slots(SIZE) + FLOOD_OFFSET[round],
+                  next_tag, flood);
+      spread_dirty(0, flood, round);
+      tick(600);
+
+      // Evict each dirty line with a miss and take it back unique behind the miss. Its request
+      // reaches the home ahead of its writeback and must be answered with Data M.
+      foreach (owned[k]) begin
+        issue(0, k % NUM_CORES, CMD_RD_SHARED, fresh[k]);
+        issue(0, k % NUM_CORES, CMD_RD_UNIQUE, owned[k]);
+      end
+      tick(600);
+
+      // Fill the writeback buffer, so later dirty victims are refused a reservation
+      flood_lines(home, 2 * banks * WAYS, next_tag, flood);
+      spread_dirty(0, flood, round + 4);
+      tick(600);
       mem_write_hold[home] = 0;
       wait_idle();
       round++;
-      $display("[%0d] round %0d: %0d reservations refused, %0d Data M taken by the cache agent",
+      $display("[%0d] round %0d: %0d cycles of refused reservations, %0d Data M taken by the cache agent",
                cycle, round, sp_top_cover_pkg::reservations_refused,
                sp_top_cover_pkg::granted_of(STATE_M));
     end
