@@ -1394,7 +1394,8 @@ Coverage tests
 The tests below drive points and bins that the other tests had left
 uncovered. Each one fails when its case was never reached, as seen by a probe
 (``dv/top/sp_top_cover_probe.sv``, bound into the tag pipeline, the bank
-response queue, the writeback buffer and the cache agent) or by the checks of
+response queue and the cache agent, and the miss tracker and writeback buffer
+probe at the top of ``dv/top/sp_top_cover_tests.svh``) or by the checks of
 its own testbench.
 
 .. list-table::
@@ -1417,15 +1418,22 @@ its own testbench.
      - No snoop lookup reports the error, or the counters, logs, interrupt or
        data differ from the reference model
    * - ``top_sa_rsp_queue_full``
-     - One core reads 32 lines of one bank that the bank holds and the core
-       does not, back to back, so the bank finishes lines faster than the
-       core port drains them
+     - Three cores (one fewer than twice the banks) each read 64 lines that
+       the banks hold and the cores do not, back to back, spread over both
+       banks and over sets of their own. The banks finish two lines a cycle
+       and the three ports drain one and a half.
      - No bank response queue fills within four rounds
    * - ``top_sa_dirty_victim_burst``
-     - Misses on every way of two sets per bank, whose victims are all dirty,
-       with the victims taken back unique right behind them
-     - No writeback buffer reservation is refused, or the cache agent takes
-       no Data M, within four rounds
+     - With the home's memory writes held, enough dirty victims to fill the
+       memory port and the home's writeback slots (12 at layout size, moved
+       by a few from round to round), then a miss that evicts a dirty line
+       whose set holds only clean lines besides, with a RdUnique of that
+       line right behind it, then two sets per bank of dirty victims. The
+       RdUnique needs no reservation, reaches the home ahead of the
+       writeback, and the writeback merges into it.
+     - No miss waits for a writeback buffer reservation that the buffer does
+       not allow its bank, or the cache agent takes no Data M, within four
+       rounds
 
 Results
 ~~~~~~~
@@ -1666,17 +1674,32 @@ Cover bins:
 - ``agent_rows_cg.t8_failed`` needs a Comp with ``error`` for a request of the
   cache agent, which the home sends only for a message type that a cache
   agent must not send or a line of another home. A correct cache agent sends
-  neither, so only a corrupted message reaches it, and no test corrupts one.
+  neither, so at the top level only a corrupted message reaches it, and no
+  top-level test corrupts one. ``cache_agent_basic`` now sends such Comps from
+  its home model, and hit the bin 327 times in its coverage build
+  (``make COVERAGE=1 BUILD_DIR=build/coverage cache_agent_basic``).
 - ``agent_rows_cg.t4_granted.shared`` needs another die that holds the line,
-  so only the four-node build can reach it.
-- ``agent_rows_cg.t4_granted.modified`` and
-  ``wb_buffer_events_cg.reservation_refused`` are driven by
-  ``top_sa_dirty_victim_burst``, which has not reached them yet.
+  so at the top level only the four-node build can reach it, and the
+  four-node coverage build has not completed. ``cache_agent_basic`` now grants
+  S, E and M and hit the shared and modified bins 475 and 458 times.
+- ``agent_rows_cg.t4_granted.modified`` is driven at the top level by
+  ``top_sa_dirty_victim_burst``, whose probe saw the cache agent take Data M
+  three times in its first round (test build, not a coverage build).
+- ``wb_buffer_events_cg.reservation_refused`` cannot be hit. It counts cycles
+  in which a bank raises ``reserve_valid`` while ``reserve_allow`` is low,
+  which the interface forbids and the checker's ``reserve_when_allowed``
+  assertion fails on. A refused reservation shows instead as a miss tracker
+  that waits for a reservation (``wb_wait``) while ``reserve_allow`` of its
+  bank is low, which ``top_sa_dirty_victim_burst`` counts with its own probe,
+  and which ``bank_wb_full`` drives in the bank testbench. The bin would have
+  to count that case to be reachable.
 - ``bank_rsp_queue_events_cg.response_queue_full`` was hit by the standalone
-  tests, although not by the first version of ``top_sa_rsp_queue_full``.
+  tests, although not by the first versions of ``top_sa_rsp_queue_full``.
 - ``mem_port_events_cg.read_ids_all_out`` needs 64 memory reads in flight. The
-  top-level tests run at layout size with 16 home trackers, and the memory
-  port tests keep fewer reads open.
+  top-level tests run at layout size with 16 home trackers. ``memport_order``
+  and ``memport_errors`` now end by holding the read data and sending a read
+  with every ID, and ``memport_order`` hit the bin 400 times in its coverage
+  build (``make COVERAGE=1 BUILD_DIR=build/coverage memport_order``).
 - ``io_rows_cg.i5_unexpected`` was hit by ``io_random``.
 
 Tests not written yet

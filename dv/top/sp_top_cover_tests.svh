@@ -125,17 +125,18 @@ class sp_top_cover_tests extends sp_top_poison_tests;
 
   static task automatic test_response_queue_full();
     int readers = queue_readers();
-    int per_reader = 48;
+    int per_reader = 64;
     line_addr_t lines[NUM_CORES][$];
     int rounds = 0;
     start_complex();
     sp_top_cover_pkg::clear();
 
-    // Place each reader's lines across the banks, with no core copy left
+    // Place each reader's lines across the banks in sets of its own, with no core copy left. Two
+    // readers on one set would stall each other on the tag pipeline's set hazard.
     for (int core = 0; core < readers; core++) begin
       ack_delay_max[slot_of(0, core)] = 0;
       for (int k = 0; k < per_reader; k++) begin
-        line_addr_t line = make_line(0, k % banks, COVER_SET_FIRST + (k / banks) % 8,
+        line_addr_t line = make_line(0, k % banks, COVER_SET_FIRST + 8 * core + (k / banks) % 8,
                                      5200 + 64 * core + k);
         lines[core].push_back(line);
         issue(0, core, CMD_RD_SHARED, line);
