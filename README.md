@@ -184,20 +184,22 @@ unstarted. The rows on lines that the final RTL changed and the new rows were
 run on this release instead, and the rows and proofs below were run on an
 earlier tree only where their files are unchanged in this release. The other
 36 rows were last run on earlier trees (their results are in earlier
-releases) and have not run on this one. Of the 12 rows in the table, 7 were
-killed, 4 were proved equivalent and 1 survived.
+releases) and have not run on this one. Of the 12 rows in the table, 8 were
+killed and 4 were proved equivalent.
 
 | Rows | Make target or command | Tree | Result |
 |---|---|---|---|
-| M001, M002, M003, M014, M047, M052, M053 | `scripts/mutants.sh run M001,M002,M003,M014,M047,M052,M053` | this release | 5 killed, M047 proved equivalent (428 s), M053 survived `coreport_basic`, in 790 s on 2 jobs |
+| M001, M002, M003, M014, M047, M052, M053 | `scripts/mutants.sh run M001,M002,M003,M014,M047,M052,M053` | this release | 5 killed, M047 proved equivalent (428 s), M053 survived `coreport_basic`, which did not yet check `quiesced`, in 790 s on 2 jobs |
+| M053 against `coreport_basic` with its `quiesced` check | `scripts/mutants.sh run M053` | before the final RTL, with the same core ports | killed after 218 s, `quiesced` high in the first cycle of quiesce |
 | M049 against `bank_flush_noted` | M049 alone, planted in a copy as `scripts/mutants.sh` plants it | this release | killed, because the walk after the reset left the high way's word unreported |
 | M048 against `bank_flush_sweep` | `scripts/mutants.sh run M048,M049` | before the final RTL, with the same flush walker | killed after 469 s |
 | M051, equivalent | `make equiv-M051` | before the final RTL, with the same power manager | passed in 23 s |
 | M006, equivalent | `make equiv-M006` | before the final RTL, with the same data array | passed in 2,989 s on 2 jobs at a load of 22 to 49 |
 | M008, equivalent | `make equiv-M008` | before the final RTL, with the same cache agent | passed in 303 s on 2 jobs at a load of about 25 |
 
-M053 survives, so `make mutants` fails on this release. It is listed under
-known issues.
+M053 survived `coreport_basic` until the test came to compare `quiesced` in
+every cycle with the requests, lines and illegal opcodes that it sees in the
+ports (see the Verification section of `doc/interface/core_port.rst`).
 
 ## Results
 
@@ -694,7 +696,7 @@ Not built or not measured:
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
-- `top_sa_rsp_queue_full` and `top_sa_dirty_victim_burst` have not reached their cases. In their first versions the core sent each read or miss only after the fill of the one before, so no bank response queue filled, no writeback buffer reservation was refused and the cache agent took no Data M. The versions in the suite send each core's requests back to back, and the second holds the home's memory writes meanwhile, but neither has been run to its end on this tree.
+- `top_sa_rsp_queue_full` has not filled a bank response queue. With one core reading 32 lines of one bank, its 16 outstanding requests cannot fill its return buffer, the bank's four places in the crossbar and the four entries of the queue. The version with three cores reading 48 lines each over both banks (the ports drain one and a half lines a cycle against the banks' two) filled none in four rounds either, with 144 hits in about 120 cycles a round, probably because the cores shared sets and the tag pipeline starts no operation on a set while another is in its read or compare stage. The version in the suite gives each core sets of its own and has not been run to its end on this tree. `top_sa_dirty_victim_burst` now reaches both of its cases and passes.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
 - `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
@@ -703,13 +705,12 @@ Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
 - Seven of the 46 standalone top tests had not finished in their coverage build when the second run was taken, and the register tests had not all finished, so the registers miss the branch aim there (86.2%) where the first run had 100%.
 - The snoop handler's remaining misses are a directory error met while every miss tracker of the bank is busy, a SnpInv while the line's tracker backs off (four-node tests only), and a finish pass that finds the snoop answer queue full (`sp_tag_pipe_snoop.sv`, `sp_bank_snoop.sv`). The last cannot happen, because the tag pipeline keeps an answer slot for the snoop worker while it is active. The checker asserts it (`finish_room`).
-- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it. No test keeps 64 memory reads in flight, because the top-level tests run at layout size with 16 home trackers and the memory port tests keep fewer reads open. The S grant needs another die. `top_sa_dirty_victim_burst` drives the M grant and the refused reservation, but it has not reached them yet (see the failing tests).
+- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. `cache_agent_basic` now grants every state and fails some requests, and `memport_order` and `memport_errors` keep all 64 read IDs out, so their coverage builds hit T8 and the S and M grants (327, 475 and 458 times) and all read IDs out (400 times). At the top level T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it, and the S grant needs another die. `top_sa_dirty_victim_burst` reaches the M grant. The refused reservation bin (`wb_buffer_events_cg.reservation_refused`) cannot be hit, because it counts `reserve_valid` while `reserve_allow` is low, which the writeback buffer interface forbids and its checker asserts against (`reserve_when_allowed`). A refusal is a miss tracker that waits for a reservation while `reserve_allow` of its bank is low, which `top_sa_dirty_victim_burst` counts with its own probe. These runs are not merged into the coverage figures above.
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
 - The bank's worst path on the final tree, from a miss tracker entry to the writeback buffer reservation request (`wb.reserve_valid`), has +19.9 ps against the 550 ps budget outside the bank (`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`), below the 222 ps (10% of the period) that placement is expected to need. The request comes from the tracker's allocation logic without a register, and the path has not been timed across into the writeback buffer. No fix has been made yet. The join files `syn/joins/bank.txt` (bank 0 with the cache agent, the snoop handler, the coherence engine and the power manager) and `syn/joins/bank_core.txt` (bank 0 with the core ports) are written but were not run. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`. The home agent with its snoop filter has never been synthesized at full size. A run started at the end of this release was stopped in technology mapping, when the machine ran short of memory beside a layout and the closing CI run.
 - `bank_flush_ue_count` fails. A lookup that fails two tag ways at once reports both words in one `ERR_TAG_UE` report that counts two, but the flush walker notes only the lowest of them (`fail_way`) as reported at that set. Its walk of the two ways then reports the word of the higher way again, so 3 reports are counted for 2 failed words (`rtl/cache/sp_bank_flush.sv`, `noted_valid` and `noted_set`). The walker would have to note every way of `fail_ways` at `fail_set`. No fix has been made yet.
-- M053 makes `quiesced` rise with `quiesce` alone (`rtl/cache/sp_core_ports.sv`) and survives `coreport_basic`. The core port testbench quiesces the ports but never checks when `quiesced` rises, so `make mutants` fails on this row. A check that `quiesced` stays low until the ports have stopped offering requests, the crossbar is empty and the return buffers have drained would catch it. No such check has been written.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
