@@ -87,7 +87,6 @@ module sp_mem_port
     logic [WRITE_BITS-1:0] entry;
     byte_mask_t            mask;
     poison_t               poison;
-    line_data_t            data;
   } write_line_t;
 
   typedef struct packed {
@@ -172,6 +171,11 @@ module sp_mem_port
   // Queue the lines in acceptance order until sent
   write_line_t           write_line_in;
   write_line_t           write_line_head;
+  line_data_t            write_data_head;
+  logic                  write_info_room;
+  logic                  write_data_room;
+  logic                  write_info_valid;
+  logic                  write_data_valid;
   logic                  write_head_valid;
   logic [WRITE_BITS-1:0] write_head;
   logic                  write_head_ready;
@@ -184,25 +188,43 @@ module sp_mem_port
   assign write_line_in.entry  = write_free;
   assign write_line_in.mask   = mem.write_mask;
   assign write_line_in.poison = mem.write_poison;
-  assign write_line_in.data   = mem.write_data;
 
-  // The fill level is not needed, so its pin is left open
+  // Keep the data in a FIFO of its own, moved in lockstep with the rest, so that
+  // neither array passes the 4,096 bits that synthesis may leave in flops.
   /* verilator lint_off PINCONNECTEMPTY */
   sp_fifo #(
       .DEPTH (WRITE_LINES),
       .data_t(write_line_t)
-  ) u_write_lines (
+  ) u_write_info (
       .clk      (clk),
       .rst      (rst),
       .in_valid (write_accept),
-      .in_ready (write_line_room),
+      .in_ready (write_info_room),
       .in_data  (write_line_in),
-      .out_valid(write_head_valid),
+      .out_valid(write_info_valid),
       .out_ready(write_issued),
       .out_data (write_line_head),
       .count    ()
   );
+
+  sp_fifo #(
+      .DEPTH (WRITE_LINES),
+      .data_t(line_data_t)
+  ) u_write_data (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (write_accept),
+      .in_ready (write_data_room),
+      .in_data  (mem.write_data),
+      .out_valid(write_data_valid),
+      .out_ready(write_issued),
+      .out_data (write_data_head),
+      .count    ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign write_line_room  = write_info_room && write_data_room;
+  assign write_head_valid = write_info_valid && write_data_valid;
 
   // Issue writes in acceptance order, AW and W each handshaken once
   assign write_head = write_line_head.entry;
@@ -217,7 +239,7 @@ module sp_mem_port
   assign m_axi_awburst = AXI_BURST_INCR;
 
   assign m_axi_wvalid = write_head_ready && !w_done;
-  assign m_axi_wdata = write_line_head.data;
+  assign m_axi_wdata = write_data_head;
   assign m_axi_wstrb = write_line_head.mask;
   assign m_axi_wlast = 1'b1;
   assign m_axi_wuser = write_line_head.poison;
