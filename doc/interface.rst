@@ -300,6 +300,66 @@ The register port is an APB3 completer (Registers).
      - out
      - 32
 
+Port types
+~~~~~~~~~~
+
+The core and ring ports use the types of ``sp_pkg`` below. A core port
+signal carries one element of its type per core, with core 0 in the lowest
+bits, so ``core_req_addr`` is 8 x 40 bits and ``core_req_addr[3]`` is bits
+159 to 120. Values 5 to 7 of ``core_req_op`` are illegal opcodes, which the
+node completes with ``CORE_FILL_ERROR`` (Core port).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Width
+     - Values
+   * - ``node_id_t``
+     - 2
+     - Node 0 to 3
+   * - ``line_addr_t``
+     - 40
+     - PA[45:6] of a line
+   * - ``beat_data_t``
+     - 256
+     - One beat, beat 0 holding line bits 255 to 0
+   * - ``core_txn_t``
+     - 4
+     - Core transaction number, 0 to 15
+   * - ``core_snp_id_t``
+     - 4
+     - Snoop id, 0 to 15
+   * - ``core_op_e``
+     - 3
+     - 0 ``CORE_RD_SHARED``, 1 ``CORE_RD_UNIQUE``, 2 ``CORE_UPGRADE``,
+       3 ``CORE_WB_DIRTY``, 4 ``CORE_EVICT_CLEAN``
+   * - ``core_wdata_kind_e``
+     - 1
+     - 0 ``CORE_WDATA_WB``, 1 ``CORE_WDATA_SNOOP``
+   * - ``core_rsp_op_e``
+     - 1
+     - 0 ``CORE_RSP_FILL_ACK``, 1 ``CORE_RSP_SNOOP``
+   * - ``core_snp_op_e``
+     - 1
+     - 0 ``CORE_SNP_SHARED``, 1 ``CORE_SNP_INV``
+   * - ``core_fill_kind_e``
+     - 2
+     - 0 ``CORE_FILL_DATA``, 1 ``CORE_FILL_GRANT``, 2 ``CORE_FILL_WB_COMP``,
+       3 ``CORE_FILL_ERROR``
+   * - ``state_e``
+     - 2
+     - 0 ``STATE_I``, 1 ``STATE_S``, 2 ``STATE_E``, 3 ``STATE_M``
+   * - ``flit_t``
+     - 256
+     - One ring flit, laid out as in the Ring and home protocol section
+   * - ``msg_class_e``
+     - 2
+     - 0 ``CLASS_REQ``, 1 ``CLASS_SNP``, 2 ``CLASS_RSP``
+
+Bit ``c`` of a ring link's ``credit`` belongs to the class whose
+``msg_class_e`` value is ``c``. The node never sends class value 3.
+
 .. include:: interface/core_port.rst
 
 .. include:: interface/protocol.rst

@@ -227,6 +227,67 @@ zero and ignored on receipt. ``src_node``, ``dst_node``, ``msg_type`` and
      - unused
      - unused
 
+The header fields are packed into the low 231 bits (``HDR_BITS``) of the
+header flit as below, and flit bits 255 to 231 are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit bits
+     - Field
+     - Layout
+   * - 230:226
+     - ``msg_type``
+     - ``msg_type_e`` value from the table of messages
+   * - 225:224
+     - ``src_node``
+     - Sending node
+   * - 223:222
+     - ``dst_node``
+     - Destination node
+   * - 221:219
+     - ``requester``
+     - ``io`` in bit 221, node in bits 220:219
+   * - 218:212
+     - ``txn``
+     - as in the table above
+   * - 211:205
+     - ``home_txn``
+     - as in the table above
+   * - 204:165
+     - ``addr``
+     - Line address, PA[45:6]
+   * - 164:157
+     - ``wb_count``
+     - as in the table above
+   * - 156:153
+     - ``retry_count``
+     - as in the table above
+   * - 152:112
+     - ``victim0``
+     - Valid in bit 152, line address in bits 151:112
+   * - 111:71
+     - ``victim1``
+     - Valid in bit 111, line address in bits 110:71
+   * - 70:7
+     - ``byte_mask``
+     - Bit 7 + n covers byte n of the line
+   * - 6:5
+     - ``poison``
+     - Bit 5 for the low beat, bit 6 for the high beat
+   * - 4
+     - ``reserved``
+     - as in the table above
+   * - 3:2
+     - ``state``
+     - ``state_e`` value
+   * - 1
+     - ``has_data``
+     - as in the table above
+   * - 0
+     - ``error``
+     - as in the table above
+
 Data grants ``STATE_S``, ``STATE_E`` or ``STATE_M`` to the cache agent and
 ``STATE_I`` to the I/O agent (RdOnce keeps no copy). GrantE always carries
 ``STATE_E``. A SnpRsp carries ``STATE_S`` or ``STATE_I``, and it carries data

@@ -476,6 +476,62 @@ corrected one. The two logs work alike.
      - RO
      - PA[45:32] of the reported line
 
+``KIND`` holds one of the values below (``SP_NODE_KIND_*`` in the C header).
+Value 0 (``ERR_NONE``) is never logged. The units that report each kind are
+given in their own sections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Kind
+     - Error
+   * - 1
+     - ``ERR_TAG_CE``
+     - Tag single-bit error, corrected
+   * - 2
+     - ``ERR_TAG_UE``
+     - Tag double-bit error
+   * - 3
+     - ``ERR_DIR_CE``
+     - Directory single-bit error, corrected
+   * - 4
+     - ``ERR_DIR_UE``
+     - Directory double-bit error
+   * - 5
+     - ``ERR_FILTER_CE``
+     - Snoop filter single-bit error, corrected
+   * - 6
+     - ``ERR_FILTER_UE``
+     - Snoop filter double-bit error
+   * - 7
+     - ``ERR_DATA_CE``
+     - Data array single-bit error, corrected
+   * - 8
+     - ``ERR_DATA_UE``
+     - Data array double-bit error
+   * - 9
+     - ``ERR_MEM_READ``
+     - Memory read answered with an error
+   * - 10
+     - ``ERR_MEM_WRITE``
+     - Memory write answered with an error
+   * - 11
+     - ``ERR_PROTOCOL``
+     - Unexpected message, answer or request
+   * - 12
+     - ``ERR_CORE_OPCODE``
+     - Illegal core opcode
+   * - 13
+     - ``ERR_IO_SLVERR``
+     - I/O access answered with SLVERR
+   * - 14
+     - ``ERR_IO_DECERR``
+     - I/O access answered with DECERR
+   * - 15
+     - ``ERR_IO_EXCLUSIVE``
+     - I/O exclusive access, answered OKAY
+
 While ``VALID`` is clear, the first named error of the log's class fills the
 log and sets ``VALID``. When that cycle holds several errors of the class,
 whether from several sources or counted in one source's ``more``, the error
