@@ -5,11 +5,13 @@ The architecture was checked against concrete failing cases before any RTL
 was written: operations that meet on the same state, full queues, errors and
 mode changes in mid-operation, and the budgets recomputed. Each row below is a
 fault that could be shown with a case, the change made to the design, and the
-test or run that covers it. Tests run under ``make test`` unless the row says
-otherwise, and protocol model runs under ``make model``, with counterexamples
-numbered as in the protocol specification. A test that is written but fails
-is listed in the README's known issues. A row marked open has no passing test
-or run yet, and gives the reason.
+tests or runs that cover it. Every name in the last column is a make target.
+Each test is in the lists of ``make test`` and none of them is a known issue.
+``model`` is ``make model``, with its counterexamples numbered as in the
+protocol specification. ``perf_*`` and ``ring_util`` are targets of ``make
+perf``, and the README's results give each figure with the tree on which it
+was measured. A row marked open has no passing test or run that shows the
+fix, and the row gives the reason.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +29,7 @@ or run yet, and gives the reason.
      - serious
      - WrPtl sends SnpInv to every holder, like WrFull, and the masked write
        follows the responses.
-     - ``make model`` (partial write merge check), ``home_io``.
+     - ``model`` (partial write merge check), ``home_io``,
        ``top_io_partial_shared`` and ``top_io_partial_sharers`` (a line of
        each home)
    * - R2
@@ -38,8 +40,8 @@ or run yet, and gives the reason.
      - Each request carries its own retry count. The home keeps one
        reservation per requester agent and grants the reservations of a line
        in the order taken.
-     - ``make model`` (reservation order assertion), ``home_reserve`` with the
-       home agent's reservation bound checker. ``top_retry_starvation``
+     - ``model`` (reservation order assertion), ``home_reserve`` with the
+       home agent's reservation bound checker, ``top_retry_starvation``
        (three nodes and their I/O ports on one line, every reservation
        granted with at most eight other answers of the line passing it, and
        the cycles from reservation to grant printed)
@@ -53,13 +55,13 @@ or run yet, and gives the reason.
        with 64 ways, so it covers the four caches exactly. Clean victims are
        reported in request headers. Eviction remains as a fallback.
      - ``home_filter`` (filter exact under clean-victim traffic, evictions
-       counted). ``top_snp_set_evict`` (no snoop reaches a node for a line it
-       dropped clean or dirty). ``perf_ring_messages`` reports ring messages
-       and snoops per remote miss with caches that evict. Its full-size build
-       has not completed here, and the ``perf_ring_messages_stores<N>_layout``
-       targets run it at layout size. ``top_random_footprint`` counts filter
-       evictions and snoops per remote miss at layout size, with four times
-       as many lines as the sets in use hold
+       counted), ``top_snp_set_evict`` (no snoop reaches a node for a line it
+       dropped clean or dirty), ``top_random_footprint`` (filter evictions and
+       snoops per remote miss at layout size, with four times as many lines as
+       the sets in use hold), ``perf_ring_messages_stores0_layout`` and
+       ``perf_ring_messages_stores10_layout`` (2.27 and 2.46 ring messages per
+       remote miss, met). The full-size ``perf_ring_messages`` has not run,
+       because its four-node build has not completed here
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -67,7 +69,7 @@ or run yet, and gives the reason.
      - serious
      - A WB for a line whose tracker waits on that node's writeback count
        merges into the tracker.
-     - ``make model``, ``home_wb_merge``, ``top_wb_reread``.
+     - ``model``, ``home_wb_merge``, ``top_wb_reread``,
        ``top_snp_wb_overtake`` (the reread reaches the home ahead of its WB)
    * - R5
      - A core evicts a modified line while a snoop for it is in flight. The
@@ -77,7 +79,7 @@ or run yet, and gives the reason.
      - Snoop data uses room reserved when the snoop is sent, apart from the
        writeback credits.
      - ``coreport_snoop`` (snoop data sent with no write data credits),
-       ``top_sa_core_wb_snoop``, ``top_core_wb_snoop``.
+       ``top_sa_core_wb_snoop``, ``top_core_wb_snoop``,
        ``top_snp_wb_credits`` (snoop data sent while the core holds no write
        data credit) in the ring build
    * - R6
@@ -90,7 +92,7 @@ or run yet, and gives the reason.
        node collect the line and write it back (row R20). A filter error
        snoops every other node as a possible owner and applies the writeback
        wait.
-     - ``make model`` (filter error), ``bank_ecc`` (tag and directory
+     - ``model`` (filter error), ``bank_ecc`` (tag and directory
        errors), ``top_err_dir_ue``, ``top_err_filter_ue``,
        ``top_err_corrected``, ``top_err_tag_ue`` (the other lines of the
        failed way written back by the flush walker)
@@ -103,7 +105,7 @@ or run yet, and gives the reason.
      - ``data_array_ecc`` (poisoned beats read back poisoned),
        ``memport_errors``, ``top_err_poison``, ``top_err_data_ue``,
        ``coreport_basic`` and ``coreport_snoop`` (``core_wdata_poison`` reaches
-       the bank and the engine), ``engine_random``, ``bank_poison``.
+       the bank and the engine), ``engine_random``, ``bank_poison``,
        ``top_poison_core_wb`` and ``top_poison_snoop`` (poison written back
        and snooped from a core), with their standalone forms
    * - R8
@@ -119,7 +121,7 @@ or run yet, and gives the reason.
        rises), ``cache_agent_basic`` (writeback numbers kept across a
        cache-domain reset), ``power_unit`` (``core_active`` dropped a cycle
        before the cache-domain reset, which comes only after the flush and
-       drain). ``top_cache_off_traffic`` and ``top_sa_cache_off_traffic``
+       drain), ``top_cache_off_traffic`` and ``top_sa_cache_off_traffic``
        (request in the first cycle after ``core_active`` rises again)
    * - R9
      - Two banks finish lines for one core in the same cycle. With no output
@@ -128,7 +130,10 @@ or run yet, and gives the reason.
      - serious
      - Each bank output holds four lines and sends any of them, and each core
        port buffers four lines.
-     - ``perf_stream`` (``make perf``), ``coreport_crossbar``
+     - ``coreport_crossbar`` (every fill channel at least 80% busy on
+       average with every core streaming, and lines for other cores passing a
+       waiting line for a busy core). ``perf_stream`` has not run on this
+       release
    * - R10
      - Node state in the single-port tag array costs a stored line three
        lookups and a read line two, so a bank reaches 1/3 to 1/2 line per
@@ -136,20 +141,21 @@ or run yet, and gives the reason.
      - serious
      - Node state moves to the directory word with its own write port, and
        EvictClean becomes a hint that is dropped when no slot is free.
-     - ``perf_stream`` and ``bank_hits`` (one tag slot per hit).
-       ``perf_stream`` prints tag slots per line for the read and store
-       streams. ``top_store_stream`` and ``top_sa_store_stream``
+     - ``bank_hits`` (one tag slot per hit in a stream of hits from every
+       core), ``top_store_stream`` and ``top_sa_store_stream``.
+       ``perf_stream``, which prints tag slots per line for the read and store
+       streams at the top level, has not run on this release
    * - R11
      - The ring budget left out writebacks, which add 3d flits per remote
        miss, so links saturate at a dirty fraction of 0.24.
      - minor
      - The budget states it.
-     - ``ring_util`` under ``make perf`` reports link utilization at the
-       ring stop.
-       ``perf_ring_messages`` reports the load of every link direction
-       under the four-node random workload. It has run only at layout size,
-       because its four-node full-size build has not completed here.
-       ``top_random_footprint`` prints the link load at layout size
+     - ``ring_util`` (link utilization at the ring stop),
+       ``perf_ring_messages_stores0_layout`` to
+       ``perf_ring_messages_stores49_layout`` (the load of every link
+       direction under the four-node random workload at layout size) and
+       ``top_random_footprint``. The full-size ``perf_ring_messages`` has not
+       run, because its four-node build has not completed here
    * - R12
      - A tracker held past the miss latency covers less than 27 bytes per
        cycle.
@@ -158,23 +164,24 @@ or run yet, and gives the reason.
        also when its clean victim rides in ``victim0``. A tracker completes
        after its last reply and hands open fill acknowledgments to the
        per-core fill counts, unless it holds a snoop.
-     - Open. ``perf_miss_bandwidth`` and ``perf_miss_bandwidth_dirty``
-       report fill bandwidth, tracker occupancy and hold time at a 150-cycle
-       miss, with the time of each step of a tracker's life, but their
-       four-node full-size build has not completed here, so they have not
-       run. ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty``
-       run the workload on one standalone node at full size, and their build
-       has not completed either. The ``_layout`` forms of all four run, and
-       fail because a node at layout size has 16 miss trackers. Every one of
-       these tests is a known issue, so no test shows the 27 bytes per cycle
-       of the trackers' sizing
+     - Open. ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty``
+       run one standalone node at full size and time each step of a tracker's
+       life. A tracker is held 5.0 cycles after its Data is offered, but the
+       node fills only 9.1 and 5.4 bytes per cycle, because the cache agent's
+       answer register takes one line every 7 cycles and the dirty victims
+       wait for writeback buffer reservations. ``perf_miss_bandwidth`` and
+       ``perf_miss_bandwidth_dirty`` have not run, because their four-node
+       full-size build has not completed here, and the ``_layout`` forms fail
+       because a node at layout size has 16 miss trackers. Every one of these
+       tests is a known issue, so no test shows the 27 bytes per cycle of the
+       trackers' sizing
    * - R13
      - Credit slots were sized for the three classes together, but the
        response class carries three quarters of the flits.
      - minor
      - Slots are sized per class.
-     - ``ring_util`` under ``make perf`` (three quarters of the flits in the
-       response class, 12 cycles of link delay)
+     - ``ring_util`` (three quarters of the flits in the response class, 12
+       cycles of link delay)
    * - R14
      - A SoC power request and a software write of the hold bit in the same
        cycle, with the deny check using the old value.
@@ -182,7 +189,7 @@ or run yet, and gives the reason.
      - SoC requests and power register writes pass through one arbiter.
      - ``power_unit`` and ``power_unit_layout`` (a SoC request in the first
        access cycle of a ``HOLD_ON``, ``WAY_ENABLE`` and ``CACHE_OFF``
-       write). ``top_power_arbiter`` and ``top_sa_power_arbiter``
+       write), ``top_power_arbiter`` and ``top_sa_power_arbiter``
    * - R15
      - Node A holds V in S and core 3 holds it too. A miss picks V as a clean
        victim and reports it in its request while core 3 is still being
@@ -192,9 +199,7 @@ or run yet, and gives the reason.
      - A request carries a victim only if no core-valid bit is set. Otherwise
        the address is queued after every core has acknowledged and the tag is
        invalid.
-     - ``make model`` (counterexample C1), the bank checker's
-       ``clean_victim_first`` assertion in every bank test.
-       ``top_clean_victim_core``
+     - ``model`` (counterexample C1), ``top_clean_victim_core``
    * - R16
      - Standalone build: the home's writeback wait depends on the filter's
        owner field, which this build does not have. A WB waits behind a full
@@ -204,7 +209,7 @@ or run yet, and gives the reason.
      - Without a filter the home treats the cache as a possible owner of every
        line. Cache requests always wait for the writeback count, and I/O
        requests always snoop the cache.
-     - ``make model`` standalone run (counterexample C2),
+     - ``model`` standalone run (counterexample C2),
        ``home_counterexamples_standalone``, ``top_sa_wb_reread``
    * - R17
      - A device writes D and then a flag F with the same AXI ID. Comp for D is
@@ -214,7 +219,7 @@ or run yet, and gives the reason.
      - Comp is sent only after every snoop response of the write has arrived
        and the memory write is queued, and the I/O port issues a write only
        after the Comp of the earlier one with the same ID.
-     - ``make model`` (counterexample C3), ``home_io`` (Comp after every snoop
+     - ``model`` (counterexample C3), ``home_io`` (Comp after every snoop
        response), ``top_io_posted_order``, ``top_io_posted_rounds``
    * - R18
      - Cache off keeps ``core_active`` high during the flush, because cores
@@ -226,8 +231,9 @@ or run yet, and gives the reason.
        trackers, snoop handler and writeback buffer drain, snoops pass to the
        responder, and only then does ``core_active`` drop. The core port and
        power manager carry most of this change.
-     - ``coreport_basic`` (quiesce under traffic). ``top_cache_off_traffic``
-       and ``top_sa_cache_off_traffic``
+     - ``top_cache_off_traffic`` and ``top_sa_cache_off_traffic`` (cache off
+       with core traffic running), ``coreport_basic`` (quiesce under traffic,
+       without a check of when ``quiesced`` rises)
    * - R19
      - In a full filter set, a miss whose victim's WB or clean address has not
        arrived yet finds no free way and evicts a live line with SnpInv. With
@@ -237,7 +243,7 @@ or run yet, and gives the reason.
      - Each filter bank has a 16-entry overflow buffer, searched with the set,
        for new entries whose set is full. Eviction happens only when it is
        full.
-     - ``home_filter`` (overflow and eviction phase). ``top_random_footprint``
+     - ``home_filter`` (overflow and eviction phase), ``top_random_footprint``
        (sets of one filter bank past their ways, filter evictions counted)
    * - R20
      - After a directory double-bit error the node marks the line M with every
@@ -250,7 +256,7 @@ or run yet, and gives the reason.
        not the owner. Because that WB can be overtaken by the node's next
        request, the home waits for the writeback count whenever the
        requester's presence bit is set, not only for the owner.
-     - ``make model`` (counterexamples C4 and C5), ``home_counterexamples``
+     - ``model`` (counterexamples C4 and C5), ``home_counterexamples``
        (C5), ``top_err_dir_ue``, ``top_dir_error_shared`` (C4)
    * - R21
      - Ring build, found by reading the RTL. Node 0 holds Data for a miss
@@ -266,7 +272,7 @@ or run yet, and gives the reason.
        kept for its finish pass.
      - ``bank_worker_slot`` (the worker's answer enters a held answer queue),
        ``bank_wb_full`` (every home answer taken within 200 cycles while no WB
-       leaves), ``wb_buffer_basic`` (reservations). At the top level,
+       leaves), ``wb_buffer_basic`` (reservations), and at the top level
        ``top_snp_wb_full`` (a miss held back while every writeback buffer
        entry is held) and ``top_snp_worker_slot`` (the worker's answer beside
        three others with the bank's output blocked)
