@@ -31,14 +31,13 @@ single-bit registers. Of each header it keeps the fields that steer the stop
 (class, destination, data flag) and the two low transaction bits that carry
 the marks.
 
-The last whole run of ``make formal`` took 1,433 s, with two tasks at a time
-beside other builds on a shared 8-core machine at a load average near 30. It
-passed nine of the eleven tasks. ``formal_ring_credit_three`` and
-``formal_ring_order_three`` reached the limit of 600 s that they had then, the
-order task still in its Yosys elaboration. Both passed when they were run
-again with a limit of 1,800 s, which they now have. The times below are
-wall-clock seconds of each task, from that run or, for these two, from the
-second run.
+The last whole run of ``make formal`` passed all eleven tasks in 1,149 s of
+wall-clock time and 647 s of processor time. It ran two tasks at a time on
+cores 2 to 7 of a shared 8-core machine at a load average of 30 to 33. The
+times below are the wall-clock seconds of each task in that run. The 1,800 s
+limit of the three-stop tasks is needed on a loaded machine, because
+``formal_ring_credit_three`` took 601 s and an earlier run stopped it and
+``formal_ring_order_three`` at the 600 s that they had then.
 
 .. list-table::
    :header-rows: 1
@@ -50,47 +49,47 @@ second run.
    * - ``formal_ring_credit``
      - abc pdr
      - unbounded
-     - 92
+     - 67
    * - ``formal_ring_gate``
      - abc pdr
      - unbounded
-     - 39
+     - 14
    * - ``formal_ring_order``
      - smtbmc k-induction
      - unbounded
-     - 147
+     - 136
    * - ``formal_ring_reach``
      - abc bmc3
      - 40 cycles
-     - 138
+     - 203
    * - ``formal_ring_credit_three``
      - abc pdr
      - unbounded
-     - 145
+     - 601
    * - ``formal_ring_order_three``
      - smtbmc k-induction
      - unbounded
-     - 405
+     - 550
    * - ``formal_ring_reach_three``
      - abc bmc3
      - 48 cycles
-     - 330
+     - 178
    * - ``formal_output_priority``
      - abc pdr
      - unbounded
-     - 152
+     - 13
    * - ``formal_output_bound``
      - abc pdr
      - unbounded
-     - 52
+     - 64
    * - ``formal_tracker``
      - smtbmc k-induction
      - unbounded
-     - 318
+     - 251
    * - ``formal_tracker_cover``
      - smtbmc
      - 16 cycles
-     - 135
+     - 134
 
 .. list-table::
    :header-rows: 1
@@ -543,7 +542,7 @@ they speak of.
      - miss tracker
      - smtbmc
      - 16 cycles
-     - reached
+     - all six reached by cycle 10
      - ``formal_tracker_cover``
 
 Simulation of the same properties

@@ -442,6 +442,34 @@ comes from that, and the rest from `ring_input_no_slot`. The snoop handler's
 gain comes from `top_sa_snp_errors`. Of the 116 cover bins, 109 were hit in
 the first run and 111 in the second.
 
+### Formal proofs
+
+`make formal` runs the eleven SymbiYosys tasks of `doc/formal.rst`, two at a
+time, and fails unless every task passes. A proof marked unbounded holds in
+every reachable state of its harness. A bounded task searches every input
+sequence up to its depth. Its last whole run, on main at 0bfa4dd, passed all
+eleven tasks in 1,149 s (647 s of processor time) on cores 2 to 7 of the
+shared machine at a load average of 30 to 33. The seconds are wall-clock
+time of each task in that run.
+
+| Make target | Property | Depth | Result | Seconds |
+|---|---|---|---|---|
+| `make formal_ring_credit` | Ring stop credits, two stops | unbounded (abc pdr) | proved | 67 |
+| `make formal_ring_credit_three` | Ring stop credits, three stops | unbounded (abc pdr) | proved | 601 |
+| `make formal_ring_gate` | Nothing behind a closed ring stop gate changes, two stops | unbounded (abc pdr) | proved | 14 |
+| `make formal_ring_order` | Order of one class, nothing lost or duplicated, two stops | unbounded (k-induction at depth 3) | proved | 136 |
+| `make formal_ring_order_three` | The same through a middle stop, three stops | unbounded (k-induction at depth 3) | proved | 550 |
+| `make formal_ring_reach` | A marked pair is delivered, two stops | 40 cycles (abc bmc3) | reached at cycle 39 | 203 |
+| `make formal_ring_reach_three` | A marked pair is delivered end to end, three stops | 48 cycles (abc bmc3) | reached at cycle 44 | 178 |
+| `make formal_output_priority` | Pass-through priority at a ring output | unbounded (abc pdr) | proved | 13 |
+| `make formal_output_bound` | An injection waits at most 33 cycles, under the credit assumption given in the known issues | unbounded (abc pdr) | proved | 64 |
+| `make formal_tracker` | Miss tracker address match, merge and entry gate, with snoops | unbounded (k-induction at depth 6) | proved | 251 |
+| `make formal_tracker_cover` | Six tracker and snoop cases reached | 16 cycles (smtbmc) | all reached by cycle 10 | 134 |
+
+The three-stop tasks and `formal_tracker` have a limit of 1,800 s, and the
+others 600 s. An earlier run stopped `formal_ring_credit_three` and
+`formal_ring_order_three` at 600 s.
+
 ### Synthesis
 
 You can synthesize one unit of the ring build alone at full size with
@@ -720,7 +748,7 @@ Weaknesses found and not yet fixed:
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open, and 15.0 cycles passed from a read address to the memory read of its line (`make perf_io_bandwidth_layout`). Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
 - The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io`, the second attempt without the I/O agent, ran out of memory after 2,845 s with 13,590,000 states explored and 4,073,298 queued. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
-- `make formal` is not part of CI. Its last whole run took 1,433 s on a shared machine at a load average near 30 and passed nine of its eleven tasks. The two three-stop proofs `formal_ring_credit_three` and `formal_ring_order_three` reached their limit of 600 s in it and passed when run again with the limit of 1,800 s that they now have (see `doc/formal.rst`). The class-ordering proofs (`make formal_ring_order`, `make formal_ring_order_three`) are unbounded (k-induction at depth 3) at two and three stops in a line, and they assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
+- The formal proofs hold only at their sizes: two and three ring stops in a line with one-cycle links, one ring output, and one bank's eight trackers over 16 lines (see `doc/formal.rst`). The class-ordering proofs assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 - CI misses its aim of ten minutes, and its aim of at most 90 minutes on two cores is not shown, because no two-core run has finished. The closing six-core run of this release in the Running section used 7,269 s of processor time (the earlier one 9,052 s), so two cores need at least about 61 minutes for the same work, and the four-node chain and the queueing of the two makes add to that. The first two-core run, on the tree before the release 1.0 RTL and with the earlier ordering, shared cores 0 and 1 with a full-size four-node compile of other work while the machine ran out of memory. Its lint step took 3,111 s and its elaboration 3,623 s, and it was stopped after 6,100 s with 81 of 198 results. In it `top_sa_way_shutdown_victim` and `top_sa_cache_off_traffic` failed at their 900 s wall-clock limit, although alone each needs about 12 s of processor time and passes, which is why `make test` now limits processor time. Two runs of this release were stopped because the kernel's out-of-memory killer ended a compiler process of the four-node build (at 3.4 GB and 4.7 GB), which would have failed every four-node test with a build error. In the second of them the four-node build compiled on two jobs although `TOP_JOBS` was 1, because Verilator's compile make took the job slots of the make above it, and the top-level builds now clear `MAKEFLAGS`. The third run of this release is the two-core row of the table in the Running section. It was stopped unfinished after about 2,410 s with 118 of 198 results and no failure, so no two-core time is measured.
