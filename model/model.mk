@@ -22,6 +22,8 @@ protocol_ring_io := NUM_CACHE=2 NUM_ADDR=1 $(PROTOCOL_PLAIN)
 protocol_ring_lines := NUM_CACHE=1 NUM_ADDR=2 FILTER_EVICTIONS=false DIR_ERRORS=false \
 	FILTER_ERRORS=false
 protocol_ring_errors := NUM_CACHE=2 NUM_ADDR=1
+# The liveness check after the search ran past 600 s on a loaded machine
+protocol_ring_errors_TIMEOUT := 1800
 protocol_standalone := NUM_CACHE=1 NUM_ADDR=2 STANDALONE=true FILTER_EVICTIONS=false \
 	$(PROTOCOL_PLAIN)
 

@@ -1236,7 +1236,10 @@ and merges, clean-victim addresses and stores. Every run of ``make model``
 checks every property in the table above, liveness included, and finds no
 error. The times are wall-clock seconds of the verifier with two threads on a
 shared eight-core machine, without the minute or so that generating and
-compiling each verifier takes.
+compiling each verifier takes. Each run has a limit of 600 s
+(``MODEL_TIMEOUT``), except ``ring_errors``, which has 1,800 s. At a load
+average near 30 one run of it was stopped at 600 s in the liveness check that
+follows the search, and another finished in 546 s.
 
 The full-size runs are make targets of their own, outside ``make model``.
 ``make model-full`` checks the base protocol at four cache nodes, one I/O
