@@ -151,11 +151,13 @@ fix, and the row gives the reason.
      - minor
      - The budget states it.
      - ``ring_util`` (link utilization at the ring stop),
-       ``perf_ring_messages_stores0_layout`` to
-       ``perf_ring_messages_stores49_layout`` (the load of every link
-       direction under the four-node random workload at layout size) and
-       ``top_random_footprint``. The full-size ``perf_ring_messages`` has not
-       run, because its four-node build has not completed here
+       ``perf_ring_messages_stores0_layout`` and
+       ``perf_ring_messages_stores10_layout`` (the load of every link
+       direction under the four-node random workload at layout size, 27% and
+       31% on average) and ``top_random_footprint``. The 25% and 49% store
+       forms report 34% and 39% but miss their message target, and the
+       full-size ``perf_ring_messages`` has not run, because its four-node
+       build has not completed here
    * - R12
      - A tracker held past the miss latency covers less than 27 bytes per
        cycle.
@@ -233,7 +235,7 @@ fix, and the row gives the reason.
        power manager carry most of this change.
      - ``top_cache_off_traffic`` and ``top_sa_cache_off_traffic`` (cache off
        with core traffic running), ``coreport_basic`` (quiesce under traffic,
-       without a check of when ``quiesced`` rises)
+       with ``quiesced`` checked against the traffic at the ports)
    * - R19
      - In a full filter set, a miss whose victim's WB or clean address has not
        arrived yet finds no free way and evicts a live line with SnpInv. With
