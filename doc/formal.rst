@@ -31,13 +31,15 @@ single-bit registers. Of each header it keeps the fields that steer the stop
 (class, destination, data flag) and the two low transaction bits that carry
 the marks.
 
-The last whole run of ``make formal`` passed all eleven tasks in 1,149 s of
-wall-clock time and 647 s of processor time. It ran two tasks at a time on
-cores 2 to 7 of a shared 8-core machine at a load average of 30 to 33. The
-times below are the wall-clock seconds of each task in that run. The 1,800 s
-limit of the three-stop tasks is needed on a loaded machine, because
-``formal_ring_credit_three`` took 601 s and an earlier run stopped it and
-``formal_ring_order_three`` at the 600 s that they had then.
+The last whole run of ``make formal``, on the final RTL of this release,
+passed all eleven tasks in 1,116 s of wall-clock time and 707 s of processor
+time. It ran two tasks at a time on cores 2 to 7 of a shared 8-core machine
+at a load average of 20 to 26. The times below are the wall-clock seconds of
+each task in that run. The 1,800 s limit of the three-stop tasks is needed on
+a loaded machine. In a whole run on the tree before the final RTL, at a load
+average of 30 to 33, ``formal_ring_credit_three`` took 601 s, and an earlier
+run stopped it and ``formal_ring_order_three`` at the 600 s that they had
+then.
 
 .. list-table::
    :header-rows: 1
@@ -49,39 +51,39 @@ limit of the three-stop tasks is needed on a loaded machine, because
    * - ``formal_ring_credit``
      - abc pdr
      - unbounded
-     - 67
+     - 122
    * - ``formal_ring_gate``
      - abc pdr
      - unbounded
-     - 14
+     - 49
    * - ``formal_ring_order``
      - smtbmc k-induction
      - unbounded
-     - 136
+     - 194
    * - ``formal_ring_reach``
      - abc bmc3
      - 40 cycles
-     - 203
+     - 174
    * - ``formal_ring_credit_three``
      - abc pdr
      - unbounded
-     - 601
+     - 480
    * - ``formal_ring_order_three``
      - smtbmc k-induction
      - unbounded
-     - 550
+     - 513
    * - ``formal_ring_reach_three``
      - abc bmc3
      - 48 cycles
-     - 178
+     - 142
    * - ``formal_output_priority``
      - abc pdr
      - unbounded
-     - 13
+     - 16
    * - ``formal_output_bound``
      - abc pdr
      - unbounded
-     - 64
+     - 47
    * - ``formal_tracker``
      - smtbmc k-induction
      - unbounded

@@ -449,28 +449,31 @@ the first run and 111 in the second.
 `make formal` runs the eleven SymbiYosys tasks of `doc/formal.rst`, two at a
 time, and fails unless every task passes. A proof marked unbounded holds in
 every reachable state of its harness. A bounded task searches every input
-sequence up to its depth. Its last whole run, on main at 0bfa4dd, passed all
-eleven tasks in 1,149 s (647 s of processor time) on cores 2 to 7 of the
-shared machine at a load average of 30 to 33. The seconds are wall-clock
-time of each task in that run.
+sequence up to its depth. Its last whole run, on the final RTL of this
+release (main at efbe427), passed all eleven tasks in 1,116 s (707 s of
+processor time) on cores 2 to 7 of the shared machine at a load average of 20
+to 26. The seconds are wall-clock time of each task in that run. A whole run
+on the tree before the final RTL (main at 0bfa4dd) also passed all eleven,
+in 1,149 s.
 
 | Make target | Property | Depth | Result | Seconds |
 |---|---|---|---|---|
-| `make formal_ring_credit` | Ring stop credits, two stops | unbounded (abc pdr) | proved | 67 |
-| `make formal_ring_credit_three` | Ring stop credits, three stops | unbounded (abc pdr) | proved | 601 |
-| `make formal_ring_gate` | Nothing behind a closed ring stop gate changes, two stops | unbounded (abc pdr) | proved | 14 |
-| `make formal_ring_order` | Order of one class, nothing lost or duplicated, two stops | unbounded (k-induction at depth 3) | proved | 136 |
-| `make formal_ring_order_three` | The same through a middle stop, three stops | unbounded (k-induction at depth 3) | proved | 550 |
-| `make formal_ring_reach` | A marked pair is delivered, two stops | 40 cycles (abc bmc3) | reached at cycle 39 | 203 |
-| `make formal_ring_reach_three` | A marked pair is delivered end to end, three stops | 48 cycles (abc bmc3) | reached at cycle 44 | 178 |
-| `make formal_output_priority` | Pass-through priority at a ring output | unbounded (abc pdr) | proved | 13 |
-| `make formal_output_bound` | An injection waits at most 33 cycles, under the credit assumption given in the known issues | unbounded (abc pdr) | proved | 64 |
+| `make formal_ring_credit` | Ring stop credits, two stops | unbounded (abc pdr) | proved | 122 |
+| `make formal_ring_credit_three` | Ring stop credits, three stops | unbounded (abc pdr) | proved | 480 |
+| `make formal_ring_gate` | Nothing behind a closed ring stop gate changes, two stops | unbounded (abc pdr) | proved | 49 |
+| `make formal_ring_order` | Order of one class, nothing lost or duplicated, two stops | unbounded (k-induction at depth 3) | proved | 194 |
+| `make formal_ring_order_three` | The same through a middle stop, three stops | unbounded (k-induction at depth 3) | proved | 513 |
+| `make formal_ring_reach` | A marked pair is delivered, two stops | 40 cycles (abc bmc3) | reached at cycle 39 | 174 |
+| `make formal_ring_reach_three` | A marked pair is delivered end to end, three stops | 48 cycles (abc bmc3) | reached at cycle 44 | 142 |
+| `make formal_output_priority` | Pass-through priority at a ring output | unbounded (abc pdr) | proved | 16 |
+| `make formal_output_bound` | An injection waits at most 33 cycles, under the credit assumption given in the known issues | unbounded (abc pdr) | proved | 47 |
 | `make formal_tracker` | Miss tracker address match, merge and entry gate, with snoops | unbounded (k-induction at depth 6) | proved | 251 |
 | `make formal_tracker_cover` | Six tracker and snoop cases reached | 16 cycles (smtbmc) | all reached by cycle 10 | 134 |
 
 The three-stop tasks and `formal_tracker` have a limit of 1,800 s, and the
-others 600 s. An earlier run stopped `formal_ring_credit_three` and
-`formal_ring_order_three` at 600 s.
+others 600 s. On the earlier tree `formal_ring_credit_three` took 601 s at a
+load average of 30 to 33, and a run before that stopped it and
+`formal_ring_order_three` at the 600 s that they had then.
 
 ### Synthesis
 
