@@ -231,7 +231,7 @@ tree of this release where the row gives no earlier tree.
 | Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 153.1-cycle miss, 15.7 of 16 busy, each held 159.3 cycles, 5.1 of them after the Data was offered; dirty victims 5.6 at a 147.6-cycle miss, 15.5 busy, held 178.8 cycles, of which 26.1 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
-| Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
+| Murphi models | no error, no deadlock | no error and no deadlock in every run of `make model` on this release, see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
 The response crossbar now registers its grants, so every hit and every miss
 fill reaches its core one cycle later than before, and a hit takes 10 cycles
@@ -725,6 +725,8 @@ Not built or not measured:
 - `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished in two attempts (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, passed global routing with +858.3 ps of setup slack and +0.48 ps of hold slack and was stopped in detailed routing at 60% of the first pass with 3,053 violations. After two attempts it is listed as a miss with those figures. The data array (`sp_data_array`, 24,085 cells and 144 macros) was not started, because layouts run one at a time. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
 - The layout of the tag arrays (`make pnr SP_TOP=sp_tag_pipe_array`) has not finished in two attempts, so it is listed as a miss with its best figures in the layout results. In its first attempt the ports were timed from the ideal clock edge after clock tree synthesis, and hold repair stopped at the flow's buffer limit after 6,854 buffers with −299.5 ps left at a directory macro's write enable. In the second, with the ports timed from one of the unit's flops, hold repair needed 1,862 buffers and global routing closed with +326.0 ps of setup slack and −0.06 ps of hold slack at one endpoint. Its runs were stopped five times, in macro placement, global placement, global routing and twice in detailed routing, because the machine had less than 2 GB of memory left to other builds. The flow resumes at the stage that was stopped, so the same `make pnr` command goes on from detailed routing. Its last run was stopped 30 minutes into detailed routing, at 30% of the first pass with 1,469 violations and 12 GB of memory, to leave the machine to the test run of this release. In the clock tree of the first attempt the macro clock pins came about 140 ps later than the flop clock pins at BC and 170 to 220 ps later at WC, so most hold buffers sit on the macro inputs.
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
+- Design review row R12 (`doc/design_review.rst`) is open, because no test shows the 27 bytes per cycle of the trackers' sizing (see `perf_sa_miss_bandwidth` below). Every other row names a test of `make test`, or a run of `make model` or `make perf`, that covers it. `perf_stream`, named beside the tests of rows R9 and R10, has not run on this release, and rows R3 and R11 rest on the four-node runs at layout size, because `perf_ring_messages` has not run at full size.
+- `make model` failed in its first run on this release, because `protocol-ring_errors` was stopped at the 600 s limit that it had then, in the liveness check after its search, at a load average near 30. Run again with a longer limit, it passed in 546 s, and it now has 1,800 s. Every other run of `make model` passed on this release.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `top_sa_rsp_queue_full` has not filled a bank response queue. With one core reading 32 lines of one bank, its 16 outstanding requests cannot fill its return buffer, the bank's four places in the crossbar and the four entries of the queue. The version in the suite has three cores read 64 lines each over both banks, in sets of their own, so the ports drain one and a half lines a cycle against the banks' two. It reads about 1.4 lines a cycle, close to the ports' limit, and still no queue reached four transfers in four rounds (a first version on shared sets read about 1.2). Where the waiting lines are held has not been found. `top_sa_dirty_victim_burst` now reaches both of its cases and passes.
