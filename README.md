@@ -231,7 +231,7 @@ tree of this release where the row gives no earlier tree.
 | Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 153.1-cycle miss, 15.7 of 16 busy, each held 159.3 cycles, 5.1 of them after the Data was offered; dirty victims 5.6 at a 147.6-cycle miss, 15.5 busy, held 178.8 cycles, of which 26.1 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
-| Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
+| Murphi models | no error, no deadlock | no error and no deadlock in every run of `make model` on this release, see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
 The response crossbar now registers its grants, so every hit and every miss
 fill reaches its core one cycle later than before, and a hit takes 10 cycles
@@ -443,6 +443,37 @@ and the I/O burst splitter, each a `case` item or `if` arm that ends in
 comes from that, and the rest from `ring_input_no_slot`. The snoop handler's
 gain comes from `top_sa_snp_errors`. Of the 116 cover bins, 109 were hit in
 the first run and 111 in the second.
+
+### Formal proofs
+
+`make formal` runs the eleven SymbiYosys tasks of `doc/formal.rst`, two at a
+time, and fails unless every task passes. A proof marked unbounded holds in
+every reachable state of its harness. A bounded task searches every input
+sequence up to its depth. Its last whole run, on the final RTL of this
+release (main at efbe427), passed all eleven tasks in 1,116 s (707 s of
+processor time) on cores 2 to 7 of the shared machine at a load average of 20
+to 26. The seconds are wall-clock time of each task in that run. A whole run
+on the tree before the final RTL (main at 0bfa4dd) also passed all eleven,
+in 1,149 s.
+
+| Make target | Property | Depth | Result | Seconds |
+|---|---|---|---|---|
+| `make formal_ring_credit` | Ring stop credits, two stops | unbounded (abc pdr) | proved | 122 |
+| `make formal_ring_credit_three` | Ring stop credits, three stops | unbounded (abc pdr) | proved | 480 |
+| `make formal_ring_gate` | Nothing behind a closed ring stop gate changes, two stops | unbounded (abc pdr) | proved | 49 |
+| `make formal_ring_order` | Order of one class, nothing lost or duplicated, two stops | unbounded (k-induction at depth 3) | proved | 194 |
+| `make formal_ring_order_three` | The same through a middle stop, three stops | unbounded (k-induction at depth 3) | proved | 513 |
+| `make formal_ring_reach` | A marked pair is delivered, two stops | 40 cycles (abc bmc3) | reached at cycle 39 | 174 |
+| `make formal_ring_reach_three` | A marked pair is delivered end to end, three stops | 48 cycles (abc bmc3) | reached at cycle 44 | 142 |
+| `make formal_output_priority` | Pass-through priority at a ring output | unbounded (abc pdr) | proved | 16 |
+| `make formal_output_bound` | An injection waits at most 33 cycles, under the credit assumption given in the known issues | unbounded (abc pdr) | proved | 47 |
+| `make formal_tracker` | Miss tracker address match, merge and entry gate, with snoops | unbounded (k-induction at depth 6) | proved | 251 |
+| `make formal_tracker_cover` | Six tracker and snoop cases reached | 16 cycles (smtbmc) | all reached by cycle 10 | 134 |
+
+The three-stop tasks and `formal_tracker` have a limit of 1,800 s, and the
+others 600 s. On the earlier tree `formal_ring_credit_three` took 601 s at a
+load average of 30 to 33, and a run before that stopped it and
+`formal_ring_order_three` at the 600 s that they had then.
 
 ### Synthesis
 
@@ -694,6 +725,8 @@ Not built or not measured:
 - `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished in two attempts (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, passed global routing with +858.3 ps of setup slack and +0.48 ps of hold slack and was stopped in detailed routing at 60% of the first pass with 3,053 violations. After two attempts it is listed as a miss with those figures. The data array (`sp_data_array`, 24,085 cells and 144 macros) was not started, because layouts run one at a time. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
 - The layout of the tag arrays (`make pnr SP_TOP=sp_tag_pipe_array`) has not finished in two attempts, so it is listed as a miss with its best figures in the layout results. In its first attempt the ports were timed from the ideal clock edge after clock tree synthesis, and hold repair stopped at the flow's buffer limit after 6,854 buffers with −299.5 ps left at a directory macro's write enable. In the second, with the ports timed from one of the unit's flops, hold repair needed 1,862 buffers and global routing closed with +326.0 ps of setup slack and −0.06 ps of hold slack at one endpoint. Its runs were stopped five times, in macro placement, global placement, global routing and twice in detailed routing, because the machine had less than 2 GB of memory left to other builds. The flow resumes at the stage that was stopped, so the same `make pnr` command goes on from detailed routing. Its last run was stopped 30 minutes into detailed routing, at 30% of the first pass with 1,469 violations and 12 GB of memory, to leave the machine to the test run of this release. In the clock tree of the first attempt the macro clock pins came about 140 ps later than the flop clock pins at BC and 170 to 220 ps later at WC, so most hold buffers sit on the macro inputs.
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
+- Design review row R12 (`doc/design_review.rst`) is open, because no test shows the 27 bytes per cycle of the trackers' sizing (see `perf_sa_miss_bandwidth` below). Every other row names a test of `make test`, or a run of `make model` or `make perf`, that covers it. `perf_stream`, named beside the tests of rows R9 and R10, has not run on this release, and rows R3 and R11 rest on the four-node runs at layout size, because `perf_ring_messages` has not run at full size.
+- `make model` failed in its first run on this release, because `protocol-ring_errors` was stopped at the 600 s limit that it had then, in the liveness check after its search, at a load average near 30. Run again with a longer limit, it passed in 546 s, and it now has 1,800 s. Every other run of `make model` passed on this release.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `top_sa_rsp_queue_full` has not filled a bank response queue. With one core reading 32 lines of one bank, its 16 outstanding requests cannot fill its return buffer, the bank's four places in the crossbar and the four entries of the queue. The version in the suite has three cores read 64 lines each over both banks, in sets of their own, so the ports drain one and a half lines a cycle against the banks' two. It reads about 1.4 lines a cycle, close to the ports' limit, and still no queue reached four transfers in four rounds (a first version on shared sets read about 1.2). Where the waiting lines are held has not been found. `top_sa_dirty_victim_burst` now reaches both of its cases and passes.
@@ -721,7 +754,7 @@ Weaknesses found and not yet fixed:
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open, and 15.0 cycles passed from a read address to the memory read of its line (`make perf_io_bandwidth_layout`). Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
 - The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, symmetry over nodes and lines) ran out of its 4 GB after 3,613 s with 13,630,000 states explored and 4,666,586 still queued, and found no error in them. rumur has no hash compaction, so 4 GB holds about 14 million states. `make model-full-no-io`, the second attempt without the I/O agent, ran out of memory after 2,845 s with 13,590,000 states explored and 4,073,298 queued. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
-- `make formal` is not part of CI. Its last whole run took 1,433 s on a shared machine at a load average near 30 and passed nine of its eleven tasks. The two three-stop proofs `formal_ring_credit_three` and `formal_ring_order_three` reached their limit of 600 s in it and passed when run again with the limit of 1,800 s that they now have (see `doc/formal.rst`). The class-ordering proofs (`make formal_ring_order`, `make formal_ring_order_three`) are unbounded (k-induction at depth 3) at two and three stops in a line, and they assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
+- The formal proofs hold only at their sizes: two and three ring stops in a line with one-cycle links, one ring output, and one bank's eight trackers over 16 lines (see `doc/formal.rst`). The class-ordering proofs assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 - CI misses its aim of ten minutes, and its aim of at most 90 minutes on two cores is not shown, because no two-core run has finished. The closing six-core run of this release in the Running section used 7,269 s of processor time (the earlier one 9,052 s), so two cores need at least about 61 minutes for the same work, and the four-node chain and the queueing of the two makes add to that. The first two-core run, on the tree before the release 1.0 RTL and with the earlier ordering, shared cores 0 and 1 with a full-size four-node compile of other work while the machine ran out of memory. Its lint step took 3,111 s and its elaboration 3,623 s, and it was stopped after 6,100 s with 81 of 198 results. In it `top_sa_way_shutdown_victim` and `top_sa_cache_off_traffic` failed at their 900 s wall-clock limit, although alone each needs about 12 s of processor time and passes, which is why `make test` now limits processor time. Two runs of this release were stopped because the kernel's out-of-memory killer ended a compiler process of the four-node build (at 3.4 GB and 4.7 GB), which would have failed every four-node test with a build error. In the second of them the four-node build compiled on two jobs although `TOP_JOBS` was 1, because Verilator's compile make took the job slots of the make above it, and the top-level builds now clear `MAKEFLAGS`. The third run of this release is the two-core row of the table in the Running section. It was stopped unfinished after about 2,410 s with 118 of 198 results and no failure, so no two-core time is measured.
