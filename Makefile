@@ -94,8 +94,8 @@ help:
 # Print the time a step took, keeping its exit status
 step_time = echo "time $(1): $$(( $$(date +%s) - start )) s on $(CORES) cores, load $$(cut -d ' ' -f 1 /proc/loadavg)"
 
-# Print the wall time of each Verilator build from its report
-build_times = for log in $(BUILD_DIR)/test/*/build.log; do \
+# Print the wall time of each Verilator build from its report, of every build or of those named
+build_times = for log in $(if $(1),$(wildcard $(patsubst %,$(BUILD_DIR)/test/%/build.log,$(1))),$(BUILD_DIR)/test/*/build.log); do \
 	sed -n "s/^- Verilator: Walltime \([0-9.]*\) s (elab=[0-9.]*, cvt=\([0-9.]*\), bld=\([0-9.]*\)).*/time build $$(basename $$(dirname $$log)): \1 s, verilation \2 s, compile \3 s/p" $$log; \
 	done
 
@@ -233,9 +233,24 @@ test: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@$(call build_times)
 	@scripts/summary.sh dv/known_issues.txt $(TEST_TARGETS)
 
+# Top-level builds of the figures, in the order of their first test
+PERF_BUILDS = $(call uniq,$(foreach t,$(filter-out $(PERF_NOT_BUILT),$(PERF_TARGETS)),$($(t)_BUILD)))
+
+# Under make perf each top-level build waits for the one before it, because side by side their
+# compiler processes do not fit in memory. The tests of a build start as soon as it is done.
+chain_builds = $(if $(word 2,$(1)),$(eval $(word 2,$(1))_build: $(firstword $(1))_build)\
+	$(call chain_builds,$(wordlist 2,$(words $(1)),$(1))))
+ifeq ($(PERF_CHAIN),1)
+$(call chain_builds,$(PERF_BUILDS))
+endif
+
 perf: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@rm -f $(foreach t,$(PERF_TARGETS),$(BUILD_DIR)/test/$(t)/result)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(PERF_TARGETS) || true
+	@echo "perf: builds $(strip $(PERF_BUILDS)), one at a time"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O PERF_CHAIN=1 $(PERF_TARGETS) || true; \
+	$(call step_time,perf)
+	@$(call build_times,$(PERF_BUILDS) ring_tb_default)
 	@scripts/summary.sh dv/known_issues.txt $(PERF_TARGETS)
 
 # Coverage runs the tests again in builds of their own under build/coverage, unit tests first,

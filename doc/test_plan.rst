@@ -385,7 +385,8 @@ Figures print as ``FIGURE <name> <value> <unit>`` lines and run under
        per cycle. For the read stream the test also reports the share of
        cycles in which the port holds off a valid read address, the average
        number of bursts open, and the average time from the I/O read address
-       to the memory read of its line.
+       to the memory read of its line, with the number of read addresses
+       that were matched to a memory read. The test fails when none was.
      - reported, the requirements give no target
    * - ``perf_ring_messages``
      - Every core of the four nodes runs random traffic on its own lines

@@ -26,6 +26,7 @@ longint unsigned io_open_sum;
 longint unsigned io_open_now;
 longint unsigned io_to_memory_sum;
 longint unsigned io_to_memory_count;
+longint unsigned io_ar_taken;
 longint unsigned io_ar_cycle[line_addr_t];
 
 // Line as the memory port addresses it. The ring build drops the home bits, because each node's
@@ -61,6 +62,7 @@ always @(posedge clk) begin
     if (io_read_probe_on) begin
       io_read_cycles++;
       io_open_sum += io_open_now;
+      if (nodes[0].s_axi_arvalid === 1'b1 && nodes[0].s_axi_arready === 1'b1) io_ar_taken++;
       if (nodes[0].s_axi_arvalid === 1'b1 && nodes[0].s_axi_arready !== 1'b1) io_ar_stalled++;
     end
   end
@@ -703,6 +705,7 @@ class sp_top_io_tests extends sp_top_regs_tests;
     io_open_sum = 0;
     io_to_memory_sum = 0;
     io_to_memory_count = 0;
+    io_ar_taken = 0;
     io_read_probe_on = kind == IO_READ;
     while (cycle - start_cycle < longint'(IO_PERF_CYCLES)) begin
       while (io_burst_q[0].size() < 4) begin
@@ -735,6 +738,9 @@ class sp_top_io_tests extends sp_top_regs_tests;
              per_miss(io_open_sum, io_read_cycles));
     $display("FIGURE %s_read_to_memory %0.1f cycles from the I/O read address to its memory read",
              test_name, per_miss(io_to_memory_sum, io_to_memory_count));
+    $display("FIGURE %s_read_timed %0d of %0d read addresses matched to their memory read",
+             test_name, io_to_memory_count, io_ar_taken);
+    if (io_to_memory_count == 0) tb_error("no I/O read address was matched to a memory read");
   endtask
 
   // Burst of a random shape on a line and its two neighbours, all in one 4 KiB page

@@ -205,12 +205,15 @@ perf_gating: gate_flops
 # names its build in <test>_BUILD instead of listing sources of its own. Under a make with a job
 # server, Verilator started its compile make without -j, which then took the job slots of the make
 # above it instead of TOP_JOBS and ran the machine out of memory, so MAKEFLAGS is cleared for it.
+# BUILD_QUEUE, when set, goes in front of each build, for example a command that waits for free
+# memory on a shared machine.
+BUILD_QUEUE ?=
 define top_build
 .PHONY: $(1)_build
 $(1)_build:
 	@mkdir -p $(BUILD_DIR)/test/$(1)
 	@echo "build $(1)"
-	@MAKEFLAGS= $(VERILATOR) $$(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
+	@MAKEFLAGS= $(BUILD_QUEUE) $(VERILATOR) $$(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/test/$(1)/obj -o sim $$($(1)_FILES) \
 		> $(BUILD_DIR)/test/$(1)/build.log 2>&1 || { \
 		grep -E "^%Error" $(BUILD_DIR)/test/$(1)/build.log | head -n 20; \

@@ -93,6 +93,13 @@ mutants` and `make equiv` after any RTL change, and `make elab-full` after
 any change to the full-size parameters. Their last whole results are given
 below and in the known issues.
 
+`make perf` compiles its top-level builds one after another, because side by
+side they do not fit in 24 GB, and the tests of each build start as soon as it
+is built. It closes with its total time, the time of each build and one
+`N passed, N failed` line. Set `BUILD_QUEUE` to a command that each top-level
+build should run under, for example one that waits for free memory on a
+shared machine.
+
 `make test` runs the four-node tests in a make of their own with one job per
 core, slowest first, at the normal priority, because their build and tests
 are the longest chain. A second make runs the standalone top tests and, as one
