@@ -242,6 +242,9 @@ chain_builds = $(if $(word 2,$(1)),$(eval $(word 2,$(1))_build: $(firstword $(1)
 	$(call chain_builds,$(wordlist 2,$(words $(1)),$(1))))
 ifeq ($(PERF_CHAIN),1)
 $(call chain_builds,$(PERF_BUILDS))
+
+# Count the gate flops after the builds, because it elaborates the whole node at full size
+gate_flops: $(addsuffix _build,$(lastword $(PERF_BUILDS)))
 endif
 
 perf: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv

@@ -198,15 +198,15 @@ TOP_PERF_TESTS += $(PERF_COMPLEX_TESTS) perf_gating
 # taken only when the counts that the testbench carries match the elaborated design.
 .PHONY: gate_flops
 gate_flops:
-	@scripts/gate_flops.sh $(if $(GATE_FLOPS_UPDATE),--update)
+	@$(BUILD_QUEUE) scripts/gate_flops.sh $(if $(GATE_FLOPS_UPDATE),--update)
 perf_gating: gate_flops
 
 # Each build is compiled once and its tests run that binary with +test and +seed, so a test
 # names its build in <test>_BUILD instead of listing sources of its own. Under a make with a job
 # server, Verilator started its compile make without -j, which then took the job slots of the make
 # above it instead of TOP_JOBS and ran the machine out of memory, so MAKEFLAGS is cleared for it.
-# BUILD_QUEUE, when set, goes in front of each build, for example a command that waits for free
-# memory on a shared machine.
+# BUILD_QUEUE, when set, goes in front of each build and of make gate_flops, for example a
+# command that waits for free memory on a shared machine.
 BUILD_QUEUE ?=
 define top_build
 .PHONY: $(1)_build

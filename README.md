@@ -96,9 +96,10 @@ below and in the known issues.
 `make perf` compiles its top-level builds one after another, because side by
 side they do not fit in 24 GB, and the tests of each build start as soon as it
 is built. It closes with its total time, the time of each build and one
-`N passed, N failed` line. Set `BUILD_QUEUE` to a command that each top-level
-build should run under, for example one that waits for free memory on a
-shared machine.
+`N passed, N failed` line. `make gate_flops`, which elaborates the node at
+full size, runs after the last build. Set `BUILD_QUEUE` to a command that each
+top-level build and `make gate_flops` should run under, for example one that
+waits for free memory on a shared machine.
 
 `make test` runs the four-node tests in a make of their own with one job per
 core, slowest first, at the normal priority, because their build and tests
