@@ -38,12 +38,15 @@ SIM_FLAGS := +verilator+rand+reset+2
 # Coverage builds add Verilator's line, branch, toggle and user coverage and the checkers' cover
 # groups (SP_COVER) to every build, and run_test.sh writes each test's data beside its result
 ifeq ($(COVERAGE),1)
-VERILATOR_FLAGS += --coverage-line --coverage-toggle --coverage-user +define+SP_COVER dv/coverage.vlt
+COVERAGE_KINDS := --coverage-line --coverage-toggle --coverage-user
+VERILATOR_FLAGS += $(COVERAGE_KINDS) +define+SP_COVER dv/coverage.vlt
 export SP_COVERAGE := 1
 
 # The four-node build with toggle coverage ran out of memory on a 24 GB machine, so it counts
-# lines, branches and cover bins only
-top_ring_build: VERILATOR_FLAGS := $(filter-out --coverage-toggle,$(VERILATOR_FLAGS))
+# lines, branches and cover bins only. It also compiles after Verilator has exited, because
+# Verilator otherwise stays resident beside the compiler processes.
+top_ring_build: COVERAGE_KINDS := --coverage-line --coverage-user
+top_ring_build: TOP_COMPILE_APART := 1
 endif
 export SP_TEST_ROOT := $(BUILD_DIR)/test
 
@@ -52,6 +55,13 @@ export SP_TEST_ROOT := $(BUILD_DIR)/test
 # top-level builds choose their own levels.
 UNIT_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 TEST_TIMEOUT ?= 900
+
+# A test's time limit is its own or the default. Coverage builds take the longer of the two,
+# because their tests simulate more slowly.
+test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+ifeq ($(COVERAGE),1)
+test_limit = $(shell own=$(or $($(1)_TIMEOUT),0); echo $$(( own > $(TEST_TIMEOUT) ? own : $(TEST_TIMEOUT) )))
+endif
 
 # Unit fragments append to these lists
 TEST_TARGETS :=
@@ -168,7 +178,7 @@ $(1): $(2)_build
 	@mkdir -p $(BUILD_DIR)/test/$(1)
 	@rm -f $(BUILD_DIR)/test/$(1)/result
 	@if [ -x $(BUILD_DIR)/test/$(2)/obj/sim ]; then \
-		scripts/run_test.sh $(1) $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) \
+		scripts/run_test.sh $(1) $$(call test_limit,$(1)) \
 			$(BUILD_DIR)/test/$(2)/obj/sim $(SIM_FLAGS) $$($(1)_ARGS); \
 	else \
 		echo "FAIL $(1): build error" | tee $(BUILD_DIR)/test/$(1)/result; exit 1; \
@@ -238,23 +248,34 @@ perf: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(PERF_TARGETS) || true
 	@scripts/summary.sh dv/known_issues.txt $(PERF_TARGETS)
 
-# Coverage runs the tests again in builds of their own under build/coverage, unit tests first,
-# then the standalone top, then the four nodes, and merges the data of every test. The stages
-# are targets of their own, so a build can run alone (for example under a memory lock).
+# Coverage runs the tests again in builds of their own under build/coverage and merges the data of
+# every test. The unit tests run beside the two top-level builds, which run one after the other,
+# standalone first, and the tests of each top-level build start when it is built. Every stage is
+# also a target of its own.
 COVERAGE_BUILD_DIR := $(BUILD_DIR)/coverage
 
 # Coverage builds simulate several times slower than the test builds, so their tests get a longer
-# wall-clock limit than make test, unless a test sets its own
+# limit, on processor time as under make test
 COVERAGE_TIMEOUT ?= 3600
-COVERAGE_MAKE = $(MAKE) --no-print-directory -k -O COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD_DIR) \
-	TEST_TIMEOUT=$(COVERAGE_TIMEOUT)
-COVERAGE_STAGES := coverage-unit coverage-top-sa coverage-top-ring
+COVERAGE_MAKE = env SP_TEST_CPU_LIMIT=1 $(MAKE) --no-print-directory -k -O COVERAGE=1 \
+	BUILD_DIR=$(COVERAGE_BUILD_DIR) TEST_TIMEOUT=$(COVERAGE_TIMEOUT)
 
-.PHONY: $(COVERAGE_STAGES) coverage-report coverage-report-unit coverage-build-sa coverage-build-ring
+# A command that the top-level coverage builds run under, for example one that waits for free
+# memory on a shared machine. Empty by default.
+COVERAGE_HEAVY ?=
+
+.PHONY: coverage-unit coverage-top-sa coverage-top-ring coverage-report coverage-report-unit \
+	coverage-build-sa coverage-build-ring coverage-tests-sa coverage-tests-ring
 
 coverage:
 	@start=$$(date +%s); \
-	for stage in $(COVERAGE_STAGES); do $(MAKE) --no-print-directory $$stage || true; done; \
+	$(MAKE) --no-print-directory coverage-unit & unit=$$!; \
+	$(MAKE) --no-print-directory coverage-build-sa; \
+	$(MAKE) --no-print-directory coverage-tests-sa & sa=$$!; \
+	$(MAKE) --no-print-directory coverage-build-ring; \
+	$(MAKE) --no-print-directory coverage-tests-ring || true; \
+	wait $$sa || true; \
+	wait $$unit || true; \
 	$(call step_time,coverage)
 	@$(MAKE) --no-print-directory coverage-report
 
@@ -267,21 +288,39 @@ coverage-unit:
 	@$(COVERAGE_MAKE) -j $(JOBS) $(addprefix group-,$(UNIT_GROUPS)) || true
 	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(UNIT_TESTS)
 
+# Print how long each top-level build took
+coverage_build = start=$$(date +%s); \
+	$(COVERAGE_HEAVY) $(COVERAGE_MAKE) $(1)_build; \
+	status=$$?; \
+	sed -n "s/^- Verilator: Walltime \([0-9.]*\) s .*allocated \([0-9.]*\) MB.*/verilation $(1): \1 s, \2 MB/p" \
+		$(COVERAGE_BUILD_DIR)/test/$(1)/build.log; \
+	grep -h "^compile: " $(COVERAGE_BUILD_DIR)/test/$(1)/build.log; \
+	$(call step_time,coverage build $(1)); \
+	test -x $(COVERAGE_BUILD_DIR)/test/$(1)/obj/sim || { echo "FAIL coverage build $(1)"; exit 1; }; \
+	exit $$status
+
 coverage-build-sa:
-	@$(COVERAGE_MAKE) top_sa_build
+	@$(call coverage_build,top_sa)
 
 coverage-build-ring:
-	@$(COVERAGE_MAKE) top_ring_build
+	@$(call coverage_build,top_ring)
 
-coverage-top-sa: coverage-build-sa
+# The tests take the binary as it was built, so make is told not to build it again (-o)
+coverage-tests-sa:
 	@$(call coverage_clear,$(TOP_SA_TESTS))
-	@$(COVERAGE_MAKE) -j $(JOBS) $(TOP_SA_TESTS) || true
+	@$(COVERAGE_MAKE) -j $(JOBS) -o top_sa_build $(TOP_SA_TESTS) || true
 	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(TOP_SA_TESTS)
 
-coverage-top-ring: coverage-build-ring
+coverage-tests-ring:
 	@$(call coverage_clear,$(TOP_RING_TESTS))
-	@$(COVERAGE_MAKE) -j $(JOBS) $(RING_TEST_ORDER) || true
+	@$(COVERAGE_MAKE) -j $(JOBS) -o top_ring_build $(RING_TEST_ORDER) || true
 	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(TOP_RING_TESTS)
+
+coverage-top-sa:
+	@$(MAKE) --no-print-directory coverage-build-sa && $(MAKE) --no-print-directory coverage-tests-sa
+
+coverage-top-ring:
+	@$(MAKE) --no-print-directory coverage-build-ring && $(MAKE) --no-print-directory coverage-tests-ring
 
 coverage-report:
 	@scripts/coverage.py $(COVERAGE_BUILD_DIR)

@@ -24,7 +24,8 @@ TOP_BUILDS := top_ring top_sa perf_ring perf_sa
 
 # The four-node C++ is large, so the test builds trade run speed for compile time, and its
 # functions are split so the compiler runs in parallel and in less memory
-TOP_OPT := --output-split-cfuncs 5000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+TOP_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TOP_OPT := --output-split-cfuncs 5000 -MAKEFLAGS "$(TOP_CXX_OPT)"
 
 # Four nodes on one ring, layout size
 top_ring_TOP := sp_top_tb
@@ -205,13 +206,22 @@ perf_gating: gate_flops
 # names its build in <test>_BUILD instead of listing sources of its own. Under a make with a job
 # server, Verilator started its compile make without -j, which then took the job slots of the make
 # above it instead of TOP_JOBS and ran the machine out of memory, so MAKEFLAGS is cleared for it.
+# A build with TOP_COMPILE_APART set runs Verilator without its own compile step and then the
+# compile make, so that the memory that Verilator holds is free before the compiler starts.
+top_verilator_flags = $(if $(TOP_COMPILE_APART),$(filter-out --binary,$(VERILATOR_FLAGS)) --main --exe,\
+	$(VERILATOR_FLAGS))
+top_compile = $(if $(TOP_COMPILE_APART),&& { started=$$(date +%s); \
+	MAKEFLAGS= $(MAKE) -C $(1) -f V$(2).mk -j $(VERILATOR_JOBS) $(TOP_CXX_OPT) && \
+	echo "compile: $$(( $$(date +%s) - started )) s on $(VERILATOR_JOBS) jobs"; })
+
 define top_build
 .PHONY: $(1)_build
 $(1)_build:
 	@mkdir -p $(BUILD_DIR)/test/$(1)
 	@echo "build $(1)"
-	@MAKEFLAGS= $(VERILATOR) $$(VERILATOR_FLAGS) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
+	@{ MAKEFLAGS= $(VERILATOR) $$(top_verilator_flags) $$($(1)_FLAGS) --top-module $$($(1)_TOP) \
 		-Mdir $(BUILD_DIR)/test/$(1)/obj -o sim $$($(1)_FILES) \
+		$$(call top_compile,$(BUILD_DIR)/test/$(1)/obj,$$($(1)_TOP)); } \
 		> $(BUILD_DIR)/test/$(1)/build.log 2>&1 || { \
 		grep -E "^%Error" $(BUILD_DIR)/test/$(1)/build.log | head -n 20; \
 		rm -f $(BUILD_DIR)/test/$(1)/obj/sim; }
@@ -222,7 +232,7 @@ define top_test
 $(1): $$($(1)_BUILD)_build
 	@mkdir -p $(BUILD_DIR)/test/$(1)
 	@if [ -x $(BUILD_DIR)/test/$$($(1)_BUILD)/obj/sim ]; then \
-		scripts/run_test.sh $(1) $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) \
+		scripts/run_test.sh $(1) $$(call test_limit,$(1)) \
 			$(BUILD_DIR)/test/$$($(1)_BUILD)/obj/sim $(SIM_FLAGS) $$($(1)_ARGS); \
 	else \
 		echo "FAIL $(1): build error" | tee $(BUILD_DIR)/test/$(1)/result; exit 1; \
