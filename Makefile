@@ -250,8 +250,8 @@ perf: $(BUILD_DIR)/gen/sp_node_regs_pkg.sv
 
 # Coverage runs the tests again in builds of their own under build/coverage and merges the data of
 # every test. The unit tests run beside the two top-level builds, which run one after the other,
-# standalone first, and the tests of each top-level build start when it is built. Every stage is
-# also a target of its own.
+# standalone first. The standalone tests start when their build is done, and the four-node tests
+# when theirs and the unit tests are done. Every stage is also a target of its own.
 COVERAGE_BUILD_DIR := $(BUILD_DIR)/coverage
 
 # Coverage builds simulate several times slower than the test builds, so their tests get a longer
@@ -267,15 +267,18 @@ COVERAGE_HEAVY ?=
 .PHONY: coverage-unit coverage-top-sa coverage-top-ring coverage-report coverage-report-unit \
 	coverage-build-sa coverage-build-ring coverage-tests-sa coverage-tests-ring
 
+# Jobs of the top-level test makes, which can run beside the unit tests
+COVERAGE_TEST_JOBS ?= $(JOBS)
+
 coverage:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory coverage-unit & unit=$$!; \
 	$(MAKE) --no-print-directory coverage-build-sa; \
 	$(MAKE) --no-print-directory coverage-tests-sa & sa=$$!; \
 	$(MAKE) --no-print-directory coverage-build-ring; \
+	wait $$unit || true; \
 	$(MAKE) --no-print-directory coverage-tests-ring || true; \
 	wait $$sa || true; \
-	wait $$unit || true; \
 	$(call step_time,coverage)
 	@$(MAKE) --no-print-directory coverage-report
 
@@ -308,12 +311,12 @@ coverage-build-ring:
 # The tests take the binary as it was built, so make is told not to build it again (-o)
 coverage-tests-sa:
 	@$(call coverage_clear,$(TOP_SA_TESTS))
-	@$(COVERAGE_MAKE) -j $(JOBS) -o top_sa_build $(TOP_SA_TESTS) || true
+	@$(COVERAGE_MAKE) -j $(COVERAGE_TEST_JOBS) -o top_sa_build $(TOP_SA_TESTS) || true
 	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(TOP_SA_TESTS)
 
 coverage-tests-ring:
 	@$(call coverage_clear,$(TOP_RING_TESTS))
-	@$(COVERAGE_MAKE) -j $(JOBS) -o top_ring_build $(RING_TEST_ORDER) || true
+	@$(COVERAGE_MAKE) -j $(COVERAGE_TEST_JOBS) -o top_ring_build $(RING_TEST_ORDER) || true
 	@SP_TEST_ROOT=$(COVERAGE_BUILD_DIR)/test scripts/summary.sh dv/known_issues.txt $(TOP_RING_TESTS)
 
 coverage-top-sa:

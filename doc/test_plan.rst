@@ -1209,8 +1209,12 @@ Coverage
 Verilator's line, branch, toggle and user coverage and the cover groups of the
 bound checkers (``+define+SP_COVER``), in builds of their own under
 ``build/coverage``. The builds and the test lists are those of ``make test``,
-so a new test joins the coverage run without further work. The run has three
-stages, which you can also start one at a time:
+so a new test joins the coverage run without further work. The unit tests run
+beside the two top-level builds, which are made one after the other,
+standalone first. The standalone tests start as soon as their build is done,
+and the four-node tests when their build and the unit tests are done. The
+unit tests run ``JOBS`` at a time and the tests of each top build
+``COVERAGE_TEST_JOBS`` at a time. You can also start each stage alone:
 
 .. list-table::
    :header-rows: 1
@@ -1220,29 +1224,42 @@ stages, which you can also start one at a time:
      - Runs
    * - ``make coverage-unit``
      - every unit test
-   * - ``make coverage-top-sa``
-     - the standalone top build and its tests
-   * - ``make coverage-top-ring``
-     - the four-node top build and its tests
+   * - ``make coverage-build-sa``, ``make coverage-tests-sa``
+     - the standalone top build, and its tests on that build
+   * - ``make coverage-build-ring``, ``make coverage-tests-ring``
+     - the four-node top build, and its tests on that build
+   * - ``make coverage-top-sa``, ``make coverage-top-ring``
+     - a top build followed by its tests
    * - ``make coverage-report``
      - ``scripts/coverage.py``, which merges the data of every test that ran
        with ``verilator_coverage --write``, annotates the sources with
        ``verilator_coverage --annotate`` and prints the figures per unit
 
-The four-node coverage build needs more memory than the test build, so on a
-shared machine you should build it alone first (``make coverage-build-ring
-TOP_JOBS=2``). Every test writes ``coverage.dat`` beside its result in
+The four-node coverage build counts lines, branches and cover bins, but not
+toggles. With toggle coverage its Verilator run was ended by the kernel at
+4 GB when the machine ran out of memory. It also runs Verilator without its
+own compile step and compiles afterwards, so the memory that Verilator holds
+is free before the compiler processes start. The compile runs ``TOP_JOBS``
+jobs, and Verilator joins its generated files into that many groups of run
+code and as many of start-up code, each compiled by one compiler process. On a shared
+machine you can set ``COVERAGE_HEAVY`` to a command that the two top-level
+builds run under, for example one that waits until enough memory is free.
+Each top build prints the time and memory of its Verilator run and the time
+of its compile.
+
+Every test writes ``coverage.dat`` beside its result in
 ``build/coverage/test/<test>``. The merged data, the annotated sources and one
 list of uncovered points per unit are written to ``build/coverage``.
 
 Coverage builds simulate several times slower than the test builds, so their
-tests run with a wall-clock limit of 3,600 s (``COVERAGE_TIMEOUT``) unless a
-test sets a longer one. A test killed at its limit writes no coverage data.
-The coverage builds also read ``dv/coverage.vlt``, which turns off the line
-and branch points of the testbenches, the bound checkers and the generated
-register package. Those files are left out of the figures anyway, and without
-their points the top-level testbenches compile in less memory. The cover
-groups and cover properties of the checkers are kept.
+tests are limited to 3,600 s of processor time (``COVERAGE_TIMEOUT``), or to
+their own limit where that is longer. A test killed at its limit writes no
+coverage data. The coverage builds also read ``dv/coverage.vlt``, which turns
+off the line and branch points of the testbenches, the bound checkers, the
+RAM simulation models and the generated register package. Those files are
+left out of the figures anyway, and without their points the top-level
+testbenches compile in less memory. The cover groups and cover properties of
+the checkers are kept.
 
 What is counted
 ~~~~~~~~~~~~~~~
