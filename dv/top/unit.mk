@@ -209,6 +209,7 @@ perf_gating: gate_flops
 # BUILD_QUEUE, when set, goes in front of each build and of make gate_flops, for example a
 # command that waits for free memory on a shared machine.
 BUILD_QUEUE ?=
+
 # A build with TOP_COMPILE_APART set runs Verilator without its own compile step and then the
 # compile make, so that the memory that Verilator holds is free before the compiler starts.
 top_verilator_flags = $(if $(TOP_COMPILE_APART),$(filter-out --binary,$(VERILATOR_FLAGS)) --main --exe,\
