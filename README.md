@@ -226,8 +226,8 @@ tree of this release where the row gives no earlier tree.
 | The same at 49% stores (48.3% counted) | at most 2.5 | 2.93, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.12 with 0.12 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 45% busy | `make perf_ring_messages_stores49_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers a node | reported | clean victims 6.5 bytes per cycle at a 149.0-cycle miss, 15.7 of 16 miss trackers busy, each held 155.1 cycles, 5.2 of them after the Data was offered; dirty victims not run on this tree (earlier tree: dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
-| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 153.1-cycle miss, 15.7 of 16 busy, each held 159.3 cycles, 5.1 of them after the Data was offered; dirty victims 5.6 at a 147.6-cycle miss, 15.5 busy, held 178.8 cycles, of which 26.1 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
+| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 25.0 bytes per cycle at a 152.5-cycle miss (memory latency 135), 62.0 of 64 miss trackers and 55.1 of 64 home trackers busy, each tracker held 159.0 cycles; dirty victims 25.2 bytes per cycle at a 150.1-cycle miss (memory latency 129), 62.6 of 64 busy, each held 158.8 cycles, of which 3.6 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers | reported | clean victims 6.4 bytes per cycle at a 151.4-cycle miss, 15.8 of 16 busy, each held 157.8 cycles, 5.2 of them after the Data was offered; dirty victims 6.3 at a 152.8-cycle miss, 15.7 busy, held 159.3 cycles, of which 2.0 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
@@ -300,50 +300,57 @@ Earlier figures counted every transfer on the fill channel, and with dirty
 victims that took in the WbDirty completion of each line, so the dirty-victim
 bandwidth was overstated by half and its hold time understated by a third.
 
-At full size the standalone node misses the trackers' sizing by a factor of
-three, and the trackers are not the limit. With clean victims all 64 trackers
-are busy, yet the node fills only 9.1 bytes per cycle, and the miss stays at
-440 cycles from the bank even at a memory latency of 1 cycle, with 58.6 of 64
-home trackers busy. A miss alone takes 17 cycles from the bank at that
-latency. The limit is the answer path into the banks. The cache agent steers
-every answer to the banks through one register, and a bank holds its Data
-there until the install pass has used it (see Held Data answers in
-`doc/interface/cache_bank.rst`). The register is then held for 7 cycles per
-line: the cycle in which the Data is offered, the cycle in which the tracker
-takes it and its install pass is chosen, then read, compare, decide and two
-data stages. A node therefore takes at most one line every 7 cycles, which is 9.1 bytes per cycle, whatever the number of trackers. Every
-build at every size has this bound, and at layout size the 16 trackers stay
-below it. Reaching the sizing needs the Data taken off that register at once,
-for example into a fill buffer in each bank, or one answer register per bank.
+At full size the standalone node reaches 25.0 bytes per cycle with clean
+victims and 25.2 with dirty ones, and the trackers are now the limit. With 62
+of 64 trackers busy and each held 159 cycles, 64 trackers carry at most 25.8
+bytes per cycle at that hold. The hold is the miss plus about 6.6 cycles
+(see Miss tracker hold below), so even a miss of exactly 150 cycles leaves
+the node at 26.3 bytes per cycle, short of the 27.3 that the sizing assumes
+for a tracker held for the miss alone. A miss alone takes 151 cycles from the
+bank at the clean run's memory latency, so the loaded miss waits for almost
+nothing on its way.
 
-With dirty victims the node fills 5.4 bytes per cycle at a 147.7-cycle miss,
-and a tracker waits 386 cycles for its writeback buffer reservation before
-its request leaves, so 46.5 trackers are busy and most of them wait for the
-reservation. The writebacks leave the node at about one line every 12 cycles.
-What limits them was not found. The home's 8 writeback slots, each freed when
-the memory port takes its write, and the memory port's write queue are the
-places to look.
+Two limits were removed to get there. The cache agent steered every answer
+to the banks through one register, and a bank holds its Data at its input
+until the install pass has used it (see Held Data answers in
+`doc/interface/cache_bank.rst`), 7 cycles per line. A node therefore took at
+most one line every 7 cycles, which is 9.1 bytes per cycle. The agent now
+keeps a queue of two answers for each bank, so Data for one bank no longer
+waits behind Data for another. The queues are two deep because the answers
+leave `rsp_in` in order. With one answer a bank, a second Data for a bank
+that is still installing would stop every answer behind it, and at 0.4 lines
+per cycle over 8 banks that happens often.
+
+With dirty victims the writebacks left the node at about one line every 12
+cycles, and each tracker waited 386 cycles for a writeback buffer
+reservation. The memory port held each of its 8 writes, with its line, until
+the write response, which the memory model gives after the memory latency,
+so the home could pass only 8 writes to memory per memory latency (91
+cycles in that run). Its writeback slots then filled, WBs stopped at the cache agent and the
+writeback buffer refused reservations. The protocol needs only the line
+address of a write until its response, to order later accesses of the line,
+so the port now keeps the lines of 8 writes until they are sent on W and
+tracks 64 writes by address until their response. A tracker now waits 1.0
+cycle for its reservation on average.
 
 ### Miss tracker hold
 
 A tracker is held from its allocation to its completion. The tests time each
 step of every tracker that sent a request in the measured span. The averages
 below are cycles from allocation, one standalone node at full size
-(`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`). The
-miss is long because of the answer path described above, and the steps after
-the Data is offered do not depend on it.
+(`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 
 | Step | Clean victims | Dirty victims |
 |---|---|---|
-| Writeback buffer entry reserved | 0.0 | 386.1 |
-| Request leaves the bank | 1.0 | 387.1 |
-| Victim handled (tag retired, dirty data in the writeback buffer) | 4.5 | 390.1 |
-| Data offered at the bank | 440.9 | 534.7 |
-| Data taken by the tracker | 441.9 | 535.7 |
-| Fill written, first reply sent and tracker free (install pass) | 446.0 | 539.7 |
+| Writeback buffer entry reserved | 0.0 | 1.0 |
+| Request leaves the bank | 1.4 | 3.6 |
+| Victim handled (tag retired, dirty data in the writeback buffer) | 4.9 | 5.5 |
+| Data offered at the bank | 153.8 | 153.7 |
+| Data taken by the tracker | 154.8 | 154.7 |
+| Fill written, first reply sent and tracker free (install pass) | 159.0 | 158.8 |
 
-A tracker is therefore held 5.0 cycles after its Data is offered, with clean
-and with dirty victims.
+A tracker is therefore held 5.2 cycles after its Data is offered with clean
+victims and 5.1 with dirty ones.
 
 Two waits that the protocol does not need were removed from the tracker. A
 miss whose clean victim rides in `victim0` sent its request only after the
@@ -386,8 +393,7 @@ The completion does not wait for a reply of its own, because the first reply
 leaves in the install pass. It waits only when the response queue was full
 or readers merged, and those replies need the tracker's transaction numbers.
 With a 150-cycle miss, 64 trackers therefore carry at most 64 lines of 64
-bytes per 156 cycles, which is 26.3 bytes per cycle. The answer register
-bounds a node lower, to 9.1 bytes per cycle.
+bytes per 156 cycles, which is 26.3 bytes per cycle.
 
 The gating figure counts the flops of the eight banks with their miss
 trackers, the home agent with its tracker file and pipeline gate, and the
@@ -697,7 +703,7 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `top_sa_rsp_queue_full` and `top_sa_dirty_victim_burst` have not reached their cases. In their first versions the core sent each read or miss only after the fill of the one before, so no bank response queue filled, no writeback buffer reservation was refused and the cache agent took no Data M. The versions in the suite send each core's requests back to back, and the second holds the home's memory writes meanwhile, but neither has been run to its end on this tree.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
-- `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
+- `perf_sa_miss_bandwidth` fails at full size with 25.0 fill bytes per cycle at a 152.5-cycle miss, and `perf_sa_miss_bandwidth_dirty` with 25.2 at a 150.1-cycle miss. In both, 62 of 64 trackers are busy and each is held about 159 cycles, the miss plus about 6.6 cycles of request, take and install pass, and 64 trackers held 156 cycles carry at most 26.3 bytes per cycle. Reaching 27 needs a tracker freed within about 2 cycles of its Data, which the install pass does not allow (see Miss tracker hold).
 
 Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
@@ -711,6 +717,7 @@ Weaknesses found and not yet fixed:
 - `bank_flush_ue_count` fails. A lookup that fails two tag ways at once reports both words in one `ERR_TAG_UE` report that counts two, but the flush walker notes only the lowest of them (`fail_way`) as reported at that set. Its walk of the two ways then reports the word of the higher way again, so 3 reports are counted for 2 failed words (`rtl/cache/sp_bank_flush.sv`, `noted_valid` and `noted_set`). The walker would have to note every way of `fail_ways` at `fail_set`. No fix has been made yet.
 - M053 makes `quiesced` rise with `quiesce` alone (`rtl/cache/sp_core_ports.sv`) and survives `coreport_basic`. The core port testbench quiesces the ports but never checks when `quiesced` rises, so `make mutants` fails on this row. A check that `quiesced` stays low until the ports have stopped offering requests, the crossbar is empty and the return buffers have drained would catch it. No such check has been written.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
+- The cache agent's answer queues hold two messages with their lines for each bank, 11,900 flops at full size where the one answer register had 750. The memory port now tracks 64 writes, with a wait mask against the 64 read IDs and one against the other writes for each, and keeps 8 lines, about 16,000 flops where it had 5,600. Neither unit has been synthesized with them. Each write to a line already waits for the write to that line before it, so the write-to-write masks, and the read-to-write masks of the read queue, could become the index of the youngest earlier write to the line.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves. Each half has a directed test in the bank testbench (`bank_wb_full` for the writeback buffer reservation, `bank_worker_slot` for the answer queue slot kept for the snoop worker) and one at the top level that reaches the case through the node's ports (`top_snp_wb_full`, `top_snp_worker_slot`).
