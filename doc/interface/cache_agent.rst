@@ -205,7 +205,8 @@ snoop takes first and the WB offer otherwise.
      - The bank may take one entry reservation this cycle
    * - ``reserve_valid``
      - in
-     - The bank takes a reservation, only while ``reserve_allow`` is high
+     - The bank asks for one reservation. It is taken in a cycle in which
+       ``reserve_allow`` is also high, and refused otherwise
    * - ``release_valid``
      - in
      - The bank gives back one reservation that it will not push
@@ -249,7 +250,9 @@ held, both as registered at the start of the cycle. Each cycle the buffer
 allows ``min(room, banks)`` banks to reserve, taking bank ``(turn + i) mod
 banks`` for ``i`` below ``room``, where ``turn`` advances by one every cycle
 from 0 after reset. A bank takes at most one reservation a cycle and may
-give one back in any cycle. The count of reservations never exceeds the free
+give one back in any cycle. A request made while ``reserve_allow`` is low is
+refused and counts nothing, so the bank can drive ``reserve_valid`` from a
+register and ask again in the next cycle. The count of reservations never exceeds the free
 entries, so a push always finds a free entry.
 
 One push is taken per cycle, round-robin over the pushing banks, into the
@@ -342,3 +345,5 @@ stopped until every buffer is full, and a phase draining at full rate.
   layout size going to the bank of their low bank bits, a WB held back 128 numbers
   ahead of an unanswered request, a cache-domain reset in mid-traffic with the
   WB numbering carried across it, a node reset, and the standalone build.
+  Its Data answers grant S, E and M, about a quarter of its Comp answers carry
+  ``error`` = 1, and the test fails unless each of these reaches a bank.
