@@ -183,8 +183,8 @@ is gone or ambiguous. You can run a selection with
 unstarted. The rows on lines that the final RTL changed and the new rows were
 run on this release instead, and the rows and proofs below were run on an
 earlier tree only where their files are unchanged in this release. The other
-36 rows were last run on earlier trees (their results are in earlier
-releases) and have not run on this one. Of the 12 rows in the table, 8 were
+33 rows were last run on earlier trees (their results are in earlier
+releases) and have not run on this one. Of the 15 rows in the table, 11 were
 killed and 4 were proved equivalent.
 
 | Rows | Make target or command | Tree | Result |
@@ -195,7 +195,8 @@ killed and 4 were proved equivalent.
 | M048 against `bank_flush_sweep` | `scripts/mutants.sh run M048,M049` | before the final RTL, with the same flush walker | killed after 469 s |
 | M051, equivalent | `make equiv-M051` | before the final RTL, with the same power manager | passed in 23 s |
 | M006, equivalent | `make equiv-M006` | before the final RTL, with the same data array | passed in 2,989 s on 2 jobs at a load of 22 to 49 |
-| M008, equivalent | `make equiv-M008` | before the final RTL, with the same cache agent | passed in 303 s on 2 jobs at a load of about 25 |
+| M007, M017, M018 | `scripts/mutants.sh run M007,M017,M018` | before the final RTL, with the same cache agent and memory port, before their testbenches gained the coverage cases | 3 killed, M007 after 170 s, M017 and M018 after about 24 s |
+| M008, equivalent | `make equiv-M008` | before the final RTL, with the same cache agent | passed in about 500 s on 2 jobs at a load of about 30 |
 
 M053 survived `coreport_basic` until the test came to compare `quiesced` in
 every cycle with the requests, lines and illegal opcodes that it sees in the
