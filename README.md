@@ -229,8 +229,8 @@ tree of this release where the row gives no earlier tree.
 | The same at 49% stores (48.3% counted) | at most 2.5 | 2.93, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.12 with 0.12 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 45% busy | `make perf_ring_messages_stores49_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers a node | reported | clean victims 6.5 bytes per cycle at a 149.0-cycle miss, 15.7 of 16 miss trackers busy, each held 155.1 cycles, 5.2 of them after the Data was offered; dirty victims not run on this tree (earlier tree: dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
-| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 25.0 bytes per cycle at a 152.5-cycle miss (memory latency 135), 62.0 of 64 miss trackers and 55.1 of 64 home trackers busy, each tracker held 159.0 cycles; dirty victims 25.2 bytes per cycle at a 150.1-cycle miss (memory latency 129), 62.6 of 64 busy, each held 158.8 cycles, of which 3.6 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers | reported | clean victims 6.4 bytes per cycle at a 151.4-cycle miss, 15.8 of 16 busy, each held 157.8 cycles, 5.2 of them after the Data was offered; dirty victims 6.3 at a 152.8-cycle miss, 15.7 busy, held 159.3 cycles, of which 2.0 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
+| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 25.3 bytes per cycle at a 152.3-cycle miss (memory latency 135), 62.6 of 64 miss trackers and 55.6 of 64 home trackers busy, each tracker held 158.9 cycles; dirty victims 24.9 bytes per cycle at a 151.3-cycle miss (memory latency 131), 62.6 of 64 busy, each held 161.0 cycles, of which 4.6 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers | reported | tree before the bank's registered reservation request: clean victims 6.4 bytes per cycle at a 151.4-cycle miss, 15.8 of 16 busy, each held 157.8 cycles, 5.2 of them after the Data was offered; dirty victims 6.3 at a 152.8-cycle miss, 15.7 busy, held 159.3 cycles, of which 2.0 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
@@ -303,10 +303,10 @@ Earlier figures counted every transfer on the fill channel, and with dirty
 victims that took in the WbDirty completion of each line, so the dirty-victim
 bandwidth was overstated by half and its hold time understated by a third.
 
-At full size the standalone node reaches 25.0 bytes per cycle with clean
-victims and 25.2 with dirty ones, and the trackers are now the limit. With 62
-of 64 trackers busy and each held 159 cycles, 64 trackers carry at most 25.8
-bytes per cycle at that hold. The hold is the miss plus about 6.6 cycles
+At full size the standalone node reaches 25.3 bytes per cycle with clean
+victims and 24.9 with dirty ones, and the trackers are now the limit. With
+62.6 of 64 trackers busy and each held 159 cycles, 64 trackers carry at most
+25.8 bytes per cycle at that hold. The hold is the miss plus about 6.6 cycles
 (see Miss tracker hold below), so even a miss of exactly 150 cycles leaves
 the node at 26.3 bytes per cycle, short of the 27.3 that the sizing assumes
 for a tracker held for the miss alone. A miss alone takes 151 cycles from the
@@ -333,8 +333,10 @@ cycles in that run). Its writeback slots then filled, WBs stopped at the cache a
 writeback buffer refused reservations. The protocol needs only the line
 address of a write until its response, to order later accesses of the line,
 so the port now keeps the lines of 8 writes until they are sent on W and
-tracks 64 writes by address until their response. A tracker now waits 1.0
-cycle for its reservation on average.
+tracks 64 writes by address until their response. A tracker now waits 2.0
+cycles for its reservation on average, and its request leaves 4.6 cycles
+after allocation, because the bank asks for the reservation from a register.
+The dirty-victim hold is therefore 2 cycles longer than the clean one.
 
 ### Miss tracker hold
 
@@ -345,12 +347,12 @@ below are cycles from allocation, one standalone node at full size
 
 | Step | Clean victims | Dirty victims |
 |---|---|---|
-| Writeback buffer entry reserved | 0.0 | 1.0 |
-| Request leaves the bank | 1.4 | 3.6 |
-| Victim handled (tag retired, dirty data in the writeback buffer) | 4.9 | 5.5 |
-| Data offered at the bank | 153.8 | 153.7 |
-| Data taken by the tracker | 154.8 | 154.7 |
-| Fill written, first reply sent and tracker free (install pass) | 159.0 | 158.8 |
+| Writeback buffer entry reserved | 0.1 | 2.0 |
+| Request leaves the bank | 1.4 | 4.6 |
+| Victim handled (tag retired, dirty data in the writeback buffer) | 5.1 | 6.4 |
+| Data offered at the bank | 153.7 | 155.9 |
+| Data taken by the tracker | 154.7 | 156.9 |
+| Fill written, first reply sent and tracker free (install pass) | 158.9 | 161.0 |
 
 A tracker is therefore held 5.2 cycles after its Data is offered with clean
 victims and 5.1 with dirty ones.
@@ -707,7 +709,7 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `bank_flush_ue_two_sets` fails with 3 tag error reports for 2 failed words. The flush walker keeps one reported set per way (`noted_set` in `rtl/cache/sp_bank_flush.sv`). A lookup at set 500 reports the failed word of way 9 there, the walk then reports the word of way 9 at set 472 and keeps 472 in place of 500, and it reports the word at set 500 again when it gets there. `bank_flush_noted` counts 4 reports for 3 words in the same way after its reset, which that test accepts. When a walk sweeps the sets again, it likewise reports again every failed word of a way but the last one reported. No fix has been made yet.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
-- `perf_sa_miss_bandwidth` fails at full size with 25.0 fill bytes per cycle at a 152.5-cycle miss, and `perf_sa_miss_bandwidth_dirty` with 25.2 at a 150.1-cycle miss. In both, 62 of 64 trackers are busy and each is held about 159 cycles, the miss plus about 6.6 cycles of request, take and install pass, and 64 trackers held 156 cycles carry at most 26.3 bytes per cycle. Reaching 27 needs a tracker freed within about 2 cycles of its Data, which the install pass does not allow (see Miss tracker hold).
+- `perf_sa_miss_bandwidth` fails at full size with 25.3 fill bytes per cycle at a 152.3-cycle miss, and `perf_sa_miss_bandwidth_dirty` with 24.9 at a 151.3-cycle miss. In both, 62.6 of 64 trackers are busy and each is held 159 to 161 cycles, the miss plus about 6.6 cycles of request, take and install pass, and 64 trackers held 156 cycles carry at most 26.3 bytes per cycle. Reaching 27 needs a tracker freed within about 2 cycles of its Data, which the install pass does not allow (see Miss tracker hold).
 
 Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
