@@ -329,8 +329,8 @@ cycles, and each tracker waited 386 cycles for a writeback buffer
 reservation. The memory port held each of its 8 writes, with its line, until
 the write response, which the memory model gives after the memory latency,
 so the home could pass only 8 writes to memory per memory latency (91
-cycles in that run). Its writeback slots then filled, WBs stopped at the cache agent and the
-writeback buffer refused reservations. The protocol needs only the line
+cycles in that run). Its writeback slots then filled, WBs stopped at the
+cache agent and the writeback buffer refused reservations. The protocol needs only the line
 address of a write until its response, to order later accesses of the line,
 so the port now keeps the lines of 8 writes until they are sent on W and
 tracks 64 writes by address until their response. A tracker now waits 2.0
