@@ -510,11 +510,11 @@ before placement, with ideal clocks, at the slow corner. The unit report ties
 | Core ports and response crossbar | `make synth SP_TOP=sp_core_ports` | 420,859 | 68,794 | none | +719.1 ps | `quiesce` to `quiesced` (input to output, timed across in the joined table below) |
 | Coherence engine | `make synth SP_TOP=sp_coherence_engine` | 35,990 | 10,527 | none | +332.7 ps | `bank_engine[0].request_addr[39]` to `gate_enable` |
 | Writeback buffer | `make synth SP_TOP=sp_wb_buffer` | 26,650 | 977 | 12 `fakeregfile_32x46` | −69.6 ps | `bank_wb[4].take_addr[2]` to `bank_wb[3].done_addr[30]` |
-| Cache agent | `make synth SP_TOP=sp_cache_agent` | 47,688 | 4,650 | none | +279.4 ps | `request_stamped[171]` to `gen_home[3].u_queue/slot_addr[79]` |
+| Cache agent | `make synth SP_TOP=sp_cache_agent` | 94,655 | 15,850 | none | +504.0 ps | `request_stamped[171]` to `gen_home[1].u_queue/slot_addr[27]` |
 | Snoop responder | `make synth SP_TOP=sp_snoop_responder` | 1,963 | 53 | none | +835.8 ps | `cache_ready` to `err[121]` |
 | Snoop handler | `make synth SP_TOP=sp_snoop_handler` | 15,741 | 752 | none | +620.1 ps | `bank_rsp[6].valid` to `bank_rsp[7].ready` |
-| Cache bank 0 | `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` | 164,383 | 16,875 | 112 (60 `fakeram7_2048x39`, 32 `fakeram_256x64`, 20 `fakeregfile_128x64`) | +19.9 ps | `u_tracker/gen_entry[0].u_entry/tracker[98]` to the `wb.reserve_valid` output |
-| Home agent and snoop filter | `make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"` | not run | | | | |
+| Cache bank 0 | `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` | 164,310 | 16,869 | 112 (60 `fakeram7_2048x39`, 32 `fakeram_256x64`, 20 `fakeregfile_128x64`) | +226.0 ps | `u_tracker/gen_entry[7].u_entry/tracker[165]` to `u_tracker/hit_fills[24]` |
+| Home agent and snoop filter | `make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"` | 620,914 | 65,109 | 44 `fakeram7_256x256` | −1,001.3 ps, failing | `rsp_in.hdr[199]` to the `gate_enable` output, which `sp_node` leaves unused. The worst path between flops has −472.0 ps, from `rsp_in.hdr[176]` to a tracker's `data[488]` |
 | Memory port | `make synth SP_TOP=sp_mem_port SP_TOP_PARAMS="RING_EN 1"` | 52,535 | 9,316 | none | +815.9 ps | `read_wait_writes[49]` to `m_axi_araddr[10]` |
 | I/O port | `make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"` | 131,484 | 13,433 | none | +456.7 ps | `u_trackers/g_tracker[11].u_tracker/op[96]` to `u_trackers/g_tracker[8].u_tracker/data[10]` |
 | Registers | `make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"` | 18,360 | 2,044 | none | +370.1 ps | `u_errors/held[499]` to `u_errors/ue_count[90]` |
@@ -547,15 +547,18 @@ The coherence engine and the power manager were synthesized again for the
 joined run. The unit report now ends with `units: done`, and `make synth`
 fails without it.
 
-On the final tree the bank's worst path (+19.9 ps) runs from a miss
-tracker entry to the writeback buffer reservation request (`wb.reserve_valid`),
-an output that meets the 550 ps budget of the buffer's side. Inside the bank
-the worst paths are +241.1 ps in the miss trackers (an entry into
-`hit_fills`) and +409.4 ps in the tag pipeline (`wb.entry_valid` into the
-write data of a directory macro), so the writeback buffer match in the
-compare stage lifted the tag pipeline from +83.2 ps. Worst hold slack before
-clock tree synthesis is −1.7 ps at the slow corner and −42.3 ps at the fast
-one. The run took 14 minutes 49 seconds at a peak of 1.2 GB. The figures
+The bank now asks the writeback buffer for a reservation from a flop. Its
+worst path was +19.9 ps from a miss tracker entry through the tracker's
+allocation logic to the `wb.reserve_valid` output. The victim register block
+now requests a reservation while a tracker or the engine port waits for one,
+hands it out in the cycle that the buffer takes the request, and gives back
+one that no one waits for. A refused request is asked again. On the final
+tree the bank's worst path is +226.0 ps, inside the miss trackers (an entry
+into `hit_fills`), and the worst path to an output is +403.6 ps (the data
+array's read row to `rsp.poison`). The tag pipeline's worst path is +419.1 ps
+(`wb.entry_valid` into the write data of a directory macro). Worst hold slack
+before clock tree synthesis is −1.8 ps at the slow corner and −42.3 ps at the
+fast one. The run took 51 minutes on a loaded machine. The figures
 below were measured with the same command on the tree before the writeback
 buffer match moved to the compare stage.
 
@@ -760,7 +763,8 @@ Coverage gaps:
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
-- The bank's worst path on the final tree, from a miss tracker entry to the writeback buffer reservation request (`wb.reserve_valid`), has +19.9 ps against the 550 ps budget outside the bank (`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`), below the 222 ps (10% of the period) that placement is expected to need. The request comes from the tracker's allocation logic without a register, and the path has not been timed across into the writeback buffer. No fix has been made yet. The join files `syn/joins/bank.txt` (bank 0 with the cache agent, the snoop handler, the coherence engine and the power manager) and `syn/joins/bank_core.txt` (bank 0 with the core ports) are written but were not run. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`. The home agent with its snoop filter has never been synthesized at full size. A run started at the end of this release was stopped in technology mapping, when the machine ran short of memory beside a layout and the closing CI run.
+- The home agent with its snoop filter fails timing at full size (`make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"`, 56 minutes at a peak of 3.7 GB). Its worst path between flops has −472.0 ps: a writeback arriving on `rsp_in` is matched by address against all 64 trackers, and the merge decision writes the matching tracker's line in the same cycle. The decide stage has −449.3 ps into the overflow age matrix and −188.7 ps into `s4_row`, because it sends its eviction candidate's address to the trackers' match and uses the answer in the same cycle. The outputs `gate_enable` (−1,001.3 ps, unused in `sp_node`) and `req_in.ready` (−212.2 ps) fail too. Taking `rsp_in` into a register before the match, and matching the eviction candidates a stage earlier, are the planned fixes. No fix has been made yet, so every path of the home agent is at its first measurement.
+- The joins of bank 0 with its neighbours (`make synth-join JOIN=bank` and `JOIN=bank_core`) run on the units synthesized alone on the final tree; their figures are in the table of paths across unit boundaries where they finished. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - The cache agent's answer queues hold two messages with their lines for each bank, 11,900 flops at full size where the one answer register had 750. The memory port now tracks 64 writes, with a wait mask against the 64 read IDs and one against the other writes for each, and keeps 8 lines, about 16,000 flops where it had 5,600. Neither unit has been synthesized with them. Each write to a line already waits for the write to that line before it, so the write-to-write masks, and the read-to-write masks of the read queue, could become the index of the youngest earlier write to the line.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
