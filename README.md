@@ -515,7 +515,7 @@ before placement, with ideal clocks, at the slow corner. The unit report ties
 | Snoop handler | `make synth SP_TOP=sp_snoop_handler` | 15,741 | 752 | none | +620.1 ps | `bank_rsp[6].valid` to `bank_rsp[7].ready` |
 | Cache bank 0 | `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` | 164,310 | 16,869 | 112 (60 `fakeram7_2048x39`, 32 `fakeram_256x64`, 20 `fakeregfile_128x64`) | +226.0 ps | `u_tracker/gen_entry[7].u_entry/tracker[165]` to `u_tracker/hit_fills[24]` |
 | Home agent and snoop filter | `make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"` | 620,914 | 65,109 | 44 `fakeram7_256x256` | −1,001.3 ps, failing | `rsp_in.hdr[199]` to the `gate_enable` output, which `sp_node` leaves unused. The worst path between flops has −472.0 ps, from `rsp_in.hdr[176]` to a tracker's `data[488]` |
-| Memory port | `make synth SP_TOP=sp_mem_port SP_TOP_PARAMS="RING_EN 1"` | 52,535 | 9,316 | none | +815.9 ps | `read_wait_writes[49]` to `m_axi_araddr[10]` |
+| Memory port | `make synth SP_TOP=sp_mem_port SP_TOP_PARAMS="RING_EN 1"` | 108,107 | 19,726 | none | +705.2 ps | a flop of the write head to `m_axi_awaddr[13]` |
 | I/O port | `make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"` | 131,484 | 13,433 | none | +456.7 ps | `u_trackers/g_tracker[11].u_tracker/op[96]` to `u_trackers/g_tracker[8].u_tracker/data[10]` |
 | Registers | `make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"` | 18,360 | 2,044 | none | +370.1 ps | `u_errors/held[499]` to `u_errors/ue_count[90]` |
 | Power manager | `make synth SP_TOP=sp_power SP_TOP_PARAMS="BANKS 8"` | 354 | 47 | none | +936.5 ps | `flush_busy[1]` to `flush_req` |
