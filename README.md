@@ -131,7 +131,7 @@ the 8-core machine, with other work on the remaining cores.
 |---|---|---|---|---|
 | 6 | `taskset -c 2-7 bash .ci/run` | the tree before the release 1.0 RTL changes, tests at one priority with lint and elab beside them at `nice` 5 | 1,794 s (lint 231 s, elab 449 s, tests 1,787 s), 9,052 s of processor time | 198 passed, 0 failed |
 | 6 | `taskset -c 2-7 bash .ci/run` | this release, with a layout and a synthesis running on the same cores | 2,579 s (lint 1,202 s, elab 1,766 s, tests 2,573 s), 7,269 s of processor time | 202 passed, 0 failed |
-| 2 | `taskset -c 0,1 bash .ci/run` | the release RTL, with the priorities above, before the coverage, bank and ring input tests were added | stopped unfinished after about 2,410 s, when the work that had started it ended: lint 543 s, elab 775 s, four-node build 946 s (187 s of verilation, 732 s of compile on one job), and 118 of 198 results by 2,407 s | no test had failed |
+| 2 | `taskset -c 0,1 bash .ci/run` | the tree before this release's bank, cache agent and memory port changes (main at 0bfa4dd), with two syntheses, a layout, and test, coverage and proof runs on the other six cores at a load average of 19 to 35 | 5,758 s (lint 1,411 s, elab 2,799 s, tests 5,753 s), over the 90 minutes aimed at | 202 passed, 0 failed |
 
 Each mutant waits until its test has a result on the unchanged tree, so the
 shared compiler cache already holds every file that its fault leaves alone.
