@@ -361,15 +361,16 @@ that loads the victim register for any other reason must also reserve first.
 The bank asks the buffer for one reservation at a time from a register, while
 a tracker or the engine done queue waits for one, and hands the reservation
 out in the cycle in which the buffer takes the request. A reservation that no
-one can use in that cycle is kept for the next user, and the bank asks for no
-other while it keeps one. A miss with a dirty victim therefore gets its
-reservation two cycles after it is allocated at the earliest. A reservation
-that the retire pass gives back reaches the buffer one cycle after the pass is
-issued. The buffer allows reservations while it has free entries beyond those
-already reserved, one bank per spare entry, and the banks take turns. A miss
-that is not allowed one keeps its tracker and holds its request back, so no
-answer for it can arrive. Its wait can last until homes take the oldest WBs,
-but nothing that those WBs need waits for it.
+one can use in that cycle is kept while a tracker or the engine done queue
+still waits for one, and given back otherwise. The bank asks for no other
+while it keeps one. A miss with a dirty victim therefore gets its reservation
+two cycles after it is allocated at the earliest. A reservation that the
+retire pass gives back reaches the buffer one cycle after the pass is issued.
+The buffer allows reservations while it has free entries beyond those already
+reserved, one bank per spare entry, and the banks take turns. A miss that is
+not allowed one keeps its tracker and holds its request back, so no answer for
+it can arrive. Its wait can last until homes take the oldest WBs, but nothing
+that those WBs need waits for it.
 
 Worker answer slot. While the bank's worker is active, snoop lookups leave
 one slot of the four-entry answer queue free for the worker's finish pass, so

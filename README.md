@@ -465,7 +465,7 @@ before placement, with ideal clocks, at the slow corner. The unit report ties
 | Cache agent | `make synth SP_TOP=sp_cache_agent` | 47,688 | 4,650 | none | +279.4 ps | `request_stamped[171]` to `gen_home[3].u_queue/slot_addr[79]` |
 | Snoop responder | `make synth SP_TOP=sp_snoop_responder` | 1,963 | 53 | none | +835.8 ps | `cache_ready` to `err[121]` |
 | Snoop handler | `make synth SP_TOP=sp_snoop_handler` | 15,741 | 752 | none | +620.1 ps | `bank_rsp[6].valid` to `bank_rsp[7].ready` |
-| Cache bank 0 | `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` | 164,383 | 16,875 | 112 (60 `fakeram7_2048x39`, 32 `fakeram_256x64`, 20 `fakeregfile_128x64`) | +19.9 ps | `u_tracker/gen_entry[0].u_entry/tracker[98]` to the `wb.reserve_valid` output |
+| Cache bank 0 | `make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"` | 164,310 | 16,869 | 112 (60 `fakeram7_2048x39`, 32 `fakeram_256x64`, 20 `fakeregfile_128x64`) | +226.0 ps | `u_tracker/gen_entry[7].u_entry/tracker[165]` to `u_tracker/hit_fills[24]` |
 | Home agent and snoop filter | `make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"` | not run | | | | |
 | Memory port | `make synth SP_TOP=sp_mem_port SP_TOP_PARAMS="RING_EN 1"` | 52,535 | 9,316 | none | +815.9 ps | `read_wait_writes[49]` to `m_axi_araddr[10]` |
 | I/O port | `make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"` | 131,484 | 13,433 | none | +456.7 ps | `u_trackers/g_tracker[11].u_tracker/op[96]` to `u_trackers/g_tracker[8].u_tracker/data[10]` |
@@ -499,17 +499,21 @@ The coherence engine and the power manager were synthesized again for the
 joined run. The unit report now ends with `units: done`, and `make synth`
 fails without it.
 
-On the final tree the bank's worst path (+19.9 ps) runs from a miss
-tracker entry to the writeback buffer reservation request (`wb.reserve_valid`),
-an output that meets the 550 ps budget of the buffer's side. Inside the bank
-the worst paths are +241.1 ps in the miss trackers (an entry into
-`hit_fills`) and +409.4 ps in the tag pipeline (`wb.entry_valid` into the
-write data of a directory macro), so the writeback buffer match in the
-compare stage lifted the tag pipeline from +83.2 ps. Worst hold slack before
-clock tree synthesis is −1.7 ps at the slow corner and −42.3 ps at the fast
-one. The run took 14 minutes 49 seconds at a peak of 1.2 GB. The figures
-below were measured with the same command on the tree before the writeback
-buffer match moved to the compare stage.
+On the tree before this release, the bank's worst path (+19.9 ps) ran from a
+miss tracker entry through the pass arbitration and the engine port to the
+writeback buffer reservation request (`wb.reserve_valid`), an output with the
+550 ps budget of the buffer's side. The bank now drives `wb.reserve_valid` and
+`wb.release_valid` from flops (see Writeback buffer reservation in
+`doc/interface/cache_bank.rst`), and the path into the release flop has
++482.7 ps. On the final tree the bank's worst path (+226.0 ps) runs inside the
+miss trackers, from an entry into `hit_fills`. The tag pipeline's worst path
+(`wb.entry_valid` into the write data of a directory macro) has +419.1 ps, and
+the worst path into an output port (a data array read into `rsp.poison`) has
++403.6 ps. Worst hold slack before clock tree synthesis is −1.8 ps at the slow
+corner and −42.3 ps at the fast one, and the worst setup slack at the fast
+corner is +769.6 ps. The run took 25 minutes 37 seconds at a peak of 1.1 GB on
+a shared machine. The figures below were measured with the same command on the
+tree before the writeback buffer match moved to the compare stage.
 
 | Figure | Measured |
 |---|---|
@@ -710,7 +714,7 @@ Coverage gaps:
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
-- The bank's worst path on the final tree, from a miss tracker entry to the writeback buffer reservation request (`wb.reserve_valid`), has +19.9 ps against the 550 ps budget outside the bank (`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`), below the 222 ps (10% of the period) that placement is expected to need. The request comes from the tracker's allocation logic without a register, and the path has not been timed across into the writeback buffer. No fix has been made yet. The join files `syn/joins/bank.txt` (bank 0 with the cache agent, the snoop handler, the coherence engine and the power manager) and `syn/joins/bank_core.txt` (bank 0 with the core ports) are written but were not run. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`. The home agent with its snoop filter has never been synthesized at full size. A run started at the end of this release was stopped in technology mapping, when the machine ran short of memory beside a layout and the closing CI run.
+- The bank's worst path on the final tree, from a miss tracker entry into `hit_fills`, has +226.0 ps (`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`), only 4 ps above the 222 ps (10% of the period) that placement is expected to need. The bank's reservation request and release now leave from flops. The path from the writeback buffer's `reserve_allow` into the trackers has not been timed across the two units. The join files `syn/joins/bank.txt` (bank 0 with the cache agent, the snoop handler, the coherence engine and the power manager) and `syn/joins/bank_core.txt` (bank 0 with the core ports) are written but were not run. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`. The home agent with its snoop filter has never been synthesized at full size. A run started at the end of this release was stopped in technology mapping, when the machine ran short of memory beside a layout and the closing CI run.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
