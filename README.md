@@ -547,20 +547,21 @@ The coherence engine and the power manager were synthesized again for the
 joined run. The unit report now ends with `units: done`, and `make synth`
 fails without it.
 
-The bank now asks the writeback buffer for a reservation from a flop. Its
-worst path was +19.9 ps from a miss tracker entry through the tracker's
-allocation logic to the `wb.reserve_valid` output. The victim register block
-now requests a reservation while a tracker or the engine port waits for one,
-hands it out in the cycle that the buffer takes the request, and gives back
-one that no one waits for. A refused request is asked again. On the final
-tree the bank's worst path is +226.0 ps, inside the miss trackers (an entry
-into `hit_fills`), and the worst path to an output is +403.6 ps (the data
-array's read row to `rsp.poison`). The tag pipeline's worst path is +419.1 ps
-(`wb.entry_valid` into the write data of a directory macro). Worst hold slack
-before clock tree synthesis is −1.8 ps at the slow corner and −42.3 ps at the
-fast one. The run took 51 minutes on a loaded machine. The figures
-below were measured with the same command on the tree before the writeback
-buffer match moved to the compare stage.
+On the tree before this release, the bank's worst path (+19.9 ps) ran from a
+miss tracker entry through the pass arbitration and the engine port to the
+writeback buffer reservation request (`wb.reserve_valid`), an output with the
+550 ps budget of the buffer's side. The bank now drives `wb.reserve_valid` and
+`wb.release_valid` from flops and gives back a reservation that no one waits
+for (see Writeback buffer reservation in `doc/interface/cache_bank.rst`), and
+the path into the release flop has +482.7 ps. On the final tree the bank's worst path (+226.0 ps) runs inside the
+miss trackers, from an entry into `hit_fills`. The tag pipeline's worst path
+(`wb.entry_valid` into the write data of a directory macro) has +419.1 ps, and
+the worst path into an output port (a data array read into `rsp.poison`) has
++403.6 ps. Worst hold slack before clock tree synthesis is −1.8 ps at the slow
+corner and −42.3 ps at the fast one, and the worst setup slack at the fast
+corner is +769.6 ps. The run took 25 minutes 37 seconds at a peak of 1.1 GB on
+a shared machine. The figures below were measured with the same command on the
+tree before the writeback buffer match moved to the compare stage.
 
 | Figure | Measured |
 |---|---|
@@ -764,9 +765,9 @@ Coverage gaps:
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
 - The home agent with its snoop filter fails timing at full size (`make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"`, 56 minutes at a peak of 3.7 GB). Its worst path between flops has −472.0 ps: a writeback arriving on `rsp_in` is matched by address against all 64 trackers, and the merge decision writes the matching tracker's line in the same cycle. The decide stage has −449.3 ps into the overflow age matrix and −188.7 ps into `s4_row`, because it sends its eviction candidate's address to the trackers' match and uses the answer in the same cycle. The outputs `gate_enable` (−1,001.3 ps, unused in `sp_node`) and `req_in.ready` (−212.2 ps) fail too. Taking `rsp_in` into a register before the match, and matching the eviction candidates a stage earlier, are the planned fixes. No fix has been made yet, so every path of the home agent is at its first measurement.
-- The joins of bank 0 with its neighbours (`make synth-join JOIN=bank` and `JOIN=bank_core`) run on the units synthesized alone on the final tree; their figures are in the table of paths across unit boundaries where they finished. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`.
+- The bank's worst path on the final tree, from a miss tracker entry into `hit_fills`, has +226.0 ps (`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`), only 4 ps above the 222 ps (10% of the period) that placement is expected to need. The bank's reservation request and release now leave from flops. The path from the writeback buffer's `reserve_allow` into the trackers has not been timed across the two units. The joins of bank 0 with its neighbours are given in the table of paths across unit boundaries. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
-- The cache agent's answer queues hold two messages with their lines for each bank, 11,900 flops at full size where the one answer register had 750. The memory port now tracks 64 writes, with a wait mask against the 64 read IDs and one against the other writes for each, and keeps 8 lines, about 16,000 flops where it had 5,600. Neither unit has been synthesized with them. Each write to a line already waits for the write to that line before it, so the write-to-write masks, and the read-to-write masks of the read queue, could become the index of the youngest earlier write to the line.
+- The cache agent's answer queues hold two messages with their lines for each bank, 11,900 flops at full size where the one answer register had 750. The memory port now tracks 64 writes, with a wait mask against the 64 read IDs and one against the other writes for each, and keeps 8 lines, 19,726 flops where it had 9,316, and the cache agent has 15,850 where it had 4,650 (see the synthesis table). Each write to a line already waits for the write to that line before it, so the write-to-write masks, and the read-to-write masks of the read queue, could become the index of the youngest earlier write to the line.
 - An I/O partial write to a line that memory holds poisoned, with no copy in any cache, is a masked memory write with `WUSER` clear, and the testbench's memory model then marks every beat that the write touches clean, although the bytes that it did not write are still bad. The memory port section does not say how memory combines poison with `WSTRB`. The reference model keeps such a beat poisoned, so a test of this case would fail, and none is written.
 - The core ports report one illegal opcode a cycle, and a corrected error counted behind an uncorrected one of the same unit in the same cycle has no address and fills no log.
 - The fix for held Data answers costs a miss with a dirty victim one cycle before its request leaves, and the bank's registered reservation request costs it one more. Each half has a directed test in the bank testbench (`bank_wb_full` for the writeback buffer reservation, `bank_worker_slot` for the answer queue slot kept for the snoop worker) and one at the top level that reaches the case through the node's ports (`top_snp_wb_full`, `top_snp_worker_slot`).
