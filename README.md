@@ -750,7 +750,7 @@ Not built or not measured:
 - `make model` failed in its first run on this release, because `protocol-ring_errors` was stopped at the 600 s limit that it had then, in the liveness check after its search, at a load average near 30. Run again with a longer limit, it passed in 546 s, and it now has 1,800 s. Every other run of `make model` passed on this release.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
-- `top_sa_rsp_queue_full` has not filled a bank response queue. With one core reading 32 lines of one bank, its 16 outstanding requests cannot fill its return buffer, the bank's four places in the crossbar and the four entries of the queue. The version in the suite has three cores read 64 lines each over both banks, in sets of their own, so the ports drain one and a half lines a cycle against the banks' two. It reads about 1.4 lines a cycle, close to the ports' limit, and still no queue reached four transfers in four rounds (a first version on shared sets read about 1.2). Where the waiting lines are held has not been found. `top_sa_dirty_victim_burst` now reaches both of its cases and passes.
+- `top_sa_rsp_queue_full` has not filled a bank response queue. With one core reading 32 lines of one bank, its 16 outstanding requests cannot fill its return buffer, the bank's four places in the crossbar and the four entries of the queue. The version in the suite has three cores read 64 lines each over both banks, in sets of their own, so the ports drain one and a half lines a cycle against the banks' two. It reads about 1.4 lines a cycle, close to the ports' limit, and still no queue reached four transfers in four rounds (a first version on shared sets read about 1.2). Where the waiting lines are held has not been found. `top_sa_dirty_victim_burst` reached both of its cases on the tree before the cache agent's answer queues and the memory port's 64 tracked writes, and on the final tree it reaches the refused reservation (5,737 times in four rounds) but no Data M taken by the cache agent, so it fails and is listed again.
 - `bank_flush_ue_two_sets` fails with 3 tag error reports for 2 failed words. The flush walker keeps one reported set per way (`noted_set` in `rtl/cache/sp_bank_flush.sv`). A lookup at set 500 reports the failed word of way 9 there, the walk then reports the word of way 9 at set 472 and keeps 472 in place of 500, and it reports the word at set 500 again when it gets there. `bank_flush_noted` counts 4 reports for 3 words in the same way after its reset, which that test accepts. When a walk sweeps the sets again, it likewise reports again every failed word of a way but the last one reported. No fix has been made yet.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
