@@ -4,6 +4,25 @@ localparam int COVER_SET_FIRST = 80;
 localparam int MEMORY_PORT_WRITES = 8;
 localparam int FLOOD_OFFSET[4] = '{-1, 2, -4, 5};
 
+// Cycles in which a bank's line waits for the crossbar, and a core's request for a bank
+longint unsigned crossbar_full_cycles;
+longint unsigned bank_input_full_cycles;
+
+for (genvar n = 0; n < NODES; n++) begin : backlog_probe
+  for (genvar b = 0; b < MAX_BANKS; b++) begin : bank
+    if (b < cfg_banks(SIZE)) begin : used
+      always @(posedge clk) begin
+        if (node_rst[n] === 1'b0) begin
+          if (nodes[n].dut.bank_rsp[b].valid === 1'b1 && nodes[n].dut.bank_rsp[b].ready === 1'b0)
+            crossbar_full_cycles++;
+          if ((nodes[n].dut.bank_req[b].valid & ~nodes[n].dut.bank_req[b].ready) != '0)
+            bank_input_full_cycles++;
+        end
+      end
+    end
+  end
+end
+
 // Misses that wait for a writeback buffer reservation while the buffer allows their bank none
 for (genvar n = 0; n < NODES; n++) begin : refusal_probe
   for (genvar b = 0; b < MAX_BANKS; b++) begin : bank
@@ -157,6 +176,8 @@ class sp_top_cover_tests extends sp_top_poison_tests;
       rounds++;
       $display("[%0d] round %0d: a bank response queue held its last transfer in %0d cycles",
                cycle, rounds, sp_top_cover_pkg::response_queue_full);
+      $display("[%0d]   a bank line waited for the crossbar in %0d cycles, a request for a bank in %0d",
+               cycle, crossbar_full_cycles, bank_input_full_cycles);
     end
     require_case(sp_top_cover_pkg::response_queue_full, "a full bank response queue");
   endtask
