@@ -696,7 +696,7 @@ Not built or not measured:
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
-- `top_sa_rsp_queue_full` has not filled a bank response queue. With one core reading 32 lines of one bank, its 16 outstanding requests cannot fill its return buffer, the bank's four places in the crossbar and the four entries of the queue. The version in the suite has three cores read 64 lines each over both banks, in sets of their own, so the ports drain one and a half lines a cycle against the banks' two. It reads about 1.4 lines a cycle, close to the ports' limit, and still no queue reached four transfers in four rounds (a first version on shared sets read about 1.2). Where the waiting lines are held has not been found. `top_sa_dirty_victim_burst` now reaches both of its cases and passes.
+- `top_sa_rsp_queue_full` has not filled a bank response queue. With one core reading 32 lines of one bank, its 16 outstanding requests cannot fill its return buffer, the bank's four places in the crossbar and the four entries of the queue. The version in the suite has three cores read 64 lines each over both banks, in sets of their own, so the ports drain one and a half lines a cycle against the banks' two. It reads about 1.4 lines a cycle, close to the ports' limit, and in each round a bank's line waited for the crossbar in 52 cycles and a core's request for its bank in 137 (summed over both banks), yet no queue reached four transfers in four rounds (a first version on shared sets read about 1.2 lines a cycle). Why the queue stays below four while the crossbar holds its lines back has not been found. `top_sa_dirty_victim_burst` now reaches both of its cases and passes.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
 - `perf_ring_messages_stores25_layout` and `perf_ring_messages_stores49_layout` miss their target with 2.64 and 2.93 messages per remote miss, of which 0.33 and 0.60 are writebacks of dirty victims. `perf_miss_bandwidth_layout`, `perf_miss_bandwidth_dirty_layout`, `perf_sa_miss_bandwidth_layout` and `perf_sa_miss_bandwidth_dirty_layout` fall short of the trackers' full-size sizing with 16 trackers a node. The reasons are given under the results table.
 - `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
