@@ -102,6 +102,6 @@ bind sp_bank_rsp_queue sp_top_rsp_queue_probe #(
 bind sp_cache_agent sp_top_agent_probe u_cover_probe (
     .clk         (clk),
     .rst         (rst),
-    .answer_taken(rsp_valid_q && rsp_drain),
-    .answer      (rsp_hdr_q)
+    .answer_taken(rsp_in.valid && rsp_in.ready),
+    .answer      (rsp_in.hdr)
 );
