@@ -1394,8 +1394,7 @@ Coverage tests
 The tests below drive points and bins that the other tests had left
 uncovered. Each one fails when its case was never reached, as seen by a probe
 (``dv/top/sp_top_cover_probe.sv``, bound into the tag pipeline, the bank
-response queue and the cache agent, and the miss tracker and writeback buffer
-probe at the top of ``dv/top/sp_top_cover_tests.svh``) or by the checks of
+response queue, the writeback buffer and the cache agent) or by the checks of
 its own testbench.
 
 .. list-table::
@@ -1431,9 +1430,9 @@ its own testbench.
        line right behind it, then two sets per bank of dirty victims. The
        RdUnique needs no reservation, reaches the home ahead of the
        writeback, and the writeback merges into it.
-     - No miss waits for a writeback buffer reservation that the buffer does
-       not allow its bank, or the cache agent takes no Data M, within four
-       rounds
+     - No bank asks for a writeback buffer reservation while
+       ``reserve_allow`` is low, or the cache agent takes no Data M, within
+       four rounds
 
 Results
 ~~~~~~~
@@ -1683,16 +1682,13 @@ Cover bins:
   four-node coverage build has not completed. ``cache_agent_basic`` now grants
   S, E and M and hit the shared and modified bins 475 and 458 times.
 - ``agent_rows_cg.t4_granted.modified`` is driven at the top level by
-  ``top_sa_dirty_victim_burst``, whose probe saw the cache agent take Data M
-  three times in its first round (test build, not a coverage build).
-- ``wb_buffer_events_cg.reservation_refused`` cannot be hit. It counts cycles
-  in which a bank raises ``reserve_valid`` while ``reserve_allow`` is low,
-  which the interface forbids and the checker's ``reserve_when_allowed``
-  assertion fails on. A refused reservation shows instead as a miss tracker
-  that waits for a reservation (``wb_wait``) while ``reserve_allow`` of its
-  bank is low, which ``top_sa_dirty_victim_burst`` counts with its own probe,
-  and which ``bank_wb_full`` drives in the bank testbench. The bin would have
-  to count that case to be reachable.
+  ``top_sa_dirty_victim_burst``, whose probe sees the cache agent take Data M
+  (test build, not a coverage build).
+- ``wb_buffer_events_cg.reservation_refused`` could not be hit before the
+  final RTL, because a bank then had to hold ``reserve_valid`` low while
+  ``reserve_allow`` was low. A bank now asks from a register and a request
+  while ``reserve_allow`` is low is refused, so the bin counts refusals, and
+  ``top_sa_dirty_victim_burst`` drives them.
 - ``bank_rsp_queue_events_cg.response_queue_full`` was hit by the standalone
   tests, although not by the first versions of ``top_sa_rsp_queue_full``.
 - ``mem_port_events_cg.read_ids_all_out`` needs 64 memory reads in flight. The

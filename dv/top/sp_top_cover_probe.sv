@@ -3,8 +3,7 @@
 package sp_top_cover_pkg;
   import sp_pkg::*;
 
-  // Counted over every node and bank since the last clear. A refusal is a cycle in which a miss
-  // tracker waits for a writeback buffer reservation that the buffer does not allow its bank.
+  // Counted over every node and bank since the last clear
   int snoop_errors[err_kind_e];
   int response_queue_full;
   int reservations_refused;
@@ -62,6 +61,21 @@ module sp_top_rsp_queue_probe #(
 
 endmodule
 
+// Writeback buffer reservations asked for while the buffer allows none
+module sp_top_reserve_probe #(
+    parameter int BANKS = 1
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic [BANKS-1:0] refused
+);
+
+  always @(posedge clk) begin
+    if (rst === 1'b0 && refused != '0) sp_top_cover_pkg::reservations_refused++;
+  end
+
+endmodule
+
 // The state of every Data taken by the cache agent
 module sp_top_agent_probe
   import sp_pkg::*;
@@ -97,6 +111,14 @@ bind sp_bank_rsp_queue sp_top_rsp_queue_probe #(
     .clk  (clk),
     .rst  (rst),
     .count(count)
+);
+
+bind sp_wb_buffer sp_top_reserve_probe #(
+    .BANKS(BANKS)
+) u_cover_probe (
+    .clk    (clk),
+    .rst    (rst),
+    .refused(reserve_valid & ~reserve_allow)
 );
 
 bind sp_cache_agent sp_top_agent_probe u_cover_probe (

@@ -23,28 +23,6 @@ for (genvar n = 0; n < NODES; n++) begin : backlog_probe
   end
 end
 
-// Misses that wait for a writeback buffer reservation while the buffer allows their bank none
-for (genvar n = 0; n < NODES; n++) begin : refusal_probe
-  for (genvar b = 0; b < MAX_BANKS; b++) begin : bank
-    if (b < cfg_banks(SIZE)) begin : used
-      logic allowed;
-      logic [MISS_TRACKERS_PER_BANK-1:0] waiting;
-
-      assign allowed = nodes[n].dut.u_wb_buffer.u_sp_wb_buffer_checker.reserve_allow[b];
-      for (genvar t = 0; t < MISS_TRACKERS_PER_BANK; t++) begin : entry
-        assign waiting[t] =
-            nodes[n].dut.g_bank[b].u_bank.u_tracker.u_sp_miss_tracker_checker.trackers[t].busy &&
-            nodes[n].dut.g_bank[b].u_bank.u_tracker.u_sp_miss_tracker_checker.trackers[t].wb_wait;
-      end
-
-      always @(posedge clk) begin
-        if (node_rst[n] === 1'b0 && allowed === 1'b0 && waiting != '0)
-          sp_top_cover_pkg::reservations_refused++;
-      end
-    end
-  end
-end
-
 class sp_top_cover_tests extends sp_top_poison_tests;
   // Fail the test when a case that it drives was never seen by its probe
   static function automatic void require_case(int seen, string what);
