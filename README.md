@@ -190,7 +190,7 @@ killed and 4 were proved equivalent.
 | Rows | Make target or command | Tree | Result |
 |---|---|---|---|
 | M001, M002, M003, M014, M047, M052, M053 | `scripts/mutants.sh run M001,M002,M003,M014,M047,M052,M053` | this release | 5 killed, M047 proved equivalent (428 s), M053 survived `coreport_basic`, which did not yet check `quiesced`, in 790 s on 2 jobs |
-| M053 against `coreport_basic` with its `quiesced` check | `scripts/mutants.sh run M053` | before the final RTL, with the same core ports | killed after 218 s, `quiesced` high in the first cycle of quiesce |
+| M053 against `coreport_basic` with its `quiesced` check | `scripts/mutants.sh run M053` | this release | killed after 34 s (218 s on the tree before the final RTL), `quiesced` high in the first cycle of quiesce |
 | M049 against `bank_flush_noted` | M049 alone, planted in a copy as `scripts/mutants.sh` plants it | this release | killed, because the walk after the reset left the high way's word unreported |
 | M048 against `bank_flush_sweep` | `scripts/mutants.sh run M048,M049` | before the final RTL, with the same flush walker | killed after 469 s |
 | M051, equivalent | `make equiv-M051` | before the final RTL, with the same power manager | passed in 23 s |
