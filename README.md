@@ -706,7 +706,7 @@ Coverage gaps:
 - The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
 - Seven of the 46 standalone top tests had not finished in their coverage build when the second run was taken, and the register tests had not all finished, so the registers miss the branch aim there (86.2%) where the first run had 100%.
 - The snoop handler's remaining misses are a directory error met while every miss tracker of the bank is busy, a SnpInv while the line's tracker backs off (four-node tests only), and a finish pass that finds the snoop answer queue full (`sp_tag_pipe_snoop.sv`, `sp_bank_snoop.sv`). The last cannot happen, because the tag pipeline keeps an answer slot for the snoop worker while it is active. The checker asserts it (`finish_room`).
-- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. `cache_agent_basic` now grants every state and fails some requests, and `memport_order` and `memport_errors` keep all 64 read IDs out, so their coverage builds hit T8 and the S and M grants (327, 475 and 458 times) and all read IDs out (400 times). At the top level T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it, and the S grant needs another die. `top_sa_dirty_victim_burst` reaches the M grant. The banks now ask for reservations from a register, and a request made while the buffer allows none is refused and asked again (`bank_wb_full` counts 6,113 refused requests in the bank testbench), so the refused reservation bin (`wb_buffer_events_cg.reservation_refused`) can now be hit, but no coverage run had been made on that RTL when these figures were taken. These runs are not merged into the coverage figures above.
+- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. `cache_agent_basic` now grants every state and fails some requests, and `memport_order` and `memport_errors` keep all 64 read IDs out, so their coverage builds hit T8 and the S and M grants (327, 475 and 458 times) and all read IDs out (400 times). At the top level T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it, and the S grant needs another die. `top_sa_dirty_victim_burst` reaches the M grant. The banks now ask for reservations from a register, and a request made while the buffer allows none is refused and asked again (`bank_wb_full` counts 6,113 refused requests in the bank testbench), so the refused reservation bin (`wb_buffer_events_cg.reservation_refused`) can now be hit. `top_sa_dirty_victim_burst` counts 726 cycles with a refused request on the final RTL (test build, not a coverage build), and no coverage run had been made on that RTL when these figures were taken. These runs are not merged into the coverage figures above.
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
