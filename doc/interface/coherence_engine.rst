@@ -66,8 +66,8 @@ a second gate, enabled only when dirty data arrives, and the register that
 stages an answer's line has one too. ``gate_enable`` is the OR of the entry
 enables, so it is low whenever the table is idle.
 
-At full size ``make gate_flops`` counts 72 flops behind each entry gate, 512
-behind each entry's line gate and 512 behind the answer line gate. The other
+At full size ``make gate_flops`` counts 72 flops behind each entry gate, 514
+behind each entry's line gate and 514 behind the answer line gate. The other
 637 flops of the engine run on the free clock.
 
 Requests

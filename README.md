@@ -401,7 +401,7 @@ bounds a node lower, to 9.1 bytes per cycle.
 
 The gating figure counts the flops of the eight banks with their miss
 trackers, the home agent with its tracker file and pipeline gate, and the
-coherence engine, 211,774 flops at full size, of which 1,470 run on the free
+coherence engine, 212,056 flops at full size, of which 1,470 run on the free
 clock. The testbench takes the flops per gate domain from
 `dv/top/sp_top_gate_flops.svh`, which `make gate_flops` generates from the
 elaborated design. `make perf_gating` runs `make gate_flops` first, and that
