@@ -212,53 +212,56 @@ ports (see the Verification section of `doc/interface/core_port.rst`).
 ## Results
 
 Figures are in clock cycles from the testbench, at full size unless the row
-says otherwise. Each was measured by the make target named beside it, on the
-tree of this release where the row gives no earlier tree.
+says otherwise. Each was measured by the make target named beside it. A row
+that says "final RTL" was measured in the run of `make perf PERF_COMPLEX=0` on
+the final RTL of this release (7b2bd87, run with the tests of efbe427). A row
+that says "before the final RTL" was measured on the release tree before the
+bank, cache agent and memory port changes of the final RTL, and a row that
+names an earlier tree was measured before that.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | not run on this tree (earlier tree: 9 cycles before the crossbar's grant register, which adds one cycle (see below)) | `make perf_hit_latency` |
-| Unloaded local hit, standalone build | at most 14 cycles | 10 cycles, met | `make perf_sa_hit_latency` |
-| Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | not run on this tree (earlier tree: 99% (255 bytes per cycle)) | `make perf_stream` |
-| Eight cores streaming stores, beside the read figure | reported | not run on this tree (earlier tree: 383 bytes per cycle of fill and write data together) | `make perf_stream` |
-| Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | not run on this tree (earlier tree: 1.43 per line read, 2.01 per line stored, see the note below) | `make perf_stream` |
-| I/O streams of whole lines, ring build | reported | not run on this tree (earlier tree: 31.9 bytes per cycle written, 31.9 read) | `make perf_io_bandwidth` |
-| I/O streams of whole lines, standalone build | reported | 31.9 bytes per cycle written, 25.5 read, read address held off in 60.0% of cycles, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line | `make perf_sa_io_bandwidth` |
-| I/O read stream at layout size, ring build beside standalone | reported | ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open, 15.0 cycles from an I/O read address to the memory read of its line; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
-| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | not run on this tree (earlier tree: 99.3%, with 90% passed 1 cycle after the last transfer) | `make perf_gating` |
-| Cycles that waking a closed bank gate adds to the next hit | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
-| Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
-| Cycles that waking an idle home adds to a miss, against the same kind of miss with every gate held open | at most 2 | not run on this tree (earlier tree: 0) | `make perf_gating` |
+| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | final RTL: 10 cycles, met | `make perf_hit_latency` |
+| Unloaded local hit, standalone build | at most 14 cycles | before the final RTL: 10 cycles, met | `make perf_sa_hit_latency` |
+| Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | final RTL: 99% (255 bytes per cycle), met | `make perf_stream` |
+| Eight cores streaming stores, beside the read figure | reported | final RTL: 382 bytes per cycle of fill and write data together | `make perf_stream` |
+| Tag pipeline slots per line, read and store streams (design review R10) | one per hit planned | final RTL: 1.43 per line read, 2.02 per line stored, see the note below | `make perf_stream` |
+| I/O streams of whole lines, ring build | reported | final RTL: 31.9 bytes per cycle written, 31.9 read, read address held off in 50.0% of cycles, 15.5 bursts open, 15.0 cycles from an I/O read address to the memory read of its line (4,993 of 5,001 read addresses matched to their memory read) | `make perf_io_bandwidth` |
+| I/O streams of whole lines, standalone build | reported | before the final RTL: 31.9 bytes per cycle written, 25.5 read, read address held off in 60.0% of cycles, 18.2 bursts open, 29.5 cycles from an I/O read address to the memory read of its line (3,991 of 4,003 read addresses matched) | `make perf_sa_io_bandwidth` |
+| I/O read stream at layout size, ring build beside standalone | reported | before the final RTL: ring build 31.9 bytes per cycle, read address held off in 50.0% of cycles, 15.5 bursts open, 15.0 cycles from an I/O read address to the memory read of its line; standalone 25.5 bytes per cycle, 60.0%, 18.2 bursts open, 29.5 cycles | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
+| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | not yet run on the final RTL (earlier tree: 99.3%, with 90% passed 1 cycle after the last transfer) | `make perf_gating` |
+| Cycles that waking a closed bank gate adds to the next hit | at most 2 | not yet run on the final RTL (earlier tree: 0) | `make perf_gating` |
+| Cycles that waking an idle node adds to a hit, against the same hit with every gate held open | at most 2 | not yet run on the final RTL (earlier tree: 0) | `make perf_gating` |
+| Cycles that waking an idle home adds to a miss, against the same kind of miss with every gate held open | at most 2 | not yet run on the final RTL (earlier tree: 0) | `make perf_gating` |
 | Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_ring_messages` |
-| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.10 with 0.10 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 32% in the busiest direction | `make perf_ring_messages_stores0_layout` |
-| The same at 10% stores (11.5% counted) | at most 2.5 | 2.46, met (request 1.00, Data 0.99, writebacks 0.18, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 31% and 36% busy | `make perf_ring_messages_stores10_layout` |
-| The same at 25% stores (24.1% counted) | at most 2.5 | 2.64, missed (request 1.00, Data 0.99, writebacks 0.33, snoops 0.11 with 0.11 answers, retries 0.04 with 0.04 resends, grants 0.01), links 34% and 40% busy | `make perf_ring_messages_stores25_layout` |
-| The same at 49% stores (48.3% counted) | at most 2.5 | 2.93, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.12 with 0.12 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 45% busy | `make perf_ring_messages_stores49_layout` |
+| The same at layout size, no stores among the cores' loads and stores | at most 2.5 | before the final RTL: 2.27, met (request 1.00, Data 0.99, writebacks 0.00, snoops 0.10 with 0.10 answers, retries 0.03 with 0.03 resends, grants 0.01), links 27% busy on average and 32% in the busiest direction | `make perf_ring_messages_stores0_layout` |
+| The same at 10% stores (11.5% counted) | at most 2.5 | before the final RTL: 2.46, met (request 1.00, Data 0.99, writebacks 0.18, snoops 0.11 with 0.11 answers, retries 0.03 with 0.03 resends, grants 0.01), links 31% and 36% busy | `make perf_ring_messages_stores10_layout` |
+| The same at 25% stores (24.1% counted) | at most 2.5 | before the final RTL: 2.64, missed (request 1.00, Data 0.99, writebacks 0.33, snoops 0.11 with 0.11 answers, retries 0.04 with 0.04 resends, grants 0.01), links 34% and 40% busy | `make perf_ring_messages_stores25_layout` |
+| The same at 49% stores (48.3% counted) | at most 2.5 | before the final RTL: 2.93, missed (request 1.00, Data 0.99, writebacks 0.60, snoops 0.12 with 0.12 answers, retries 0.05 with 0.05 resends, grants 0.01), links 39% and 45% busy | `make perf_ring_messages_stores49_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, clean and dirty victims (design review R12) | 27 bytes per cycle, the trackers' sizing | not measured at full size, because `perf_complex` was not built (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers a node | reported | clean victims 6.5 bytes per cycle at a 149.0-cycle miss, 15.7 of 16 miss trackers busy, each held 155.1 cycles, 5.2 of them after the Data was offered; dirty victims not run on this tree (earlier tree: dirty victims 6.4 at a 148-cycle miss, 15.7 busy, held 155.7 cycles) | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
-| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers | reported | clean victims 6.3 bytes per cycle at a 153.1-cycle miss, 15.7 of 16 busy, each held 159.3 cycles, 5.1 of them after the Data was offered; dirty victims 5.6 at a 147.6-cycle miss, 15.5 busy, held 178.8 cycles, of which 26.1 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
-| Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
+| The same at layout size, 16 miss trackers a node | reported | before the final RTL: clean victims 6.5 bytes per cycle at a 149.0-cycle miss, 15.7 of 16 miss trackers busy, each held 155.1 cycles, 5.2 of them after the Data was offered; dirty victims on an earlier tree 6.4 bytes per cycle at a 148-cycle miss, 15.7 busy, held 155.7 cycles | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
+| Fill bytes per cycle at a 150-cycle average miss, one standalone node at full size, clean and dirty victims | 27 bytes per cycle, the trackers' sizing | before the final RTL: clean victims 9.1 bytes per cycle, 63.4 of 64 miss trackers and 58.6 of 64 home trackers busy, each tracker held 446.0 cycles, miss 440.1 cycles even at the lowest memory latency (1 cycle), so the 150-cycle miss was not reached; dirty victims 5.4 bytes per cycle at a 147.7-cycle miss (memory latency 91), 46.5 of 64 busy, each held 539.7 cycles, of which 387.1 before the request left. Missed, see below | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers | reported | before the final RTL: clean victims 6.3 bytes per cycle at a 153.1-cycle miss, 15.7 of 16 busy, each held 159.3 cycles, 5.1 of them after the Data was offered; dirty victims 5.6 at a 147.6-cycle miss, 15.5 busy, held 178.8 cycles, of which 26.1 before the request left | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
+| Link utilization, response-heavy traffic, 12-cycle links | reported | final RTL: 80% to 82% of cycles per link direction (80.2% to 82.1%) | `make ring_util` |
 | Murphi models | no error, no deadlock | see the tables in `doc/interface/protocol.rst` and `doc/interface/home_agent.rst` | `make model` |
 
 The response crossbar now registers its grants, so every hit and every miss
 fill reaches its core one cycle later than before, and a hit takes 10 cycles
 by the plan's count. The core port testbench measures 3 cycles from the bank's
 offer of a line to the first fill transfer, 2 before (`make coreport_basic`).
-`make perf_sa_hit_latency` measures 10 cycles with the register in place.
-`make perf_hit_latency` was not run again after this change.
+`make perf_sa_hit_latency` and `make perf_hit_latency` measure 10 cycles
+with the register in place.
 
-Only the standalone hit latency, I/O streams and miss bandwidth at full size,
-the ring messages, the I/O read streams, the standalone miss bandwidth and
-the four-node clean-victim miss bandwidth at layout size, and the link
-utilization were measured on the tree of this release. `make perf` has not been run to its end
-on it, because its builds compile slowly on this shared machine: `perf_sa`
-took 25 minutes with three jobs and the four-node build of the tests 34
-minutes with two, at a load of 20 to 30. The other rows give the figures of earlier
-trees. The one-node hit, stream and I/O figures of both builds are from a
-tree before the last changes to the snoop resend, the data array request, the
-snoop responder, the top-level testbench, the miss trackers, the core write
-data poison and the tag pipeline's writeback match. The gating figures were
+`make perf PERF_COMPLEX=0` was started once on the final RTL, after `make
+gate_flops` had counted its flops, and had not run to its end when this table
+was written. Its builds compile one after another on this shared machine, at
+a load of 22 to 29 on 8 cores. `perf_ring` took 1,205 s (1,027 s of compile
+on two jobs), and `perf_sa` took 1,743 s in a run on the tree before the final
+RTL that was stopped when the final RTL arrived. The ring build's hit
+latency, streams and I/O streams and the link utilization come from the run
+on the final RTL, and its total time is not given here. The standalone rows
+of full size were measured again in the stopped run, with the figures that
+the table gives. The gating figures were
 taken with the home pipeline gate in place, before the poison path, the miss
 tracker hold and the timing change were merged. The
 miss-bandwidth and I/O read rows at layout size were taken with the first
