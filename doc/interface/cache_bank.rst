@@ -314,8 +314,9 @@ Held Data answers
 -----------------
 
 Data for a miss stays at the ``home_rsp`` input until the miss's install pass
-writes it, and the cache agent steers answers to all banks through one
-register, so a held Data answer stops every answer to the node behind it. In
+writes it. The cache agent queues two answers for each bank, so a held Data
+answer stops every answer to the node behind it once a third answer for the
+same bank arrives. In
 the ring build those answers share the response class with the WBs and snoop
 answers that other homes wait for. An install must therefore never wait for
 anything that needs the ring to move. The install pass of a tracker waits
@@ -350,14 +351,21 @@ Two rules keep the ring out of these waits.
 
 Writeback buffer reservation. A miss whose victim may be dirty (node state M,
 or an owner core that may have written it) reserves a writeback buffer entry
-before it sends its request or starts the back-invalidation of its victim.
-The retire pass then either pushes the victim into the reserved entry or,
-when the victim turned out clean, gives the reservation back. Every line that
-enters the victim register holds a reservation. Dirty data that a core returns
-for a victim that had none, which a core can only do against the protocol,
-takes a reservation before it leaves the head of the engine done queue, and a
-pass that loads the victim register for any other reason must also reserve
-first. The buffer allows reservations while it has free entries beyond those
+before it sends its request or starts the back-invalidation of its victim. The
+retire pass then either pushes the victim into the reserved entry or, when the
+victim turned out clean, gives the reservation back. Every line that enters
+the victim register holds a reservation. Dirty data that a core returns for a
+victim that had none, which a core can only do against the protocol, takes a
+reservation before it leaves the head of the engine done queue, and a pass
+that loads the victim register for any other reason must also reserve first.
+The bank asks the buffer for one reservation at a time from a register, while
+a tracker or the engine done queue waits for one, and hands the reservation
+out in the cycle in which the buffer takes the request. A reservation that no
+one can use in that cycle is kept for the next user, and the bank asks for no
+other while it keeps one. A miss with a dirty victim therefore gets its
+reservation two cycles after it is allocated at the earliest. A reservation
+that the retire pass gives back reaches the buffer one cycle after the pass is
+issued. The buffer allows reservations while it has free entries beyond those
 already reserved, one bank per spare entry, and the banks take turns. A miss
 that is not allowed one keeps its tracker and holds its request back, so no
 answer for it can arrive. Its wait can last until homes take the oldest WBs,
@@ -601,6 +609,13 @@ way with its cores' copies, as for a group, and reports any further entry of
 the way with a double-bit error. After the walk the way is out of service in
 every set until reset. Only the failed entries are lost, and the cores may
 keep copies of their lines, which is why the error is fatal.
+
+A lookup or snoop that fails several ways counts every failed word in its one
+report. The walker keeps, for each failed way, the set at which its word was
+last reported, and a walk pass does not report that word again. It keeps one
+set per way, so when the walk itself reports a second word of a way, the set
+kept for that way is replaced, and a later visit of the first set reports its
+word again.
 
 Snoops from homes
 -----------------
