@@ -152,11 +152,17 @@ M038 was drawn among the lines that carry core write data poison, M039 among
 the lines of the home pipeline gate, and M053 among the lines of the register
 stage that the response crossbar and the core ports gained for timing. M052
 was drawn for the registers in place of M034. Two rows (M006 and M008) are
-waived as equivalent, and M047 and M051 are equivalent without a waiver. Each
-of the four has an eqy proof (`make equiv`). `make mutants` passes only when
-every other row is killed by its test and every proof passes.
+waived as equivalent, and M047, M049 and M051 are equivalent without a waiver.
+Each of the five has an eqy proof (`make equiv`). `make mutants` passes only
+when every other row is killed by its test and every proof passes.
 
-M048 and M049 survived `bank_flush` and now have tests written for them.
+Every row applies to the final RTL of this release. `scripts/mutants.sh
+relocate 0bfa4dd` moved no row and left none, because the rows on changed
+lines (M007, M008, M011, M012, M017, M018, M032, M048 and M049) had already
+been moved with their changes. No unit fell below three rows, so no row was
+drawn.
+
+M048 and M049 survived `bank_flush` and have tests written for them.
 `bank_flush_sweep` places a line of group 3 in each of the 512 sets, in four
 states from clean to modified in a core, and flushes the group under traffic
 in the other groups. It checks that every sweep issues its passes in set
@@ -164,12 +170,24 @@ order, that no line is left in the group, and that every line reads back with
 its last data. In `bank_flush_noted` a way reports a tag double-bit error and
 the bank is reset. A lookup then fails that way and a lower one at another
 set, and the walk must report a second failed word of the higher way at the
-set that way reported before the reset. The M051 proof leaves every signal of
-the power manager unmatched and proves all of its outputs in one partition,
-from the state after one reset cycle. `flush_req` is then derived from the
-sequence state rather than taken as a free input. The wrapper
-`formal/equiv/sp_power_flat.sv` gives `flush_groups` only with `flush_req`, as
-the banks read it.
+set that way reported before the reset. That test killed M049 until the flush
+walker came to note every way that a lookup fails. `noted_valid` is now
+cleared with `failed_ways` and set from the same `fail_ways`, so the two are
+always equal, and the tag pipeline reads `noted_valid` only together with
+`failed_ways`. The reset value of `noted_valid` is therefore never observed.
+The M049 proof shows this through the wrapper
+`formal/equiv/sp_bank_flush_flat.sv`, whose `noted_ways` output is the pair as
+the tag pipeline reads it, and proves `noted_ways` and `failed_ways` in one
+partition by induction from the state after one reset cycle.
+
+The M051 proof leaves every signal of the power manager unmatched and proves
+all of its outputs in one partition, from the state after one reset cycle.
+`flush_req` is then derived from the sequence state rather than taken as a
+free input. The wrapper `formal/equiv/sp_power_flat.sv` gives `flush_groups`
+only with `flush_req`, as the banks read it. M053 survived `coreport_basic`
+until the test came to compare `quiesced` in every cycle with the requests,
+lines and illegal opcodes that it sees in the ports (see the Verification
+section of `doc/interface/core_port.rst`).
 
 `make mutants` is not part of CI. It runs from its own target and must be run
 again after any change to the RTL, because a row whose line has moved no
@@ -178,28 +196,23 @@ line through the changes since that revision and lists every row whose text
 is gone or ambiguous. You can run a selection with
 `scripts/mutants.sh run core_port,M042`, which takes units and row ids.
 
-`make mutants` has not run whole on this release. It waited 26 minutes for
-10 GB of free memory in the machine's queue for heavy jobs and was stopped
-unstarted. The rows on lines that the final RTL changed and the new rows were
-run on this release instead, and the rows and proofs below were run on an
-earlier tree only where their files are unchanged in this release. The other
-36 rows were last run on earlier trees (their results are in earlier
-releases) and have not run on this one. Of the 12 rows in the table, 8 were
-killed and 4 were proved equivalent.
+`make mutants` was started whole on the final RTL of this release with
+`MUTANT_JOBS=2`, at a load of 18 to 37 on the 8-core machine, followed by
+`make equiv`. Its baseline step passed all 20 catching tests on the unchanged
+tree in about 3,300 s, most of it the rebuilds of the bank and home
+testbenches. The five proofs that it runs beside the tests passed. Its rows
+had not all finished when this section was written, so `make mutants` has no
+whole result on this release yet and `make equiv` had not started. The rows
+below that give an earlier tree were run before the final RTL was merged, on
+a tree whose RTL and testbench files for that row are the same as in this
+release.
 
-| Rows | Make target or command | Tree | Result |
-|---|---|---|---|
-| M001, M002, M003, M014, M047, M052, M053 | `scripts/mutants.sh run M001,M002,M003,M014,M047,M052,M053` | this release | 5 killed, M047 proved equivalent (428 s), M053 survived `coreport_basic`, which did not yet check `quiesced`, in 790 s on 2 jobs |
-| M053 against `coreport_basic` with its `quiesced` check | `scripts/mutants.sh run M053` | before the final RTL, with the same core ports | killed after 218 s, `quiesced` high in the first cycle of quiesce |
-| M049 against `bank_flush_noted` | M049 alone, planted in a copy as `scripts/mutants.sh` plants it | this release | killed, because the walk after the reset left the high way's word unreported |
-| M048 against `bank_flush_sweep` | `scripts/mutants.sh run M048,M049` | before the final RTL, with the same flush walker | killed after 469 s |
-| M051, equivalent | `make equiv-M051` | before the final RTL, with the same power manager | passed in 23 s |
-| M006, equivalent | `make equiv-M006` | before the final RTL, with the same data array | passed in 2,989 s on 2 jobs at a load of 22 to 49 |
-| M008, equivalent | `make equiv-M008` | before the final RTL, with the same cache agent | passed in 303 s on 2 jobs at a load of about 25 |
-
-M053 survived `coreport_basic` until the test came to compare `quiesced` in
-every cycle with the requests, lines and illegal opcodes that it sees in the
-ports (see the Verification section of `doc/interface/core_port.rst`).
+| Target or rows | Command | Tree | Time | Result |
+|---|---|---|---|---|
+| `make mutants`, whole | `MUTANT_JOBS=2 make mutants` | this release | unfinished after about 4,300 s | baseline 20 of 20 tests passed, 5 proofs passed, 5 of 48 rows finished (M001, M003, M015, M016 and M033 killed), the other 43 not yet run |
+| M006, M008, M047, M049, M051 | proofs run by `make mutants` (`scripts/equiv.sh`, as `make equiv-<id>`) | this release | M006 2,843 s, M008 919 s, M047 751 s, M049 34 s, M051 45 s | all 5 proved equivalent |
+| M004, M010, M015, M016, M019, M020, M030, M031, M033, M035, M036, M037, M038, M039, M040, M041, M045, M052 | `scripts/mutants.sh run` with these and other rows | before the final RTL, with the same files | 29 s to 480 s a row on 2 jobs | 18 killed (M015, M016 and M033 killed again on this release) |
+| `make equiv`, whole | `make equiv` | this release | not started | not run |
 
 ## Results
 
@@ -689,6 +702,7 @@ machine's memory and is not laid out as a whole.
 ## Known issues
 
 Not built or not measured:
+- `make mutants` has no whole result on this release. Its run on the final RTL had finished 5 of its 48 rows when this README was written (all killed), its five proofs had passed, and `make equiv` had not yet started after it. Of the other rows, 15 were killed on an earlier tree with the same files and 5 are the proved ones. The remaining 23 (M002, M007, M009, M011 to M014, M017, M018, M021 to M026, M032, M042 to M044, M046, M048, M050 and M053) have no result on this release's RTL, among them every row of the tag pipeline, the snoop handler, the writeback buffer and the memory port.
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which has not been built on this 8-core, 24 GB machine. In its last attempt Verilator wrote 859 C++ files of about 3 MB each (the functions of `sp_node`, which the four nodes share) in about 6 minutes at a peak of 5.15 GB, and was then ended by the kernel when other builds had filled the machine's memory. Its compile jobs went on for about 20 minutes at `-O0`, each with about a third of a core, without finishing one of the model's files, and were stopped. At 90 s of processor time or more per file the build needs over 20 processor-hours. `make perf PERF_COMPLEX=0` leaves it out, and its three tests then fail as not built. The same workloads run on the four-node build of the tests at layout size, and the results table gives those figures, with the reason why the ring-message figure stands for the full size. At layout size a node has 16 miss trackers instead of 64, so the trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made. The units are timed alone instead, and the paths that cross unit boundaries are timed on joined unit netlists (see the synthesis results).
 - `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished in two attempts (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, passed global routing with +858.3 ps of setup slack and +0.48 ps of hold slack and was stopped in detailed routing at 60% of the first pass with 3,053 violations. After two attempts it is listed as a miss with those figures. The data array (`sp_data_array`, 24,085 cells and 144 macros) was not started, because layouts run one at a time. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
