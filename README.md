@@ -208,16 +208,18 @@ is gone or ambiguous. You can run a selection with
 `MUTANT_JOBS=2`, at a load of 18 to 37 on the 8-core machine, followed by
 `make equiv`. Its baseline step passed all 20 catching tests on the unchanged
 tree in about 3,300 s, most of it the rebuilds of the bank and home
-testbenches. The five proofs that it runs beside the tests passed. Its rows
-had not all finished when this section was written, so `make mutants` has no
-whole result on this release yet and `make equiv` had not started. The rows
+testbenches. The five proofs that it runs beside the tests passed. It was
+stopped after about 4,400 s, with 7 of its 48 rows finished, to leave the
+machine to the closing CI run, so `make mutants` has no whole result on this
+release and `make equiv` did not start. That tree did not yet hold the memory
+port's separate write data FIFO, which moves no mutant row. The rows
 below that give an earlier tree were run before the final RTL was merged, on
 a tree whose RTL and testbench files for that row are the same as in this
 release.
 
 | Target or rows | Command | Tree | Time | Result |
 |---|---|---|---|---|
-| `make mutants`, whole | `MUTANT_JOBS=2 make mutants` | this release | unfinished after about 4,300 s | baseline 20 of 20 tests passed, 5 proofs passed, 5 of 48 rows finished (M001, M003, M015, M016 and M033 killed), the other 43 not yet run |
+| `make mutants`, whole | `MUTANT_JOBS=2 make mutants` | this release | stopped after about 4,400 s | baseline 20 of 20 tests passed, 5 proofs passed, 7 of 48 rows finished (M001, M003, M014, M015, M016 and M033 killed, M049 survived `bank_flush_noted` in 892 s and is proved equivalent), the other 41 not run |
 | M006, M008, M047, M049, M051 | proofs run by `make mutants` (`scripts/equiv.sh`, as `make equiv-<id>`) | this release | M006 2,843 s, M008 919 s, M047 751 s, M049 34 s, M051 45 s | all 5 proved equivalent |
 | M004, M010, M015, M016, M019, M020, M030, M031, M033, M035, M036, M037, M038, M039, M040, M041, M045, M052 | `scripts/mutants.sh run` with these and other rows | before the final RTL, with the same files | 29 s to 480 s a row on 2 jobs | 18 killed (M015, M016 and M033 killed again on this release) |
 | M053 against `coreport_basic` with its `quiesced` check | `scripts/mutants.sh run M053` | this release | 34 s (218 s on the tree before the final RTL) | killed, `quiesced` high in the first cycle of quiesce |
@@ -762,7 +764,7 @@ machine's memory and is not laid out as a whole.
 ## Known issues
 
 Not built or not measured:
-- `make mutants` has no whole result on this release. Its run on the final RTL had finished 5 of its 48 rows when this README was written (all killed), its five proofs had passed, and `make equiv` had not yet started after it. Of the other rows, 15 were killed on an earlier tree with the same files and 5 are the proved ones. The remaining 23 (M002, M007, M009, M011 to M014, M017, M018, M021 to M026, M032, M042 to M044, M046, M048, M050 and M053) have no result on this release's RTL, among them every row of the tag pipeline, the snoop handler, the writeback buffer and the memory port.
+- `make mutants` has no whole result on this release. Its run on the final RTL was stopped with 7 of its 48 rows finished (6 killed, and M049, which survived and is proved equivalent), its five proofs had passed, and `make equiv` had not started after it. M053 was killed on the final RTL by its own run. Of the other rows, 15 were killed on an earlier tree with the same files, 3 (M007, M017, M018) before the final RTL with the same cache agent and memory port, and 4 are the other proved ones. The remaining 19 (M002, M009, M011 to M013, M021 to M026, M032, M042 to M044, M046, M048 and M050) have no result on this release's RTL, among them every row of the tag pipeline, the snoop handler and the writeback buffer.
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which has not been built on this 8-core, 24 GB machine. In its last attempt Verilator wrote 859 C++ files of about 3 MB each (the functions of `sp_node`, which the four nodes share) in about 6 minutes at a peak of 5.15 GB, and was then ended by the kernel when other builds had filled the machine's memory. Its compile jobs went on for about 20 minutes at `-O0`, each with about a third of a core, without finishing one of the model's files, and were stopped. At 90 s of processor time or more per file the build needs over 20 processor-hours. `make perf PERF_COMPLEX=0` leaves it out, and its three tests then fail as not built. The same workloads run on the four-node build of the tests at layout size, and the results table gives those figures, with the reason why the ring-message figure stands for the full size. At layout size a node has 16 miss trackers instead of 64, so the trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made. The units are timed alone instead, and the paths that cross unit boundaries are timed on joined unit netlists (see the synthesis results).
 - `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished in two attempts (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, passed global routing with +858.3 ps of setup slack and +0.48 ps of hold slack and was stopped in detailed routing at 60% of the first pass with 3,053 violations. After two attempts it is listed as a miss with those figures. The data array (`sp_data_array`, 24,085 cells and 144 macros) was not started, because layouts run one at a time. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
