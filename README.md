@@ -764,7 +764,7 @@ machine's memory and is not laid out as a whole.
 ## Known issues
 
 Not built or not measured:
-- `make mutants` has no whole result on this release. Its run on the final RTL was stopped with 7 of its 48 rows finished (6 killed, and M049, which survived and is proved equivalent), its five proofs had passed, and `make equiv` had not started after it. M053 was killed on the final RTL by its own run. Of the other rows, 15 were killed on an earlier tree with the same files, 3 (M007, M017, M018) before the final RTL with the same cache agent and memory port, and 4 are the other proved ones. The remaining 19 (M002, M009, M011 to M013, M021 to M026, M032, M042 to M044, M046, M048 and M050) have no result on this release's RTL, among them every row of the tag pipeline, the snoop handler and the writeback buffer.
+- `make mutants` has no whole result on this release. Its run on the final RTL was stopped with 7 of its 48 rows finished (6 killed, and M049, which survived and is proved equivalent), its five proofs had passed, and `make equiv` had not started after it. M053 was killed on the final RTL by its own run. Of the other rows, 15 were killed on an earlier tree with the same files, 3 (M007, M017, M018) before the final RTL with the same cache agent and memory port, and 4 are the other proved ones. The remaining 18 (M002, M009, M011 to M013, M021 to M026, M032, M042 to M044, M046, M048 and M050) have no result on this release's RTL, among them every row of the tag pipeline, the snoop handler and the writeback buffer.
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which has not been built on this 8-core, 24 GB machine. In its last attempt Verilator wrote 859 C++ files of about 3 MB each (the functions of `sp_node`, which the four nodes share) in about 6 minutes at a peak of 5.15 GB, and was then ended by the kernel when other builds had filled the machine's memory. Its compile jobs went on for about 20 minutes at `-O0`, each with about a third of a core, without finishing one of the model's files, and were stopped. At 90 s of processor time or more per file the build needs over 20 processor-hours. `make perf PERF_COMPLEX=0` leaves it out, and its three tests then fail as not built. The same workloads run on the four-node build of the tests at layout size, and the results table gives those figures, with the reason why the ring-message figure stands for the full size. At layout size a node has 16 miss trackers instead of 64, so the trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made. The units are timed alone instead, and the paths that cross unit boundaries are timed on joined unit netlists (see the synthesis results).
 - `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished in two attempts (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, passed global routing with +858.3 ps of setup slack and +0.48 ps of hold slack and was stopped in detailed routing at 60% of the first pass with 3,053 violations. After two attempts it is listed as a miss with those figures. The data array (`sp_data_array`, 24,085 cells and 144 macros) was not started, because layouts run one at a time. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
