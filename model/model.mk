@@ -25,12 +25,21 @@ protocol_ring_errors := NUM_CACHE=2 NUM_ADDR=1
 protocol_standalone := NUM_CACHE=1 NUM_ADDR=2 STANDALONE=true FILTER_EVICTIONS=false \
 	$(PROTOCOL_PLAIN)
 
-# Base protocol at the full size, with three hours
+# Base protocol at the full size, with three hours and 6 GiB
+# Pointers are stored in 48 bits, which holds for x86-64 with 4-level paging.
+# Pass a wider PROTOCOL_POINTER_BITS on a host with 5-level paging.
+PROTOCOL_POINTER_BITS ?= 48
+PROTOCOL_FULL_FLAGS := --threads 4 --pointer-bits $(PROTOCOL_POINTER_BITS) \
+	--symmetry-reduction heuristic
 protocol_full := NUM_CACHE=4 NUM_ADDR=2 IO_ENABLED=true FILTER_EVICTIONS=false $(PROTOCOL_PLAIN)
 protocol_full_TIMEOUT := 10800
+protocol_full_MEMORY := 6291456
+protocol_full_FLAGS := $(PROTOCOL_FULL_FLAGS)
 protocol_full_no_io := NUM_CACHE=4 NUM_ADDR=2 IO_ENABLED=false FILTER_EVICTIONS=false \
 	$(PROTOCOL_PLAIN)
 protocol_full_no_io_TIMEOUT := 10800
+protocol_full_no_io_MEMORY := 6291456
+protocol_full_no_io_FLAGS := $(PROTOCOL_FULL_FLAGS)
 
 # Runs with one fix switched off must find its counterexample
 protocol_cx_clean_victim := $(protocol_ring_lines) FIX_CLEAN_VICTIM=false
@@ -71,11 +80,12 @@ $(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FU
 	@echo "model_$*: $(strip $(protocol_$*))"
 	@sed $(foreach kv,$(protocol_$*),-e 's/^\( *$(firstword $(subst =, ,$(kv))):\).*/\1 $(lastword $(subst =, ,$(kv)));/') \
 		$< > $(PROTOCOL_DIR)/$*.m
-	@$(RUMUR) $(RUMUR_FLAGS) --output $(PROTOCOL_DIR)/$*.c $(PROTOCOL_DIR)/$*.m
+	@$(RUMUR) $(RUMUR_FLAGS) $(protocol_$*_FLAGS) --output $(PROTOCOL_DIR)/$*.c $(PROTOCOL_DIR)/$*.m
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $(PROTOCOL_DIR)/$* $(PROTOCOL_DIR)/$*.c -lpthread
 	@start=$$(date +%s); \
-	( ulimit -v $(MODEL_MEMORY); \
-	  exec timeout $(or $(protocol_$*_TIMEOUT),$(MODEL_TIMEOUT)) $(PROTOCOL_DIR)/$* ) 2>&1 | \
+	( ulimit -v $(or $(protocol_$*_MEMORY),$(MODEL_MEMORY)); \
+	  exec timeout $(or $(protocol_$*_TIMEOUT),$(MODEL_TIMEOUT)) \
+		stdbuf -oL $(PROTOCOL_DIR)/$* ) 2>&1 | \
 		tee $(PROTOCOL_DIR)/$*.log | \
 		awk '/states explored/ && ++lines % 100 == 0 { print "model_$*: " $$0; fflush() }'; \
 	status=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
@@ -92,7 +102,7 @@ $(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FU
 	else \
 		reason=$$(grep -m1 -A2 'error trace for' $(PROTOCOL_DIR)/$*.log | tail -1 | sed 's/^\s*//'); \
 		if grep -q 'out of memory' $(PROTOCOL_DIR)/$*.log; then \
-			reason="out of memory at $(MODEL_MEMORY) KiB after $$seconds s"; \
+			reason="out of memory at $(or $(protocol_$*_MEMORY),$(MODEL_MEMORY)) KiB after $$seconds s"; \
 		fi; \
 		reached=$$(grep 'states explored' $(PROTOCOL_DIR)/$*.log | tail -1 | sed 's/^\s*//'); \
 		echo "FAIL model_$*: $${reason:-verifier exit $$status after $$seconds s}"; \
