@@ -11,6 +11,12 @@ MODEL_MEMORY ?= 4194304
 # The full-size run is left out of make model, which keeps to the short runs
 MODEL_TARGETS := model-protocol model-pipeline
 
+# Show progress from a shell loop, because mawk reads a pipe in large blocks
+# and would hold every line until the verifier ends.
+show_progress = lines=0; while IFS= read -r line; do \
+	case "$$line" in *"states explored"*) lines=$$((lines + 1)); \
+	[ $$((lines % 100)) -ne 0 ] || echo "$(1): $$line";; esac; done
+
 # Protocol model runs, each a list of constant overrides
 PROTOCOL_DIR ?= $(BUILD_DIR)/protocol
 PROTOCOL_PLAIN := MODEL_CORES=false DIR_ERRORS=false FILTER_ERRORS=false
@@ -41,6 +47,13 @@ protocol_full_no_io_TIMEOUT := 10800
 protocol_full_no_io_MEMORY := 6291456
 protocol_full_no_io_FLAGS := $(PROTOCOL_FULL_FLAGS)
 
+# Base protocol with the I/O agent at one line, to show the growth with nodes
+protocol_io_nodes2 := NUM_CACHE=2 NUM_ADDR=1 IO_ENABLED=true FILTER_EVICTIONS=false \
+	$(PROTOCOL_PLAIN)
+protocol_io_nodes3 := NUM_CACHE=3 NUM_ADDR=1 IO_ENABLED=true FILTER_EVICTIONS=false \
+	$(PROTOCOL_PLAIN)
+protocol_io_nodes3_TIMEOUT := 1800
+
 # Runs with one fix switched off must find its counterexample
 protocol_cx_clean_victim := $(protocol_ring_lines) FIX_CLEAN_VICTIM=false
 protocol_cx_clean_victim_EXPECT := filter is a superset of the holders
@@ -60,9 +73,11 @@ PROTOCOL_RUNS := ring_nodes ring_evict ring_io ring_lines ring_errors standalone
 PROTOCOL_COUNTEREXAMPLES := cx_clean_victim cx_standalone_wait cx_comp cx_dir_error \
 	cx_present_wait
 PROTOCOL_FULL_RUNS := full full_no_io
+PROTOCOL_SCALE_RUNS := io_nodes2 io_nodes3
 
-.PHONY: model-protocol model-full model-full-no-io \
-	$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS))
+.PHONY: model-protocol model-full model-full-no-io model-scale \
+	$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS) \
+		$(PROTOCOL_SCALE_RUNS))
 
 model-protocol: $(addprefix protocol-,$(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_RUNS))
 
@@ -70,11 +85,13 @@ model-full: protocol-full
 
 model-full-no-io: protocol-full_no_io
 
+model-scale: $(addprefix protocol-,$(PROTOCOL_SCALE_RUNS))
+
 # Write the run's copy of the model, generate and build its verifier, then
 # run it. The verifier prints every 10,000 states, so only every 100th line
 # is shown.
-$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS)): \
-		protocol-%: model/sp_protocol.m
+$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS) \
+		$(PROTOCOL_SCALE_RUNS)): protocol-%: model/sp_protocol.m
 	@test -n "$(protocol_$*)" || { echo "FAIL model_$*: no such run"; exit 1; }
 	@mkdir -p $(PROTOCOL_DIR)
 	@echo "model_$*: $(strip $(protocol_$*))"
@@ -87,7 +104,7 @@ $(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FU
 	  exec timeout $(or $(protocol_$*_TIMEOUT),$(MODEL_TIMEOUT)) \
 		stdbuf -oL $(PROTOCOL_DIR)/$* ) 2>&1 | \
 		tee $(PROTOCOL_DIR)/$*.log | \
-		awk '/states explored/ && ++lines % 100 == 0 { print "model_$*: " $$0; fflush() }'; \
+		{ $(call show_progress,model_$*); }; \
 	status=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
 	summary=$$(grep -o '[0-9]* states, [0-9]* rules fired' $(PROTOCOL_DIR)/$*.log); \
 	expect="$(protocol_$*_EXPECT)"; \
@@ -141,8 +158,8 @@ $(addprefix pipeline-,$(PIPELINE_RUNS) $(PIPELINE_COUNTEREXAMPLES)): pipeline-%:
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $(PIPELINE_DIR)/$* $(PIPELINE_DIR)/$*.c -lpthread
 	@start=$$(date +%s); \
 	timeout $(MODEL_TIMEOUT) $(PIPELINE_DIR)/$* 2>&1 | tee $(PIPELINE_DIR)/$*.log | \
-		awk '/states explored/ && ++lines % 100 == 0 { print "pipeline_$*: " $$0; fflush() }'; \
-	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+		{ $(call show_progress,pipeline_$*); }; \
+	status=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
 	summary=$$(grep -o '[0-9]* states, [0-9]* rules fired' $(PIPELINE_DIR)/$*.log); \
 	expect="$(pipeline_$*_EXPECT)"; \
 	if [ -n "$$expect" ]; then \

@@ -1156,17 +1156,28 @@ a second cache node. Where I/O is enabled, a run has one I/O agent.
      - standalone home
      - 1,409,338
      - 52
+   * - ``io_nodes2`` (``make model-scale``)
+     - 2, 1, 1
+     - none
+     - 139,404
+     - 17
+   * - ``io_nodes3`` (``make model-scale``)
+     - 3, 1, 1
+     - none
+     - 2,690,184
+     - 629
    * - ``full`` (``make model-full``)
      - 4, 1, 2
      - none
-     - not finished: 13,630,000 explored and 4,666,586 queued when the
-       verifier ran out of its 4 GB
-     - 3,613
+     - not finished: 20,160,000 reached, at least 3,478,293 of them still
+       queued, when the verifier ran out of its 6 GiB
+     - 4,580
    * - ``full_no_io`` (``make model-full-no-io``)
      - 4, 0, 2
      - none
-     - not finished: 13,590,000 explored and 4,073,298 queued when the
-       verifier ran out of its 4 GB
+     - not finished: 13,590,000 reached, at least 4,073,298 of them still
+       queued, when the verifier ran out of 4 GB with two threads, before the
+       limit was 6 GiB
      - 2,845
 
 The base protocol is everything above except the listed features: requests,
@@ -1177,26 +1188,73 @@ error. The times are wall-clock seconds of the verifier with two threads on a
 shared eight-core machine, without the minute or so that generating and
 compiling each verifier takes.
 
-The full-size runs are make targets of their own, outside ``make model``.
-``make model-full`` checks the base protocol at four cache nodes, one I/O
+The full-size runs are make targets of their own, outside ``make model`` and
+CI. ``make model-full`` checks the base protocol at four cache nodes, one I/O
 agent and two lines, and ``make model-full-no-io`` does the same without the
-I/O agent. Each has three hours, two threads and 4 GB of address space
-(``MODEL_MEMORY``). A run that stops on the memory limit or the time limit
-has checked no error in the states it explored, but it is not a pass, and
-liveness is only checked at the end of a run, so it was not checked. The
-cache nodes, the lines and the I/O agents are scalarsets, and rumur's
-symmetry reduction (its default heuristic) is used over all three. The
-symmetry is sound because the model's home is not one of the cache nodes,
-so every cache node has the same channels to it and the same rules, and no
-rule compares two nodes or two lines other than for equality. rumur has no
-hash compaction, so every state is stored whole (252 bytes of state, and
-about 290 bytes of memory in all), and 4 GB holds about 14 million states.
-In the ``full`` run the queue of states still to be expanded grew by about
-1,300 states a second over the whole run and was still growing when the
-memory ran out, so the state space is well beyond what 4 GB can hold. The
-``full_no_io`` run leaves out the I/O agent, which does not shrink the state
-vector (the I/O channels stay declared), and it ran out of memory at the same
-number of states.
+I/O agent. Each has three hours, four threads and 6 GiB of address space
+(``protocol_full_MEMORY`` in ``model/model.mk``). A run that stops on the
+memory limit or the time limit has checked no error in the states it
+explored, but it is not a pass. Liveness is checked only after the last state
+has been expanded, so such a run has not checked it at all.
+
+The cache nodes, the lines and the I/O agents are scalarsets, and rumur's
+symmetry reduction is used over all three. The symmetry is sound because the
+model's home is not one of the cache nodes, so every cache node has the same
+channels to it and the same rules, and no rule compares two nodes or two lines
+other than for equality.
+
+rumur has no hash compaction and no bit-state mode. Every reached state is
+stored whole, so a run that finishes misses no state, and rumur reports no
+probability of a missed state. At this size a state takes 252 bytes. The rumur
+options that bear on memory are set as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Option
+     - Setting
+     - Reason
+   * - ``--symmetry-reduction``
+     - ``heuristic``
+     - ``exhaustive`` gives every state one canonical form, but it tries all
+       48 permutations of the nodes and lines for each state and was far
+       slower in a short trial, so the run would end on its time limit
+   * - ``--pack-state``
+     - ``on`` (default)
+     - The bound, the previous-state pointer and the scalarset schedule are
+       bit-packed beside the state
+   * - ``--pointer-bits``
+     - 48
+     - Correct for x86-64 with 4-level paging. Set ``PROTOCOL_POINTER_BITS``
+       higher on a host with 5-level paging.
+   * - ``--set-capacity``, ``--set-expand-threshold``
+     - defaults
+     - The seen set holds one pointer per state and doubles when it is 75%
+       full, which is small beside the states themselves
+   * - ``--monopolise``
+     - not used
+     - It sizes the seen set from the memory of the whole machine
+
+In its last run ``make model-full`` ran out of its 6 GiB after 4,580 s with
+20,160,000 states reached, and found no error in them. rumur's progress line
+counts every state stored as "explored", and the queue that it gives is that
+of the reporting thread only, which held 3,478,293 states at the end. The
+verifier held 5.8 GB at its last sample, 30 s before the end, which is about
+300 bytes for each state stored. The queues grew over the whole run and were
+still growing at the end. The base
+protocol with the I/O agent at one line grows from 139,404 states at two
+cache nodes to 2,690,184 at three (``make model-scale``), and four cache nodes
+without the I/O agent at one line already have 738,060 (``ring_nodes``), so
+the state space at four cache nodes and two lines is far beyond what 6 GiB can
+hold. Leaving out one feature does not change that. The I/O agent is the only
+feature of the base protocol with a switch, and ``full_no_io`` stopped at the
+same number of states as ``full`` when both had 4 GB, so ``make
+model-full-no-io`` was not run again at 6 GiB.
+
+Note that in ``io_nodes3`` the liveness pass after the search took 354 of the
+629 s, because no state was proved live during the search. A full-size run
+that finished its search would need the same pass over every state.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
