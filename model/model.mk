@@ -157,7 +157,7 @@ $(addprefix pipeline-,$(PIPELINE_RUNS) $(PIPELINE_COUNTEREXAMPLES)): pipeline-%:
 	@$(RUMUR) $(RUMUR_FLAGS) --output $(PIPELINE_DIR)/$*.c $(PIPELINE_DIR)/$*.m
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $(PIPELINE_DIR)/$* $(PIPELINE_DIR)/$*.c -lpthread
 	@start=$$(date +%s); \
-	timeout $(MODEL_TIMEOUT) $(PIPELINE_DIR)/$* 2>&1 | tee $(PIPELINE_DIR)/$*.log | \
+	timeout $(MODEL_TIMEOUT) stdbuf -oL $(PIPELINE_DIR)/$* 2>&1 | tee $(PIPELINE_DIR)/$*.log | \
 		{ $(call show_progress,pipeline_$*); }; \
 	status=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
 	summary=$$(grep -o '[0-9]* states, [0-9]* rules fired' $(PIPELINE_DIR)/$*.log); \
