@@ -721,7 +721,7 @@ Weaknesses found and not yet fixed:
 - Clean-victim addresses queued in the cache agent are dropped at cache off, which the filter allows because it only has to hold a superset. `top_way_shutdown_victim` shows that the walker waited for the held victim in its first trial only.
 - Writes of different I/O IDs racing on one line are covered in the standalone build (`top_sa_io_id_race`). Its ring form `top_io_id_race` is in `make test` too. I/O agent row I5 is reached only in the port's own testbench.
 - Standalone I/O reads stream at 25.5 bytes per cycle against 31.9 in the ring build. At layout size the standalone port held off a valid read address in 60.0% of cycles with 18.2 bursts open, and 29.5 cycles passed from an I/O read address to the memory read of its line (`make perf_sa_io_bandwidth_layout`). The ring build held it off in 50.0% of cycles with 15.5 bursts open, and 15.0 cycles passed from a read address to the memory read of its line (`make perf_io_bandwidth_layout`). Every RdOnce in the standalone build snoops the local cache agent before memory is read, as specified, which accounts for the longer tracker hold.
-- The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, four threads, symmetry over nodes and lines) ran out of its 6 GiB after 4,580 s with 20,160,000 states reached, at least 3,478,293 of them still queued, and found no error in them. Liveness was not checked, because rumur checks it only after the search. rumur has no hash compaction or bit-state mode, so every state is stored whole (about 300 bytes each) and it reports no probability of a missed state. With the I/O agent at one line the state count grows from 139,404 at two cache nodes to 2,690,184 at three (`make model-scale`), so no single feature left out would bring the full size within 6 GiB. The I/O agent is the only feature of the base protocol with a switch, and `make model-full-no-io` ran out of 4 GB at 13,590,000 states reached, close to the 13,630,000 at which `make model-full` ran out of 4 GB, so it was not run again at 6 GiB. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`.
+- The protocol model has not finished at the required size of four cache nodes and two lines. `make model-full` (base protocol with one I/O agent, four threads, symmetry over nodes and lines) ran out of its 6 GiB after 4,580 s with 20,160,000 states reached, at least 3,478,293 of them still queued, and found no error in them. Liveness was not checked, because rumur checks it only after the search. rumur has no hash compaction or bit-state mode, so every state is stored whole (about 300 bytes each) and it reports no probability of a missed state. With the I/O agent at one line the state count grows from 139,404 at two cache nodes to 2,690,184 at three (`make model-scale`), so no single feature left out would bring the full size within 6 GiB. The I/O agent is the only feature of the base protocol with a switch, and `make model-full-no-io` ran out of 4 GB at 13,590,000 states reached, close to the 13,630,000 at which `make model-full` ran out of 4 GB, so it was not run again at 6 GiB. The runs of `make model`, and what each leaves out, are listed in `doc/interface/protocol.rst`. In the last `make model` (`-j3`, at a load average near 25) `model_ring_errors`, `pipeline_one_line` and `pipeline_two_lines` were stopped by the 600 s limit (`MODEL_TIMEOUT`) during their liveness pass, and the other twelve runs passed. Run again with `MODEL_TIMEOUT=1800`, the three passed with their listed state counts in 576, 536 and 588 s.
 - `make formal` is not part of CI. Its last whole run took 1,433 s on a shared machine at a load average near 30 and passed nine of its eleven tasks. The two three-stop proofs `formal_ring_credit_three` and `formal_ring_order_three` reached their limit of 600 s in it and passed when run again with the limit of 1,800 s that they now have (see `doc/formal.rst`). The class-ordering proofs (`make formal_ring_order`, `make formal_ring_order_three`) are unbounded (k-induction at depth 3) at two and three stops in a line, and they assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
