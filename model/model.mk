@@ -11,6 +11,12 @@ MODEL_MEMORY ?= 4194304
 # The full-size run is left out of make model, which keeps to the short runs
 MODEL_TARGETS := model-protocol model-pipeline
 
+# Show progress from a shell loop, because mawk reads a pipe in large blocks
+# and would hold every line until the verifier ends.
+show_progress = lines=0; while IFS= read -r line; do \
+	case "$$line" in *"states explored"*) lines=$$((lines + 1)); \
+	[ $$((lines % 100)) -ne 0 ] || echo "$(1): $$line";; esac; done
+
 # Protocol model runs, each a list of constant overrides
 PROTOCOL_DIR ?= $(BUILD_DIR)/protocol
 PROTOCOL_PLAIN := MODEL_CORES=false DIR_ERRORS=false FILTER_ERRORS=false
@@ -27,12 +33,28 @@ protocol_ring_errors_TIMEOUT := 1800
 protocol_standalone := NUM_CACHE=1 NUM_ADDR=2 STANDALONE=true FILTER_EVICTIONS=false \
 	$(PROTOCOL_PLAIN)
 
-# Base protocol at the full size, with three hours
+# Base protocol at the full size, with three hours and 6 GiB
+# Pointers are stored in 48 bits, which holds for x86-64 with 4-level paging.
+# Pass a wider PROTOCOL_POINTER_BITS on a host with 5-level paging.
+PROTOCOL_POINTER_BITS ?= 48
+PROTOCOL_FULL_FLAGS := --threads 4 --pointer-bits $(PROTOCOL_POINTER_BITS) \
+	--symmetry-reduction heuristic
 protocol_full := NUM_CACHE=4 NUM_ADDR=2 IO_ENABLED=true FILTER_EVICTIONS=false $(PROTOCOL_PLAIN)
 protocol_full_TIMEOUT := 10800
+protocol_full_MEMORY := 6291456
+protocol_full_FLAGS := $(PROTOCOL_FULL_FLAGS)
 protocol_full_no_io := NUM_CACHE=4 NUM_ADDR=2 IO_ENABLED=false FILTER_EVICTIONS=false \
 	$(PROTOCOL_PLAIN)
 protocol_full_no_io_TIMEOUT := 10800
+protocol_full_no_io_MEMORY := 6291456
+protocol_full_no_io_FLAGS := $(PROTOCOL_FULL_FLAGS)
+
+# Base protocol with the I/O agent at one line, to show the growth with nodes
+protocol_io_nodes2 := NUM_CACHE=2 NUM_ADDR=1 IO_ENABLED=true FILTER_EVICTIONS=false \
+	$(PROTOCOL_PLAIN)
+protocol_io_nodes3 := NUM_CACHE=3 NUM_ADDR=1 IO_ENABLED=true FILTER_EVICTIONS=false \
+	$(PROTOCOL_PLAIN)
+protocol_io_nodes3_TIMEOUT := 1800
 
 # Runs with one fix switched off must find its counterexample
 protocol_cx_clean_victim := $(protocol_ring_lines) FIX_CLEAN_VICTIM=false
@@ -53,9 +75,11 @@ PROTOCOL_RUNS := ring_nodes ring_evict ring_io ring_lines ring_errors standalone
 PROTOCOL_COUNTEREXAMPLES := cx_clean_victim cx_standalone_wait cx_comp cx_dir_error \
 	cx_present_wait
 PROTOCOL_FULL_RUNS := full full_no_io
+PROTOCOL_SCALE_RUNS := io_nodes2 io_nodes3
 
-.PHONY: model-protocol model-full model-full-no-io \
-	$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS))
+.PHONY: model-protocol model-full model-full-no-io model-scale \
+	$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS) \
+		$(PROTOCOL_SCALE_RUNS))
 
 model-protocol: $(addprefix protocol-,$(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_RUNS))
 
@@ -63,23 +87,26 @@ model-full: protocol-full
 
 model-full-no-io: protocol-full_no_io
 
+model-scale: $(addprefix protocol-,$(PROTOCOL_SCALE_RUNS))
+
 # Write the run's copy of the model, generate and build its verifier, then
 # run it. The verifier prints every 10,000 states, so only every 100th line
 # is shown.
-$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS)): \
-		protocol-%: model/sp_protocol.m
+$(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FULL_RUNS) \
+		$(PROTOCOL_SCALE_RUNS)): protocol-%: model/sp_protocol.m
 	@test -n "$(protocol_$*)" || { echo "FAIL model_$*: no such run"; exit 1; }
 	@mkdir -p $(PROTOCOL_DIR)
 	@echo "model_$*: $(strip $(protocol_$*))"
 	@sed $(foreach kv,$(protocol_$*),-e 's/^\( *$(firstword $(subst =, ,$(kv))):\).*/\1 $(lastword $(subst =, ,$(kv)));/') \
 		$< > $(PROTOCOL_DIR)/$*.m
-	@$(RUMUR) $(RUMUR_FLAGS) --output $(PROTOCOL_DIR)/$*.c $(PROTOCOL_DIR)/$*.m
+	@$(RUMUR) $(RUMUR_FLAGS) $(protocol_$*_FLAGS) --output $(PROTOCOL_DIR)/$*.c $(PROTOCOL_DIR)/$*.m
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $(PROTOCOL_DIR)/$* $(PROTOCOL_DIR)/$*.c -lpthread
 	@start=$$(date +%s); \
-	( ulimit -v $(MODEL_MEMORY); \
-	  exec timeout $(or $(protocol_$*_TIMEOUT),$(MODEL_TIMEOUT)) $(PROTOCOL_DIR)/$* ) 2>&1 | \
+	( ulimit -v $(or $(protocol_$*_MEMORY),$(MODEL_MEMORY)); \
+	  exec timeout $(or $(protocol_$*_TIMEOUT),$(MODEL_TIMEOUT)) \
+		stdbuf -oL $(PROTOCOL_DIR)/$* ) 2>&1 | \
 		tee $(PROTOCOL_DIR)/$*.log | \
-		awk '/states explored/ && ++lines % 100 == 0 { print "model_$*: " $$0; fflush() }'; \
+		{ $(call show_progress,model_$*); }; \
 	status=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
 	summary=$$(grep -o '[0-9]* states, [0-9]* rules fired' $(PROTOCOL_DIR)/$*.log); \
 	expect="$(protocol_$*_EXPECT)"; \
@@ -94,7 +121,7 @@ $(addprefix protocol-,$(PROTOCOL_RUNS) $(PROTOCOL_COUNTEREXAMPLES) $(PROTOCOL_FU
 	else \
 		reason=$$(grep -m1 -A2 'error trace for' $(PROTOCOL_DIR)/$*.log | tail -1 | sed 's/^\s*//'); \
 		if grep -q 'out of memory' $(PROTOCOL_DIR)/$*.log; then \
-			reason="out of memory at $(MODEL_MEMORY) KiB after $$seconds s"; \
+			reason="out of memory at $(or $(protocol_$*_MEMORY),$(MODEL_MEMORY)) KiB after $$seconds s"; \
 		fi; \
 		reached=$$(grep 'states explored' $(PROTOCOL_DIR)/$*.log | tail -1 | sed 's/^\s*//'); \
 		echo "FAIL model_$*: $${reason:-verifier exit $$status after $$seconds s}"; \
@@ -132,9 +159,9 @@ $(addprefix pipeline-,$(PIPELINE_RUNS) $(PIPELINE_COUNTEREXAMPLES)): pipeline-%:
 	@$(RUMUR) $(RUMUR_FLAGS) --output $(PIPELINE_DIR)/$*.c $(PIPELINE_DIR)/$*.m
 	@$(MODEL_CC) $(MODEL_CFLAGS) -o $(PIPELINE_DIR)/$* $(PIPELINE_DIR)/$*.c -lpthread
 	@start=$$(date +%s); \
-	timeout $(MODEL_TIMEOUT) $(PIPELINE_DIR)/$* 2>&1 | tee $(PIPELINE_DIR)/$*.log | \
-		awk '/states explored/ && ++lines % 100 == 0 { print "pipeline_$*: " $$0; fflush() }'; \
-	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	timeout $(MODEL_TIMEOUT) stdbuf -oL $(PIPELINE_DIR)/$* 2>&1 | tee $(PIPELINE_DIR)/$*.log | \
+		{ $(call show_progress,pipeline_$*); }; \
+	status=$${PIPESTATUS[0]}; seconds=$$(( $$(date +%s) - start )); \
 	summary=$$(grep -o '[0-9]* states, [0-9]* rules fired' $(PIPELINE_DIR)/$*.log); \
 	expect="$(pipeline_$*_EXPECT)"; \
 	if [ -n "$$expect" ]; then \
