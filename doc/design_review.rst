@@ -168,10 +168,11 @@ fix, and the row gives the reason.
        per-core fill counts, unless it holds a snoop.
      - Open. ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty``
        run one standalone node at full size and time each step of a tracker's
-       life. A tracker is held 5.0 cycles after its Data is offered, but the
-       node fills only 9.1 and 5.4 bytes per cycle, because the cache agent's
-       answer register takes one line every 7 cycles and the dirty victims
-       wait for writeback buffer reservations. ``perf_miss_bandwidth`` and
+       life. With an answer queue per bank in the cache agent and 64 tracked
+       memory writes, the node fills 25.3 and 24.9 bytes per cycle, because a
+       tracker is held about 6.6 cycles beyond its miss (request register,
+       take of the Data and install pass), so 64 trackers carry at most 26.3
+       bytes per cycle at a 150-cycle miss. ``perf_miss_bandwidth`` and
        ``perf_miss_bandwidth_dirty`` have not run, because their four-node
        full-size build has not completed here, and the ``_layout`` forms fail
        because a node at layout size has 16 miss trackers. Every one of these
