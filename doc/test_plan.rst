@@ -1455,6 +1455,102 @@ its own testbench.
 Results
 ~~~~~~~
 
+The run on the release RTL is ``make coverage`` with ``TOP_JOBS=2``,
+``JOBS=2``, ``COVERAGE_TEST_JOBS=1`` and ``COVERAGE_HEAVY`` set to a command
+that queues each top build until 10 GB of memory is free. It ran on six cores
+of a shared machine at a load of 20 to 30, and it had not finished when the
+figures below were taken. They are a ``make coverage-report`` of the tests
+that had finished by then, so they show how far the run got and are not the
+coverage of the release.
+
+.. list-table:: Run on the release RTL, steps finished when the figures were taken
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Step
+     - Result
+   * - Standalone coverage build
+     - 1,423 s. Verilator's elaboration and C++ output (315 files) took
+       266 s and the compile on two jobs 1,094 s. Verilator allocated 852 MB.
+   * - Four-node coverage build, Verilator
+     - 1,142 s (198 s of processor time) and 2,522 MB, giving 562 C++ files
+       of 330 MB in all, which Verilator joins into two groups of run code and
+       two of start-up code
+   * - Four-node coverage build, compile
+     - Stopped unfinished. The four groups compiled on two jobs for 28 minutes, with compiler processes of up to 2.0 GB, and no group had finished when the compile was ended (Terminated) while the machine was out of memory.
+   * - Unit tests
+     - 9 of 81 finished
+   * - Standalone top tests
+     - 17 of 46 finished
+   * - Four-node top tests
+     - none started, because they wait for their build
+
+.. list-table:: 24 tests on the release RTL, ``make coverage-report``
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Unit
+     - Lines
+     - Branches
+     - Toggles
+   * - Ring stop and message router
+     - 18/20, 90.0%
+     - 7/9, 77.8%
+     - 52.3%
+   * - Core port interface and response crossbar
+     - 315/326, 96.6%
+     - 132/137, 96.4%
+     - 83.0%
+   * - Data array controller
+     - 32/32, 100%
+     - 16/16, 100%
+     - 94.5%
+   * - Writeback buffer and cache agent
+     - 207/226, 91.6%
+     - 63/78, 80.8%
+     - 45.7%
+   * - Coherence engine
+     - 198/198, 100%
+     - 70/70, 100%
+     - 71.0%
+   * - Remote snoop handler and snoop responder
+     - 215/267, 80.5%
+     - 97/118, 82.2%
+     - 47.9%
+   * - Flush walker
+     - 136/169, 80.5%
+     - 36/48, 75.0%
+     - 60.5%
+   * - Tag pipeline, directory, miss trackers, bank clock gate
+     - 1184/1231, 96.2%
+     - 390/417, 93.5%
+     - 74.7%
+   * - Home agent, snoop filter and memory port
+     - 706/886, 79.7%
+     - 288/367, 78.5%
+     - 49.7%
+   * - I/O coherence port
+     - 245/280, 87.5%
+     - 127/148, 85.8%
+     - 82.2%
+   * - Registers
+     - 179/223, 80.3%
+     - 33/63, 52.4%
+     - 28.6%
+   * - Power manager
+     - 44/133, 33.1%
+     - 16/56, 28.6%
+     - 30.1%
+   * - Library wrappers
+     - 57/57, 100%
+     - 32/32, 100%
+     - 88.7%
+
+Of the 112 cover bins and cover properties, 44 were hit in these 24 tests.
+
+Earlier runs
+~~~~~~~~~~~~
+
 The figures below were measured with ``make coverage-report`` on the merged
 data of 109 tests: every unit test except ``io_random``, ``io_reset`` and the
 three ``formal_*_sim`` harnesses, which had not finished, and all 41 tests of
@@ -1535,9 +1631,6 @@ in these builds, 109 were hit. The seven never hit were
 tests (the ring stop's credit bins, the corner cases that need two nodes) have
 no result.
 
-Tests on this tree
-~~~~~~~~~~~~~~~~~~
-
 A second ``make coverage-report`` merged the data of the 111 tests that had
 finished in coverage builds of main at d388e06 with the coverage tests,
 before the RTL of main at 20ce209 was merged: 72 unit
@@ -1548,7 +1641,7 @@ of ``top_sa_rsp_queue_full`` and ``top_sa_dirty_victim_burst``, so it ran
 their first versions. The run leaves out the 18 points that end in
 ``return``.
 
-.. list-table:: 111 tests on this tree, ``make coverage-report``
+.. list-table:: 111 tests before the release RTL, ``make coverage-report``
    :header-rows: 1
    :widths: 46 18 18 18
 
@@ -1617,11 +1710,14 @@ and ``wb_buffer_events_cg.reservation_refused``.
 Uncovered lines and branches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The points below were left uncovered by the 111 tests on this tree, grouped
-by unit and cause. ``make coverage-report`` writes the full list with every
-line number to ``build/coverage/report``. Points that only the four-node build
-reaches are marked as such, because the four-node coverage build did not
-complete (see the README's known issues).
+The points below were left uncovered by the 111 tests of the second earlier
+run, grouped by unit and cause, with the line numbers of that tree. The
+release RTL changed ``sp_tag_pipe.sv``, ``sp_tag_pipe_flush.sv`` and
+``sp_bank_flush.sv``, so their line numbers below may have moved, and the
+list has not been checked against the release run, which had not finished.
+``make coverage-report`` writes the full list with every line number to
+``build/coverage/report``. Points that only the four-node build reaches are
+marked as such, because no four-node coverage test has run.
 
 Ring stop and message router:
 

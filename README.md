@@ -411,31 +411,39 @@ lookups.
 `make coverage` reruns the tests in coverage builds and prints line, branch
 and toggle figures per unit, as defined in the Coverage section of
 `doc/test_plan.rst`, where the uncovered lines are listed with their causes.
-The aim is 90% of lines and branches. The table gives two runs of `make
-coverage-report`. The first merged 109 tests (the unit tests except
+The aim is 90% of lines and branches.
+
+`make coverage` on the release RTL (main at efbe427, with the coverage flow of
+this release) had not finished when the last column pair below was taken.
+Its last column pair is a `make coverage-report` of the 24 tests that had
+finished by then (9 of 81 unit tests and 17 of 46 standalone top tests, no
+four-node test), so it shows how far the run got and not the coverage of the
+release. The steps of the run are listed in `doc/test_plan.rst`.
+The two earlier runs of `make coverage-report` were taken before the release
+RTL. The first merged 109 tests (the unit tests except
 `io_random`, `io_reset` and the three formal harnesses, and every standalone
 top test) on the tree before the coverage tests were added. The second merged
 the 111 tests that had finished in coverage builds of main at d388e06 with
-the coverage tests, before this release's RTL (main at 20ce209) was merged: 72 unit tests, among them
+the coverage tests, before the RTL of main at 20ce209 was merged: 72 unit tests, among them
 `ring_input_no_slot`, and 39 of the 46 standalone top tests, among them
 `top_sa_snp_errors`. The register tests had not all finished, so the
 registers' figures of the second run are low. No four-node test is included
-in either run, see the known issues.
+in any run, see the known issues.
 
-| Unit | Lines, 109 tests | Branches, 109 tests | Lines, 111 tests | Branches, 111 tests | Make target |
-|---|---|---|---|---|---|
-| Ring stop and message router | 90.1% | 86.7% | 98.9% | 100% | `make coverage` |
-| Core port interface and response crossbar | 100% | 100% | 100% | 100% | `make coverage` |
-| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | 99.2% | 98.3% | `make coverage` |
-| Data array controller | 100% | 100% | 100% | 100% | `make coverage` |
-| Writeback buffer and cache agent | 100% | 100% | 100% | 100% | `make coverage` |
-| Coherence engine | 100% | 100% | 100% | 100% | `make coverage` |
-| Remote snoop handler and snoop responder | 89.9% | 94.1% | 98.5% | 96.6% | `make coverage` |
-| Home agent, snoop filter and memory port | 99.4% | 99.5% | 99.4% | 99.5% | `make coverage` |
-| I/O coherence port | 96.7% | 96.5% | 100% | 99.3% | `make coverage` |
-| Registers | 100% | 100% | 96.0% | 86.2% | `make coverage` |
-| Flush walker | 94.1% | 93.8% | 94.1% | 95.8% | `make coverage` |
-| Power manager | 100% | 100% | 100% | 100% | `make coverage` |
+| Unit | Lines, 109 tests | Branches, 109 tests | Lines, 111 tests | Branches, 111 tests | Lines, release RTL, 24 tests | Branches, release RTL, 24 tests | Make target |
+|---|---|---|---|---|---|---|---|
+| Ring stop and message router | 90.1% | 86.7% | 98.9% | 100% | 90.0% | 77.8% | `make coverage` |
+| Core port interface and response crossbar | 100% | 100% | 100% | 100% | 96.6% | 96.4% | `make coverage` |
+| Tag pipeline, directory, miss trackers, bank clock gate | 96.8% | 94.7% | 99.2% | 98.3% | 96.2% | 93.5% | `make coverage` |
+| Data array controller | 100% | 100% | 100% | 100% | 100% | 100% | `make coverage` |
+| Writeback buffer and cache agent | 100% | 100% | 100% | 100% | 91.6% | 80.8% | `make coverage` |
+| Coherence engine | 100% | 100% | 100% | 100% | 100% | 100% | `make coverage` |
+| Remote snoop handler and snoop responder | 89.9% | 94.1% | 98.5% | 96.6% | 80.5% | 82.2% | `make coverage` |
+| Home agent, snoop filter and memory port | 99.4% | 99.5% | 99.4% | 99.5% | 79.7% | 78.5% | `make coverage` |
+| I/O coherence port | 96.7% | 96.5% | 100% | 99.3% | 87.5% | 85.8% | `make coverage` |
+| Registers | 100% | 100% | 96.0% | 86.2% | 80.3% | 52.4% | `make coverage` |
+| Flush walker | 94.1% | 93.8% | 94.1% | 95.8% | 80.5% | 75.0% | `make coverage` |
+| Power manager | 100% | 100% | 100% | 100% | 33.1% | 28.6% | `make coverage` |
 
 The second run leaves out 18 points of the message router, the conflict queue
 and the I/O burst splitter, each a `case` item or `if` arm that ends in
@@ -703,10 +711,11 @@ Failing tests, each also in `dv/known_issues.txt` with its reason:
 - `perf_sa_miss_bandwidth` fails at full size with 9.1 fill bytes per cycle, and its miss of 440 cycles from the bank at a memory latency of 1 cycle never comes down to 150. The cache agent's one answer register is held 7 cycles for each line, because a bank keeps its Data there until its install pass has used it, so a node takes at most one line every 7 cycles. `perf_sa_miss_bandwidth_dirty` fails with 5.4 fill bytes per cycle at a 147.7-cycle miss, because its trackers wait 386 cycles for a writeback buffer reservation before their requests leave. The writebacks leave at about one line every 12 cycles, and the cause of that limit has not been found. Both are explained under the results table.
 
 Coverage gaps:
-- The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. With toggle coverage, Verilator was killed by the kernel at 4 GB when the machine ran out of memory after 29 minutes. Without it, verilation took about 12 minutes and the C++ files compiled at about 3 GB each, 5 of 552 in 14 minutes, when the build was stopped to free memory. The coverage builds now turn off the line and branch points of the testbenches and checkers (`dv/coverage.vlt`), which shrinks the test program of the four-node build, but the four-node coverage build has not been tried again with it.
-- Seven of the 46 standalone top tests had not finished in their coverage build when the second run was taken, and the register tests had not all finished, so the registers miss the branch aim there (86.2%) where the first run had 100%.
+- `make coverage` on the release RTL had not finished when its figures were taken, so the 90% aim for lines and branches is not shown on this release. Its partial merge of 24 tests leaves eight units below 90% of lines or branches: the ring stop and message router (77.8% of branches), the writeback buffer and cache agent (80.8% of branches), the snoop handler (80.5% and 82.2%), the flush walker (80.5% and 75.0%), the home agent (79.7% and 78.5%), the I/O port (87.5% and 85.8%), the registers (80.3% and 52.4%) and the power manager (33.1% and 28.6%), because most of their tests had not run. 68 of its 112 cover bins were never hit, and `make coverage-report` names each of them.
+- The four-node coverage build has not completed, so no four-node test has coverage figures and the ring-only cover bins (the two-node corner cases, ring credits, the S grant of Data at the cache agent) have no result. On the release RTL it now counts lines, branches and cover bins without toggles, and runs Verilator apart from the compile. Verilator finished in 1,142 s and allocated 2,522 MB, and its 562 C++ files (330 MB) are compiled in two groups of run code and two of start-up code on two jobs. That compile ran for 28 minutes with compiler processes of up to 2.0 GB and was ended (Terminated) while the machine was out of memory, before any group had finished. In earlier attempts with toggle coverage Verilator was ended by the kernel at 4 GB when the machine ran out of memory, and without it the compile was stopped after 14 minutes to free memory.
+- Seven of the 46 standalone top tests had not finished in their coverage build when the second earlier run was taken, and the register tests had not all finished, so the registers miss the branch aim there (86.2%) where the first run had 100%.
 - The snoop handler's remaining misses are a directory error met while every miss tracker of the bank is busy, a SnpInv while the line's tracker backs off (four-node tests only), and a finish pass that finds the snoop answer queue full (`sp_tag_pipe_snoop.sv`, `sp_bank_snoop.sv`). The last cannot happen, because the tag pipeline keeps an answer slot for the snoop worker while it is active. The checker asserts it (`finish_room`).
-- Five cover bins were never hit in the second run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. `cache_agent_basic` now grants every state and fails some requests, and `memport_order` and `memport_errors` keep all 64 read IDs out, so their coverage builds hit T8 and the S and M grants (327, 475 and 458 times) and all read IDs out (400 times). At the top level T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it, and the S grant needs another die. `top_sa_dirty_victim_burst` reaches the M grant. The banks now ask for reservations from a register, and a request made while the buffer allows none is refused and asked again (`bank_wb_full` counts 6,113 refused requests in the bank testbench), so the refused reservation bin (`wb_buffer_events_cg.reservation_refused`) can now be hit, but no coverage run had been made on that RTL when these figures were taken. These runs are not merged into the coverage figures above.
+- Five cover bins were never hit in the second earlier run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. `cache_agent_basic` now grants every state and fails some requests, and `memport_order` and `memport_errors` keep all 64 read IDs out, so their coverage builds hit T8 and the S and M grants (327, 475 and 458 times) and all read IDs out (400 times). At the top level T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it, and the S grant needs another die. `top_sa_dirty_victim_burst` reaches the M grant. The banks now ask for reservations from a register, and a request made while the buffer allows none is refused and asked again (`bank_wb_full` counts 6,113 refused requests in the bank testbench), so the refused reservation bin (`wb_buffer_events_cg.reservation_refused`) can now be hit, but no coverage run had been made on that RTL when these figures were taken. These runs are not merged into the coverage figures above.
 
 Weaknesses found and not yet fixed:
 - `top_random_footprint` reaches a filter eviction only in its third phase, with memory writes held at node 0 (one eviction over 154 remote misses). Its phases with the usual and with slow memory keep the filter exact (0 evictions over 1,019 and 474 remote misses, 0.046 and 0.076 snoops per remote miss), because the footprint covers only two sets of each home in bank 0.
