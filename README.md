@@ -712,9 +712,10 @@ placement, and the worst path of the pipeline, +69.0 ps, runs from
 Two units need their own floorplan setting in `syn/config.mk`. The ring
 stop's output link has 4,750 ports, and at the default utilization of 30% the
 pin placer found only 4,748 places on the die edge, so its die is sized at 15%.
-The data array's 144 macros take nearly all of its area, so it is sized at 45%
-to keep its read rows short. That setting has not yet been tried in a run.
-Every other unit keeps the default.
+The data array's 144 macros take nearly all of its area. Its die was first
+sized at 45% to keep its read rows short, and is now sized at 35% with a
+macro halo of 5 µm, because at 45% detailed placement found no legal site for
+272 resizer buffers between the macros. Every other unit keeps the default.
 
 The ring stop's output link (`sp_ring_output`) stands for the ring interface at
 the node clock, because the whole ring stop does not fit one layout. Its own
@@ -726,8 +727,7 @@ ports, waited long for a build slot, because other builds held the machine's
 memory. It passed global routing, and its detailed routing was stopped at 60% of the first pass, with 3,053 violations and about 13.6 GB of memory, to leave the machine to the closing CI run of this release. After these two attempts the output link is listed as a miss with the figures below. Its global
 placement took 22 minutes while the machine had almost no free memory. The
 flow's metrics after global routing give the figures below, with timing as the
-worst over both corners. The data array was not started, because
-layouts run one at a time.
+worst over both corners.
 
 | Figure | After global routing |
 |---|---|
@@ -737,6 +737,26 @@ layouts run one at a time.
 | Worst hold slack | +0.48 ps |
 | Clock skew after clock tree synthesis | 124.5 ps for setup, 139.2 ps for hold |
 | Peak memory of one flow step | 1.3 GB (global routing) |
+
+The data array (`make pnr SP_TOP=sp_data_array`) has not finished in two
+attempts either, so it is listed as a miss with the figures below. Its first
+run, at 45% utilization, stopped in detailed placement after 79 minutes. Its
+second run, at 35% with the wider halo, passed placement and clock tree
+synthesis and was ended by the kernel in global routing after 27 minutes, at
+3.6 GB, when the machine ran out of memory beside the closing CI run of this
+release. Global placement ended at a routing congestion of 1.24 against its
+target. After clock tree synthesis the read paths from the macros were far
+from closing. The flow resumes only from the start when the sources have
+changed since, so the run was not continued.
+
+| Figure | After clock tree synthesis, second attempt |
+|---|---|
+| Standard cells | 127,695, with 4,754 hold buffers and 59 setup buffers |
+| Die | 298,294 µm², 38% utilization (macros 101,123 µm²) |
+| Worst setup slack | −2,321.0 ps, total negative slack −838.9 ns, 639 failing endpoints |
+| Worst hold slack | +0.0 ps |
+| Clock skew | 563.7 ps for setup, 581.4 ps for hold |
+| Peak memory of one flow step | 3.6 GB (global routing, when ended) |
 
 When a layout finishes, `make pnr` prints its row with these columns:
 
@@ -776,7 +796,7 @@ Not built or not measured:
 - `make mutants` has no whole result on this release. Its run on the final RTL was stopped with 7 of its 48 rows finished (6 killed, and M049, which survived and is proved equivalent), its five proofs had passed, and `make equiv` had not started after it. M053 was killed on the final RTL by its own run. Of the other rows, 15 were killed on an earlier tree with the same files, 3 (M007, M017, M018) before the final RTL with the same cache agent and memory port, and 4 are the other proved ones. The remaining 18 (M002, M009, M011 to M013, M021 to M026, M032, M042 to M044, M046, M048 and M050) have no result on this release's RTL, among them every row of the tag pipeline, the snoop handler and the writeback buffer.
 - The ring-message and miss-bandwidth figures are not measured at full size. Their workloads run on `perf_complex`, four full-size nodes, which has not been built on this 8-core, 24 GB machine. In its last attempt Verilator wrote 859 C++ files of about 3 MB each (the functions of `sp_node`, which the four nodes share) in about 6 minutes at a peak of 5.15 GB, and was then ended by the kernel when other builds had filled the machine's memory. Its compile jobs went on for about 20 minutes at `-O0`, each with about a third of a core, without finishing one of the model's files, and were stopped. At 90 s of processor time or more per file the build needs over 20 processor-hours. `make perf PERF_COMPLEX=0` leaves it out, and its three tests then fail as not built. The same workloads run on the four-node build of the tests at layout size, and the results table gives those figures, with the reason why the ring-message figure stands for the full size. At layout size a node has 16 miss trackers instead of 64, so the trackers' sizing is tested on one standalone node at full size instead (`make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty`).
 - `make synth` of the whole node has no timing figure yet. The flattened full-size ring build needed more than this machine's 24 GB in technology mapping, so synthesis now merges identical module copies and keeps each unit a block of its own (3,256 modules become 201). With `make synth`, the whole ring build at full size then passes Yosys in 98 minutes at a 3.6 GB peak, with 2,945,957 standard cells, 952 macros (480 `fakeram7_2048x39`, 44 `fakeram7_256x256`, 256 `fakeram_256x64`, 160 `fakeregfile_128x64` and 12 `fakeregfile_32x46`) and 2,339,462 µm², of which 131,383 µm² are flops, and no array over 4,096 bits left in flops. Its timing report had not finished when this release was made. The units are timed alone instead, and the paths that cross unit boundaries are timed on joined unit netlists (see the synthesis results).
-- `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished in two attempts (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, passed global routing with +858.3 ps of setup slack and +0.48 ps of hold slack and was stopped in detailed routing at 60% of the first pass with 3,053 violations. After two attempts it is listed as a miss with those figures. The data array (`sp_data_array`, 24,085 cells and 144 macros) was not started, because layouts run one at a time. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
+- `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished in two attempts (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, passed global routing with +858.3 ps of setup slack and +0.48 ps of hold slack and was stopped in detailed routing at 60% of the first pass with 3,053 violations. After two attempts it is listed as a miss with those figures. The data array (`sp_data_array`, 24,085 cells and 144 macros) has not finished in two attempts and is listed as a miss (see the layout results): its first run stopped in detailed placement at 45% utilization, and its second, at 35%, was ended in global routing when the machine ran out of memory, with −2,321.0 ps of setup slack and a clock skew of 563.7 ps after clock tree synthesis. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
 - The layout of the tag arrays (`make pnr SP_TOP=sp_tag_pipe_array`) has not finished in two attempts, so it is listed as a miss with its best figures in the layout results. In its first attempt the ports were timed from the ideal clock edge after clock tree synthesis, and hold repair stopped at the flow's buffer limit after 6,854 buffers with −299.5 ps left at a directory macro's write enable. In the second, with the ports timed from one of the unit's flops, hold repair needed 1,862 buffers and global routing closed with +326.0 ps of setup slack and −0.06 ps of hold slack at one endpoint. Its runs were stopped five times, in macro placement, global placement, global routing and twice in detailed routing, because the machine had less than 2 GB of memory left to other builds. The flow resumes at the stage that was stopped, so the same `make pnr` command goes on from detailed routing. Its last run was stopped 30 minutes into detailed routing, at 30% of the first pass with 1,469 violations and 12 GB of memory, to leave the machine to the test run of this release. In the clock tree of the first attempt the macro clock pins came about 140 ps later than the flop clock pins at BC and 170 to 220 ps later at WC, so most hold buffers sit on the macro inputs.
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
 - Design review row R12 (`doc/design_review.rst`) is open, because no test shows the 27 bytes per cycle of the trackers' sizing (see `perf_sa_miss_bandwidth` below). Every other row names a test of `make test`, or a run of `make model` or `make perf`, that covers it. `perf_stream`, named beside the tests of rows R9 and R10, has not run on this release, and rows R3 and R11 rest on the four-node runs at layout size, because `perf_ring_messages` has not run at full size.
