@@ -642,9 +642,11 @@ OpenSTA at the slow corner, with the clock of `syn/unit.sdc`. Its log is
 `build/syn/join/<name>/time_joined.log`. The ports left open are not timed
 there, so each joined row gives the worst path from a flop to a flop
 through the joined ports. The netlists are those of the unit runs above, with
-no floorplan and no wire between the units. Paths into a bank could not be
-timed across, because the bank was not synthesized on this tree, and their
-rows give the neighbour's own input-to-output figure.
+no floorplan and no wire between the units. The bank joins use the power
+manager synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole
+ports and a bank drives one bit of `flush_busy`. The `core` join was not run
+again on the final tree, because the core ports, the power manager and the
+coherence engine are unchanged in it.
 
 | Path | Units | Slack | Timed by |
 |---|---|---|---|
@@ -655,15 +657,16 @@ rows give the neighbour's own input-to-output figure.
 | The power manager's `quiesce` into the core ports, which register it before their request path and take the crossbar's grants from flops | power manager, core ports | +1,497.0 ps | `make synth-join JOIN=core` |
 | The core ports' `quiesced` into the power manager | core ports, power manager | +995.5 ps | `make synth-join JOIN=core` |
 | Core snoops and their answers between the coherence engine and the core ports (`snoop`) | coherence engine, core ports | +1,202.9 ps | `make synth-join JOIN=core` |
-| WBs from the writeback buffer into the cache agent (`wb_out` and its `ready`) | writeback buffer, cache agent | +531.6 ps | `make synth-join JOIN=messages` |
-| The cache agent's requests and responses through the router's steering and arbitration and back to their `ready` | cache agent, message router | +1,225.3 ps | `make synth-join JOIN=messages` |
-| Responses and snoops from the router to the cache agent and the snoop responder | message router, cache agent, snoop responder | +1,400.3 ps | `make synth-join JOIN=messages` |
-| Snoops and answers between the snoop responder, the snoop handler and the cache agent, from the writeback buffer's entries through the agent's `ready` | writeback buffer, cache agent, snoop responder, snoop handler | +739.5 ps | `make synth-join JOIN=messages` |
-| The data array's decoded row through the response queue bypass (`rsp`) into the crossbar's output buffers | cache bank, core ports | not timed across | bank not synthesized on this tree |
-| A bank's request to the cache agent and its `ready` (`bank_req[b].valid` to `bank_req[b].ready` in the agent) | cache bank, cache agent | not timed across, +675.5 ps in the agent alone | `make synth SP_TOP=sp_cache_agent` |
-| A bank's snoop answer and its `ready` (`bank_rsp[b].valid` to `bank_rsp[b+1].ready` in the handler) | cache bank, snoop handler | not timed across, +620.1 ps in the handler alone | `make synth SP_TOP=sp_snoop_handler` |
-| A bank's engine request and its `ready` (`bank_engine[b].request_*` to `request_ready`) | cache bank, coherence engine | not timed across, +700.1 ps in the engine alone | `make synth SP_TOP=sp_coherence_engine` |
-| A bank's `flush_busy` to the power manager's `flush_req` | cache bank, power manager | not timed across, +936.5 ps in the power manager alone | `make synth SP_TOP=sp_power` |
+| WBs from the writeback buffer into the cache agent (`wb_out` and its `ready`) | writeback buffer, cache agent | +541.8 ps | `make synth-join JOIN=messages` |
+| The cache agent's requests and responses through the router's steering and arbitration and back to their `ready` | cache agent, message router | +1,227.4 ps | `make synth-join JOIN=messages` |
+| Responses and snoops from the router to the cache agent and the snoop responder, into the agent's answer queues | message router, cache agent, snoop responder | +1,312.2 ps | `make synth-join JOIN=messages` |
+| Snoops and answers between the snoop responder, the snoop handler and the cache agent, from the writeback buffer's entries through the agent's `ready` | writeback buffer, cache agent, snoop responder, snoop handler | +741.6 ps | `make synth-join JOIN=messages` |
+| The data array's decoded row through the response queue bypass (`rsp`) into the crossbar's output buffers | cache bank, core ports | +880.5 ps | `make synth-join JOIN=bank_core` |
+| The core ports' requests into a bank (`req`), to the miss trackers' `hit_fills` | core ports, cache bank | +714.2 ps | `make synth-join JOIN=bank_core` |
+| A bank's request to the cache agent and its `ready` (`home_req`), and the agent's answers back into the bank (`home_rsp`) | cache bank, cache agent | +1,467.8 ps and +1,049.6 ps | `make synth-join JOIN=bank` |
+| A bank's snoop answer and its `ready` (`snoop_rsp`), and the handler's snoops into the bank, which have no path between flops | cache bank, snoop handler | +1,384.2 ps | `make synth-join JOIN=bank` |
+| A bank's engine request and its `ready` (`engine`) | cache bank, coherence engine | +1,193.4 ps | `make synth-join JOIN=bank` |
+| A bank's `flush_busy` to the power manager's `flush_req`, and `flush_groups` into the bank | cache bank, power manager | +1,155.0 ps and +1,975.6 ps | `make synth-join JOIN=bank` |
 | The home agent's, the I/O port's and the ring stop's messages through the router back to their `ready` | home agent, I/O port, ring stop, message router | not timed across, +530.8 ps in the router alone | `make synth SP_TOP=sp_msg_router` |
 
 ### Layout
