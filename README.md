@@ -644,9 +644,8 @@ there, so each joined row gives the worst path from a flop to a flop
 through the joined ports. The netlists are those of the unit runs above, with
 no floorplan and no wire between the units. The bank joins use the power
 manager synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole
-ports and a bank drives one bit of `flush_busy`. The `core` join was not run
-again on the final tree, because the core ports, the power manager and the
-coherence engine are unchanged in it.
+ports and a bank drives one bit of `flush_busy`.
+Every join was run again on the final tree.
 
 | Path | Units | Slack | Timed by |
 |---|---|---|---|
@@ -654,8 +653,8 @@ coherence engine are unchanged in it.
 | The buffer's entries (`entry_valid`) through the same logic to a bank's `done` and its conflict queue | writeback buffer, conflict queue | +432.5 ps | `make synth-join JOIN=take` |
 | The take answer (`take_hit`, `take_allow`, `take_data`) back into the tag pipeline | writeback buffer, tag pipeline | +982.4 ps | `make synth-join JOIN=take` |
 | The take request into the buffer's take arbiter | tag pipeline, writeback buffer | +1,496.4 ps | `make synth-join JOIN=take` |
-| The power manager's `quiesce` into the core ports, which register it before their request path and take the crossbar's grants from flops | power manager, core ports | +1,497.0 ps | `make synth-join JOIN=core` |
-| The core ports' `quiesced` into the power manager | core ports, power manager | +995.5 ps | `make synth-join JOIN=core` |
+| The power manager's `quiesce` into the core ports, which register it before their request path and take the crossbar's grants from flops | power manager, core ports | +1,486.0 ps | `make synth-join JOIN=core` |
+| The core ports' `quiesced` into the power manager | core ports, power manager | +984.5 ps | `make synth-join JOIN=core` |
 | Core snoops and their answers between the coherence engine and the core ports (`snoop`) | coherence engine, core ports | +1,202.9 ps | `make synth-join JOIN=core` |
 | WBs from the writeback buffer into the cache agent (`wb_out` and its `ready`) | writeback buffer, cache agent | +541.8 ps | `make synth-join JOIN=messages` |
 | The cache agent's requests and responses through the router's steering and arbitration and back to their `ready` | cache agent, message router | +1,227.4 ps | `make synth-join JOIN=messages` |
