@@ -538,7 +538,7 @@ before placement, with ideal clocks, at the slow corner. The unit report ties
 | Unit | Make target | Cells | Flops | Macros | Worst setup slack | Worst path |
 |---|---|---|---|---|---|---|
 | Ring stop | `make synth SP_TOP=sp_ring_stop` | 245,606 | 46,446 | none | +635.4 ps | `node_id[1]` to `eject_req.data[316]` |
-| Message router | `make synth SP_TOP=sp_msg_router SP_TOP_PARAMS="RING_EN 1"` | 52,644 | 9,914 | none | +530.8 ps | `home_rsp_out.hdr[227]` to `cache_rsp_out.ready` |
+| Message router | `make synth SP_TOP=sp_msg_router SP_TOP_PARAMS="RING_EN 1"` | 53,081 | 9,914 | none | +560.5 ps | `node_id[0]` to `cache_rsp_out.ready` (input to output; between flops +1,040.0 ps) |
 | Core ports and response crossbar | `make synth SP_TOP=sp_core_ports` | 420,859 | 68,794 | none | +719.1 ps | `quiesce` to `quiesced` (input to output, timed across in the joined table below) |
 | Coherence engine | `make synth SP_TOP=sp_coherence_engine` | 35,990 | 10,527 | none | +332.7 ps | `bank_engine[0].request_addr[39]` to `gate_enable` |
 | Writeback buffer | `make synth SP_TOP=sp_wb_buffer` | 26,650 | 977 | 12 `fakeregfile_32x46` | −69.6 ps | `bank_wb[4].take_addr[2]` to `bank_wb[3].done_addr[30]` |
@@ -666,7 +666,7 @@ Every join was run again on the final tree.
 | A bank's snoop answer and its `ready` (`snoop_rsp`), and the handler's snoops into the bank, which have no path between flops | cache bank, snoop handler | +1,384.2 ps | `make synth-join JOIN=bank` |
 | A bank's engine request and its `ready` (`engine`) | cache bank, coherence engine | +1,193.4 ps | `make synth-join JOIN=bank` |
 | A bank's `flush_busy` to the power manager's `flush_req`, and `flush_groups` into the bank | cache bank, power manager | +1,155.0 ps and +1,975.6 ps | `make synth-join JOIN=bank` |
-| The home agent's, the I/O port's and the ring stop's messages through the router back to their `ready` | home agent, I/O port, ring stop, message router | not timed across, +530.8 ps in the router alone | `make synth SP_TOP=sp_msg_router` |
+| The home agent's, the I/O port's and the ring stop's messages through the router back to their `ready` | home agent, I/O port, ring stop, message router | not timed across, +560.5 ps in the router alone | `make synth SP_TOP=sp_msg_router` |
 
 ### Layout
 
