@@ -836,6 +836,6 @@ Weaknesses found and not yet fixed:
 - The formal proofs hold only at their sizes: two and three ring stops in a line with one-cycle links, one ring output, and one bank's eight trackers over 16 lines (see `doc/formal.rst`). The class-ordering proofs assume the credit properties that `make formal_ring_credit` and `make formal_ring_credit_three` prove. Longer lines and the wrap of the ring rest on simulation. The injection bound of 33 cycles holds only under the fairness assumption that the downstream stop returns a credit of each class within 4 cycles, which a router that holds its eject port breaks. The tracker proofs take snoops from free inputs, a superset of what the bank's snoop unit sends, so their cover task may reach a snoop case that the unit would not produce.
 - The top-level testbenches compile at `-O0`, so they simulate slowly. Inlined into their callers, the 5,800 lines of test tasks came to about 155,000 lines in one test-program function, counted over the call sites, so the tests are now static tasks of classes. On 8 cores with other builds beside them (load 11 to 13), Verilator's checks before code generation (`--lint-only`) of the standalone testbench took 39 s of processor time. With the inlined tasks the same run had used 10 minutes of processor time when it was stopped unfinished. `make top_sa_build` then took 301 s on two jobs: 8 s of elaboration, 35 s of C++ generation and 252 s of compile, with Verilator at 484 MB and no compiler process above 1.1 GB. `make top_ring_build` with four jobs took 431 s at a load of 4 to 7: 15 s of elaboration, 146 s of C++ generation and 254 s of compile, with Verilator at 2.3 GB and compiler processes of up to 2.5 GB. In the four-node build Verilator keeps `sp_node` as one class that the four nodes share (286 of the 419 C++ files), with every module below it inlined into it. With `--stats`, Verilator's memory on the standalone build grew by about 12 MB/s past 11 GB and the build did not finish, so both builds were timed without it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
-- CI misses its aim of ten minutes, and on two cores it took 5,758 s (96 minutes), above the 90 minutes aimed at, in its one finished two-core run (`taskset -c 0,1 bash .ci/run`, the tree before this release's bank, cache agent and memory port changes, 202 passed and 0 failed). The other six cores ran two syntheses, a layout, and test, coverage and proof builds at a load average of 19 to 35 meanwhile, and the machine was often short of memory, so its lint step took 1,411 s against 543 s in an earlier two-core run, and the standalone top build 2,802 s. A two-core time on a machine without other work has not been measured. The six-core runs used 7,269 s and 9,052 s of processor time, so two cores need at least about 61 minutes for the same work. A two-core run of the final tree was started and stopped after its four-node build failed, because the kernel's out-of-memory killer ended its largest compiler process (6.5 GB) while other builds filled the machine, and the closing run of this release ran on all eight cores instead. After two measured attempts this aim is listed as a miss with the figure of 96 minutes. `make test` limits each test's processor time, because two tests failed at a wall-clock limit in a loaded two-core run although each needs about 12 s of processor time alone.
+- CI misses its aim of ten minutes, and on two cores it took 5,758 s (96 minutes), above the 90 minutes aimed at, in its one finished two-core run (`taskset -c 0,1 bash .ci/run`, the tree before this release's bank, cache agent and memory port changes, 202 passed and 0 failed). The other six cores ran two syntheses, a layout, and test, coverage and proof builds at a load average of 19 to 35 meanwhile, and the machine was often short of memory, so its lint step took 1,411 s against 543 s in an earlier two-core run, and the standalone top build 2,802 s. A two-core time on a machine without other work has not been measured. The six-core runs used 7,269 s and 9,052 s of processor time, so two cores need at least about 61 minutes for the same work. A two-core run of the final tree was started and stopped after its four-node build failed, because the kernel's out-of-memory killer ended its largest compiler process (6.5 GB) while other builds filled the machine, and the closing run of this release ran on all eight cores instead. After three two-core attempts, of which one finished, this aim is listed as a miss with its figure of 96 minutes. `make test` limits each test's processor time, because two tests failed at a wall-clock limit in a loaded two-core run although each needs about 12 s of processor time alone.
 
 
