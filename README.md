@@ -124,15 +124,16 @@ core, and with a wall-clock limit alone `top_sa_way_shutdown_victim` and
 work. A test run by its own target (`make top_sa_random`), as `make mutants`
 runs them, keeps the wall-clock limit.
 
-The last CI runs are below. Both were started as `bash .ci/run` from a
+The last CI runs are below. Each was started as `bash .ci/run` from a
 fresh clone with an empty HOME (`env -i HOME=$(mktemp -d) PATH=$PATH`) on
 the 8-core machine, with other work on the remaining cores.
 
 | Cores | Command | Tree and ordering | Time | Result |
 |---|---|---|---|---|
 | 6 | `taskset -c 2-7 bash .ci/run` | the tree before the release 1.0 RTL changes, tests at one priority with lint and elab beside them at `nice` 5 | 1,794 s (lint 231 s, elab 449 s, tests 1,787 s), 9,052 s of processor time | 198 passed, 0 failed |
-| 6 | `taskset -c 2-7 bash .ci/run` | this release, with a layout and a synthesis running on the same cores | 2,579 s (lint 1,202 s, elab 1,766 s, tests 2,573 s), 7,269 s of processor time | 202 passed, 0 failed |
+| 6 | `taskset -c 2-7 bash .ci/run` | the tree before this release's bank, cache agent and memory port changes (main at eb169ea), with a layout and a synthesis running on the same cores | 2,579 s (lint 1,202 s, elab 1,766 s, tests 2,573 s), 7,269 s of processor time | 202 passed, 0 failed |
 | 2 | `taskset -c 0,1 bash .ci/run` | the tree before this release's bank, cache agent and memory port changes (main at 0bfa4dd), with two syntheses, a layout, and test, coverage and proof runs on the other six cores at a load average of 19 to 35 | 5,758 s (lint 1,411 s, elab 2,799 s, tests 5,753 s), over the 90 minutes aimed at | 202 passed, 0 failed |
+| 8 | `bash .ci/run` | the final tree of this release before `top_random_footprint` was listed, with a layout and a performance run beside it at a load average of 4 to 22 | 2,001 s (lint 742 s, elab 1,273 s, tests 1,995 s) | 203 passed, 1 failed (`top_random_footprint`, since listed in `dv/known_issues.txt`) |
 
 Each mutant waits until its test has a result on the unchanged tree, so the
 shared compiler cache already holds every file that its fault leaves alone.
