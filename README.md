@@ -806,6 +806,7 @@ Not built or not measured:
 - `make model` failed in its first run on this release, because `protocol-ring_errors` was stopped at the 600 s limit that it had then, in the liveness check after its search, at a load average near 30. Run again with a longer limit, it passed in 546 s, and it now has 1,800 s. Every other run of `make model` passed on this release.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
+- `top_random_footprint` reaches no filter eviction on the final tree, so it fails and is listed in `dv/known_issues.txt`. On the tree before this release's cache agent and memory port changes it reached one eviction in its third phase, with memory writes held at node 0 (one over 154 remote misses), and its phases with the usual and with slow memory kept the filter exact, because the footprint covers only two sets of each home in bank 0. Now the third phase ends with 0 evictions over 154 remote misses. Which change removed the eviction has not been checked; the memory port's 64 tracked writes are the likely one, because they take in the writes that the phase holds. Its reference model found no data error (3,674 fills, 5,154 loads, 1,550 snoop lines and 1,599 memory writes checked). Filter evictions are still reached in the home agent testbench (`home_filter` fails unless its lossy phase evicts), but no top-level test reaches one on the final tree.
 - `top_sa_rsp_queue_full` has not filled a bank response queue. With one core reading 32 lines of one bank, its 16 outstanding requests cannot fill its return buffer, the bank's four places in the crossbar and the four entries of the queue. The version in the suite has three cores read 64 lines each over both banks, in sets of their own, so the ports drain one and a half lines a cycle against the banks' two. It reads about 1.4 lines a cycle, close to the ports' limit, and in each round a bank's line waited for the crossbar in 52 cycles and a core's request for its bank in 137 (summed over both banks), yet no queue reached four transfers in four rounds (a first version on shared sets read about 1.2 lines a cycle). Why the queue stays below four while the crossbar holds its lines back has not been found. `top_sa_dirty_victim_burst` now reaches both of its cases and passes.
 - `bank_flush_ue_two_sets` fails with 3 tag error reports for 2 failed words. The flush walker keeps one reported set per way (`noted_set` in `rtl/cache/sp_bank_flush.sv`). A lookup at set 500 reports the failed word of way 9 there, the walk then reports the word of way 9 at set 472 and keeps 472 in place of 500, and it reports the word at set 500 again when it gets there. `bank_flush_noted` counts 4 reports for 3 words in the same way after its reset, which that test accepts. When a walk sweeps the sets again, it likewise reports again every failed word of a way but the last one reported. No fix has been made yet.
 - `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run, because `perf_complex` did not build (see above).
@@ -820,7 +821,6 @@ Coverage gaps:
 - Five cover bins were never hit in the second earlier run: T8 (a failed request), the S and M grants of Data at the cache agent, all memory read IDs out, and a refused writeback buffer reservation. `cache_agent_basic` now grants every state and fails some requests, and `memport_order` and `memport_errors` keep all 64 read IDs out, so their coverage builds hit T8 and the S and M grants (327, 475 and 458 times) and all read IDs out (400 times). At the top level T8 needs a request that the home finds illegal, which a correct cache agent never sends, so only a corrupted message can reach it, and the S grant needs another die. `top_sa_dirty_victim_burst` reaches the M grant. The banks now ask for reservations from a register, and a request made while the buffer allows none is refused and asked again (`bank_wb_full` counts 6,113 refused requests in the bank testbench), so the refused reservation bin (`wb_buffer_events_cg.reservation_refused`) can now be hit. `top_sa_dirty_victim_burst` counts 726 cycles with a refused request on the final RTL (test build, not a coverage build), and no coverage run had been made on that RTL when these figures were taken. These runs are not merged into the coverage figures above.
 
 Weaknesses found and not yet fixed:
-- `top_random_footprint` reaches no filter eviction on the final tree, so it fails and is listed in `dv/known_issues.txt`. On the tree before this release's cache agent and memory port changes it reached one eviction in its third phase, with memory writes held at node 0 (one over 154 remote misses), and its phases with the usual and with slow memory kept the filter exact, because the footprint covers only two sets of each home in bank 0. Now the third phase ends with 0 evictions over 154 remote misses. Which change removed the eviction has not been checked; the memory port's 64 tracked writes are the likely one, because they take in the writes that the phase holds. Its reference model found no data error (3,674 fills, 5,154 loads, 1,550 snoop lines and 1,599 memory writes checked). Filter evictions are still reached in the home agent testbench (`home_filter` fails unless its lossy phase evicts), but no top-level test reaches one on the final tree.
 - The home agent with its snoop filter fails timing at full size (`make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"`, 56 minutes at a peak of 3.7 GB). Its worst path between flops has −472.0 ps: a writeback arriving on `rsp_in` is matched by address against all 64 trackers, and the merge decision writes the matching tracker's line in the same cycle. The decide stage has −449.3 ps into the overflow age matrix and −188.7 ps into `s4_row`, because it sends its eviction candidate's address to the trackers' match and uses the answer in the same cycle. The outputs `gate_enable` (−1,001.3 ps, unused in `sp_node`) and `req_in.ready` (−212.2 ps) fail too. Taking `rsp_in` into a register before the match, and matching the eviction candidates a stage earlier, are the planned fixes. No fix has been made yet, so every path of the home agent is at its first measurement.
 - The bank's worst path on the final tree, from a miss tracker entry into `hit_fills`, has +226.0 ps (`make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"`), only 4 ps above the 222 ps (10% of the period) that placement is expected to need. The bank's reservation request and release now leave from flops. The path from the writeback buffer's `reserve_allow` into the trackers has not been timed across the two units. The joins of bank 0 with its neighbours are given in the table of paths across unit boundaries. The power manager joins the bank when synthesized with `SP_TOP_PARAMS="BANKS 1"`, because a join takes whole ports and the bank drives one bit of `flush_busy`.
 - The writeback buffer sends at most one line every other cycle, because its lines are in a RAM with one read port.
