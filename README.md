@@ -793,7 +793,7 @@ Not built or not measured:
 - `make pnr` lays out units, not the node, because the node does not fit in this machine's memory. The ring stop alone has 245,606 standard cells and the home agent with its snoop filter 275,059 at layout size (see the layout results), so neither is laid out, and the node at layout size holds more than their sum of 520,665. The ring stop's six message slot buffers take 183,486 of its cells, because they are flops with wide read multiplexers. The snoop filter alone has 46,828 standard cells and 412 macros, above the 45,000 that one layout may hold here. The ring stop's output link (`sp_ring_output`, 27,077 cells) fits and stands for the ring interface, but its layout has not finished in two attempts (see the layout results). Its first run stopped in pin placement because its 4,750 ports did not fit on the die edge at 30% utilization, and its second run, at 15%, passed global routing with +858.3 ps of setup slack and +0.48 ps of hold slack and was stopped in detailed routing at 60% of the first pass with 3,053 violations. After two attempts it is listed as a miss with those figures. The data array (`sp_data_array`, 24,085 cells and 144 macros) has not finished in two attempts and is listed as a miss (see the layout results): its first run stopped in detailed placement at 45% utilization, and its second, at 35%, was ended in global routing when the machine ran out of memory, with −2,321.0 ps of setup slack and a clock skew of 563.7 ps after clock tree synthesis. The whole node at layout size was not synthesized for a count of its own: that run was stopped because it took memory from a running layout.
 - The layout of the tag arrays (`make pnr SP_TOP=sp_tag_pipe_array`) has not finished in two attempts, so it is listed as a miss with its best figures in the layout results. In its first attempt the ports were timed from the ideal clock edge after clock tree synthesis, and hold repair stopped at the flow's buffer limit after 6,854 buffers with −299.5 ps left at a directory macro's write enable. In the second, with the ports timed from one of the unit's flops, hold repair needed 1,862 buffers and global routing closed with +326.0 ps of setup slack and −0.06 ps of hold slack at one endpoint. Its runs were stopped five times, in macro placement, global placement, global routing and twice in detailed routing, because the machine had less than 2 GB of memory left to other builds. The flow resumes at the stage that was stopped, so the same `make pnr` command goes on from detailed routing. Its last run was stopped 30 minutes into detailed routing, at 30% of the first pass with 1,469 violations and 12 GB of memory, to leave the machine to the test run of this release. In the clock tree of the first attempt the macro clock pins came about 140 ps later than the flop clock pins at BC and 170 to 220 ps later at WC, so most hold buffers sit on the macro inputs.
 - `make elab` counts 112,192 elaborated cells for the ring build at layout size and 94,902 for the standalone build at layout size. The full-size counts were last 289,301 for the ring build, before the home pipeline gate, and 273,380 for the standalone build, before the writeback buffer moved into a RAM.
-- Design review row R12 (`doc/design_review.rst`) is open, because no test shows the 27 bytes per cycle of the trackers' sizing (see `perf_sa_miss_bandwidth` below). Every other row names a test of `make test`, or a run of `make model` or `make perf`, that covers it. `perf_stream`, named beside the tests of rows R9 and R10, has not run on this release, and rows R3 and R11 rest on the four-node runs at layout size, because `perf_ring_messages` has not run at full size.
+- Design review row R12 (`doc/design_review.rst`) is open, because no test shows the 27 bytes per cycle of the trackers' sizing (see `perf_sa_miss_bandwidth` below). Every other row names a test of `make test`, or a run of `make model` or `make perf`, that covers it. `perf_stream`, named beside the tests of rows R9 and R10, passed in the run of `make perf` on the final RTL. Rows R3 and R11 rest on the four-node runs at layout size, because `perf_ring_messages` has not run at full size.
 - `make model` failed in its first run on this release, because `protocol-ring_errors` was stopped at the 600 s limit that it had then, in the liveness check after its search, at a load average near 30. Run again with a longer limit, it passed in 546 s, and it now has 1,800 s. Every other run of `make model` passed on this release.
 
 Failing tests, each also in `dv/known_issues.txt` with its reason:
