@@ -1,0 +1,617 @@
+Implementation
+==============
+
+``sp_node`` is implemented with the stock OpenROAD flow on ASAP7, from one
+flow config, ``syn/config.mk``, for every build, size and unit. The whole
+node runs on one clock of 2222 ps (450 MHz), ring interface included. The RAM
+wrappers map every array over 4,096 bits to the platform's SRAM macros, and
+synthesis maps each distinct unit once as a block of its own. Every figure
+below was measured by the make target named beside it.
+
+Constraints
+-----------
+
+The node is timed against ``syn/constraint.sdc``, with 50 ps of clock
+uncertainty. Every neighbour launches from a flop and captures in a flop on
+the same clock, so each port group gives the outside the delay below.
+
+.. list-table:: Port budgets of the node
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Ports
+     - Maximum delay
+     - Reason
+   * - Core ports (``core_*``), memory master and I/O slave (``m_axi_*``,
+       ``s_axi_*``)
+     - 550 ps
+     - A flop and the route to the node, about a quarter of the period
+   * - Ring links (``east_*``, ``west_*``)
+     - 750 ps
+     - The die-to-die adapter sits at the die edge, so the route takes about
+       a third of the period
+   * - APB, power handshake and ``irq``
+     - 1,100 ps
+     - These pass the SoC's own decode and interrupt logic before a flop
+   * - ``node_id``, ``test_enable`` and ``rst``
+     - 1,100 ps
+     - Straps that are set before reset ends, and a reset driven from a flop
+
+The minimum input delay is 40 ps, a flop's clock-to-output time at the fast
+corner, and the minimum output delay is −20 ps. A unit alone is timed
+against ``syn/unit.sdc`` instead, with the same clock and a maximum of 550 ps
+and a minimum of 40 ps on every input and output. A unit below a clock gate
+also takes the gated clock as a port, with the same period.
+
+Before placement the reset nets are not buffered, so only data pins are
+timed. From clock tree synthesis on, ``syn/pre_cts.tcl`` times the reset
+paths and takes a unit's port delays from the clock pin of one of its own
+flops, because its neighbours hang on the same clock tree. Against the ideal
+edge, every port path into a macro sees the whole insertion delay of the
+macro clock as hold skew, and hold repair runs out of buffers.
+
+Synthesis
+---------
+
+You synthesize one unit of the ring build alone at full size with
+``make synth SP_TOP=<module> SP_TOP_PARAMS="<parameters>"``. Each unit has
+its own folder, ``build/syn/<module>_full``, so two units can run side by
+side, and its report is ``logs/asap7/<module>_ring_full/base/1_3_units.log``
+in that folder. ``make synth`` fails unless the report ends with
+``units: done``. Timing is before placement, with ideal clocks, at the slow
+corner. The unit report ties ``ring_enable`` to 1, because ``sp_node``
+drives that port from ``RING_EN``. Cells are counted by the flow's cell
+usage report, macros included.
+
+.. list-table:: Units at full size, ring build
+   :header-rows: 1
+   :widths: 13 8 7 16 9 25 22
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst setup slack
+     - Worst path
+     - Make target
+   * - Ring stop
+     - 245,606
+     - 46,446
+     - none
+     - +635.4 ps
+     - ``node_id[1]`` to ``eject_req.data[316]``
+     - ``make synth SP_TOP=sp_ring_stop``
+   * - Message router
+     - 53,081
+     - 9,914
+     - none
+     - +560.5 ps
+     - ``node_id[0]`` to ``cache_rsp_out.ready``, input to output
+       (between flops +1,040.0 ps)
+     - ``make synth SP_TOP=sp_msg_router SP_TOP_PARAMS="RING_EN 1"``
+   * - Core ports and response crossbar
+     - 420,859
+     - 68,794
+     - none
+     - +719.1 ps
+     - ``quiesce`` to ``quiesced``, input to output
+     - ``make synth SP_TOP=sp_core_ports``
+   * - Coherence engine
+     - 35,990
+     - 10,527
+     - none
+     - +332.7 ps
+     - ``bank_engine[0].request_addr[39]`` to ``gate_enable``, which
+       ``sp_node`` leaves unused
+     - ``make synth SP_TOP=sp_coherence_engine``
+   * - Writeback buffer
+     - 26,650
+     - 977
+     - 12 ``fakeregfile_32x46``
+     - −69.6 ps
+     - ``bank_wb[4].take_addr[2]`` to ``bank_wb[3].done_addr[30]``, input
+       to output
+     - ``make synth SP_TOP=sp_wb_buffer``
+   * - Cache agent
+     - 94,655
+     - 15,850
+     - none
+     - +504.0 ps
+     - ``request_stamped[171]`` to ``gen_home[1].u_queue/slot_addr[27]``
+     - ``make synth SP_TOP=sp_cache_agent``
+   * - Snoop responder
+     - 1,963
+     - 53
+     - none
+     - +835.8 ps
+     - ``cache_ready`` to ``err[121]``
+     - ``make synth SP_TOP=sp_snoop_responder``
+   * - Snoop handler
+     - 15,741
+     - 752
+     - none
+     - +620.1 ps
+     - ``bank_rsp[6].valid`` to ``bank_rsp[7].ready``, input to output
+     - ``make synth SP_TOP=sp_snoop_handler``
+   * - Cache bank 0
+     - 164,310
+     - 16,869
+     - 112 (60 ``fakeram7_2048x39``, 32 ``fakeram_256x64``, 20
+       ``fakeregfile_128x64``)
+     - +226.0 ps
+     - ``u_tracker/gen_entry[7].u_entry/tracker[165]`` to
+       ``u_tracker/hit_fills[24]``
+     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
+   * - Home agent and snoop filter
+     - 620,914
+     - 65,109
+     - 44 ``fakeram7_256x256``
+     - −1,001.3 ps, failing
+     - ``rsp_in.hdr[199]`` to ``gate_enable``, which ``sp_node`` leaves
+       unused
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
+   * - Memory port
+     - 108,107
+     - 19,726
+     - none
+     - +705.2 ps
+     - a flop of the write head to ``m_axi_awaddr[13]``
+     - ``make synth SP_TOP=sp_mem_port SP_TOP_PARAMS="RING_EN 1"``
+   * - I/O port
+     - 131,484
+     - 13,433
+     - none
+     - +456.7 ps
+     - ``u_trackers/g_tracker[11].u_tracker/op[96]`` to
+       ``u_trackers/g_tracker[8].u_tracker/data[10]``
+     - ``make synth SP_TOP=sp_io_port SP_TOP_PARAMS="RING_EN 1"``
+   * - Registers
+     - 18,360
+     - 2,044
+     - none
+     - +370.1 ps
+     - ``u_errors/held[499]`` to ``u_errors/ue_count[90]``
+     - ``make synth SP_TOP=sp_regs SP_TOP_PARAMS="RING_EN 1"``
+   * - Power manager
+     - 354
+     - 47
+     - none
+     - +936.5 ps
+     - ``flush_busy[1]`` to ``flush_req``
+     - ``make synth SP_TOP=sp_power SP_TOP_PARAMS="BANKS 8"``
+   * - Tag pipeline of bank 0
+     - 41,355
+     - 1,434
+     - 20 ``fakeregfile_128x64``, 32 ``fakeram_256x64``
+     - +93.1 ps
+     - ``trackers[1799]`` to the write data of a directory macro
+     - ``make synth SP_TOP=sp_tag_pipe SP_TOP_PARAMS="BANK 0 RING_EN 1"``
+   * - Conflict queue of a bank
+     - 3,136
+     - 600
+     - none
+     - +937.0 ps
+     - ``select_eligible[1]`` to ``select_oldest[1]``
+     - ``make synth SP_TOP=sp_bank_conflict_queue``
+
+The ring stop's and the router's worst paths start at ``node_id``, which the
+node constrains as a strap (see Constraints). The worst paths of the
+writeback buffer, the message router, the snoop handler and the core ports
+run from an input to an output, so each has a neighbour's logic on both
+sides and is timed across its ports in the joined runs below. The tag
+pipeline is also synthesized alone, to time its decide stage without the
+whole bank. Its inputs carry the 550 ps budget there, although the miss
+trackers drive ``trackers`` from their own flops.
+
+.. list-table:: Further figures of cache bank 0
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Figure
+     - Measured
+     - Make target
+   * - Worst setup slack inside the tag pipeline, ``wb.entry_valid`` into
+       the write data of a directory macro
+     - +419.1 ps
+     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
+   * - Worst setup slack into an output port, a data array read into
+       ``rsp.poison``
+     - +403.6 ps
+     - the same run
+   * - Worst setup slack at the fast corner
+     - +769.6 ps
+     - the same run
+   * - Worst hold slack before clock tree synthesis, slow corner
+     - −1.8 ps
+     - the same run
+   * - Worst hold slack before clock tree synthesis, fast corner
+     - −42.3 ps
+     - the same run
+
+Hold is repaired after clock tree synthesis, which ``make synth`` does not
+run.
+
+.. list-table:: Failing paths of the home agent
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Path
+     - Slack
+     - Make target
+   * - A writeback arriving on ``rsp_in`` (``rsp_in.hdr[176]``) is matched by
+       address against all 64 trackers, and the merge writes the matching
+       tracker's line (``data[488]``) in the same cycle. This is the worst
+       path between flops.
+     - −472.0 ps
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
+   * - The decide stage sends its eviction candidate's address to the
+       trackers' match and uses the answer in the same cycle, into the
+       overflow age matrix
+     - −449.3 ps
+     - the same run
+   * - The same, into ``s4_row``
+     - −188.7 ps
+     - the same run
+   * - The output ``req_in.ready``
+     - −212.2 ps
+     - the same run
+
+The whole node at full size has no timing result on this tree.
+
+Paths across unit boundaries
+----------------------------
+
+The 550 ps budgets hold only for a path that is registered on one side of
+each unit boundary that it crosses. You time units across their ports with
+``make synth-join JOIN=<name>``, which joins the netlists of the units listed
+in ``syn/joins/<name>.txt`` at their interface ports and times them with
+OpenSTA at the slow corner, with the clock of ``syn/unit.sdc``. It takes the
+netlists of the unit runs above, with no floorplan and no wire between the
+units, and its log is ``build/syn/join/<name>/time_joined.log``. Ports left
+open are not timed, so each row gives the worst path from a flop to a flop
+through the joined ports. The bank joins take the power manager synthesized
+with ``SP_TOP_PARAMS="BANKS 1"``, because a join takes whole ports and a bank
+drives one bit of ``flush_busy``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 24 12 20
+
+   * - Path
+     - Units
+     - Slack
+     - Make target
+   * - A snoop take of one bank (``take_valid``, ``take_addr`` from the tag
+       pipeline's flops) through the buffer's entry match and the send
+       arbitration to another bank's ``done`` and its conflict queue
+     - tag pipeline, writeback buffer, conflict queue
+     - +489.8 ps
+     - ``make synth-join JOIN=take``
+   * - The buffer's entries (``entry_valid``) through the same logic to a
+       bank's ``done`` and its conflict queue
+     - writeback buffer, conflict queue
+     - +432.5 ps
+     - ``make synth-join JOIN=take``
+   * - The take answer (``take_hit``, ``take_allow``, ``take_data``) back
+       into the tag pipeline
+     - writeback buffer, tag pipeline
+     - +982.4 ps
+     - ``make synth-join JOIN=take``
+   * - The take request into the buffer's take arbiter
+     - tag pipeline, writeback buffer
+     - +1,496.4 ps
+     - ``make synth-join JOIN=take``
+   * - The power manager's ``quiesce`` into the core ports, which register
+       it before their request path
+     - power manager, core ports
+     - +1,486.0 ps
+     - ``make synth-join JOIN=core``
+   * - The core ports' ``quiesced`` into the power manager
+     - core ports, power manager
+     - +984.5 ps
+     - ``make synth-join JOIN=core``
+   * - Core snoops and their answers between the coherence engine and the
+       core ports (``snoop``)
+     - coherence engine, core ports
+     - +1,202.9 ps
+     - ``make synth-join JOIN=core``
+   * - WBs from the writeback buffer into the cache agent (``wb_out`` and
+       its ``ready``)
+     - writeback buffer, cache agent
+     - +541.8 ps
+     - ``make synth-join JOIN=messages``
+   * - The cache agent's requests and responses through the router's
+       steering and arbitration and back to their ``ready``
+     - cache agent, message router
+     - +1,227.4 ps
+     - ``make synth-join JOIN=messages``
+   * - Responses and snoops from the router to the cache agent and the
+       snoop responder, into the agent's answer queues
+     - message router, cache agent, snoop responder
+     - +1,312.2 ps
+     - ``make synth-join JOIN=messages``
+   * - Snoops and answers between the snoop responder, the snoop handler and
+       the cache agent, from the writeback buffer's entries through the
+       agent's ``ready``
+     - writeback buffer, cache agent, snoop responder, snoop handler
+     - +741.6 ps
+     - ``make synth-join JOIN=messages``
+   * - The data array's decoded row through the response queue bypass
+       (``rsp``) into the crossbar's output buffers
+     - cache bank, core ports
+     - +880.5 ps
+     - ``make synth-join JOIN=bank_core``
+   * - The core ports' requests into a bank (``req``), to the miss
+       trackers' ``hit_fills``
+     - core ports, cache bank
+     - +714.2 ps
+     - ``make synth-join JOIN=bank_core``
+   * - A bank's request to the cache agent and its ``ready``
+       (``home_req``)
+     - cache bank, cache agent
+     - +1,467.8 ps
+     - ``make synth-join JOIN=bank``
+   * - The cache agent's answers back into the bank (``home_rsp``)
+     - cache agent, cache bank
+     - +1,049.6 ps
+     - ``make synth-join JOIN=bank``
+   * - A bank's snoop answer and its ``ready`` (``snoop_rsp``). The
+       handler's snoops into the bank have no path between flops.
+     - cache bank, snoop handler
+     - +1,384.2 ps
+     - ``make synth-join JOIN=bank``
+   * - A bank's engine request and its ``ready`` (``engine``)
+     - cache bank, coherence engine
+     - +1,193.4 ps
+     - ``make synth-join JOIN=bank``
+   * - A bank's ``flush_busy`` to the power manager's ``flush_req``
+     - cache bank, power manager
+     - +1,155.0 ps
+     - ``make synth-join JOIN=bank``
+   * - The power manager's ``flush_groups`` into the bank
+     - power manager, cache bank
+     - +1,975.6 ps
+     - ``make synth-join JOIN=bank``
+
+The messages of the home agent, the I/O port and the ring stop through the
+router back to their ``ready`` are not timed across, because no join holds
+them. The path from the writeback buffer's ``reserve_allow`` into the miss
+trackers is not timed across either.
+
+Layout
+------
+
+``make pnr SP_TOP=<unit> SP_TOP_PARAMS="..."`` lays out one unit at layout
+size with the stock flow, from ``syn/config.mk`` and ``syn/unit.sdc``, in a
+folder of its own (``build/syn/<unit>_layout``). Setup is timed at the slow
+corner (WC) and hold at the fast corner (BC), and the flow repairs both at
+both corners. It stops on an unrouted net, and its finish stage writes the
+slack by corner and the power at WC to ``6_corners.rpt``. ``make pnr``
+closes with the unit's row, and ``scripts/pnr_report.sh
+build/syn/<unit>_layout ...`` prints the rows of several finished layouts.
+The script fails on a missing report or an unparsed line.
+
+.. list-table:: Columns of a layout row
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Column
+     - Source
+   * - Standard cells
+     - Instances of the finished layout, tap cells and buffers included,
+       fill cells not
+   * - Area, utilization
+     - Cell and macro area, and its share of the core area
+   * - Worst and total negative setup slack
+     - WC corner, propagated clocks, parasitics extracted from the routed
+       layout
+   * - Worst hold slack
+     - BC corner, likewise
+   * - DRC violations
+     - Detailed routing, after its last pass
+   * - Power
+     - WC corner, from ``report_power``
+
+A block past 40,000 cells is laid out unit by unit, and the whole node is
+not laid out, because it does not fit in the memory of the build machine
+(the README, Running). The candidates were synthesized alone at layout size
+first.
+
+.. list-table:: Units synthesized at layout size
+   :header-rows: 1
+   :widths: 34 12 24 30
+
+   * - Unit
+     - Standard cells
+     - Macros
+     - Make target
+   * - Tag pipeline (``sp_tag_pipe``, bank 0)
+     - 59,668
+     - 16 ``fakeram_256x64``, 8 ``fakeregfile_128x64``
+     - ``make synth SP_TOP=sp_tag_pipe SP_TOP_PARAMS="BANK 0 RING_EN 1"
+       SYNTH_SIZE=layout``
+   * - Tag, directory and replacement arrays (``sp_tag_pipe_array``)
+     - 27,922
+     - 16 ``fakeram_256x64``, 8 ``fakeregfile_128x64``
+     - ``make pnr SP_TOP=sp_tag_pipe_array``, synthesis step
+   * - Data array (``sp_data_array``)
+     - 24,085
+     - 144 ``fakeram_256x64``
+     - ``make synth SP_TOP=sp_data_array SYNTH_SIZE=layout``
+   * - Ring stop (``sp_ring_stop``)
+     - 245,606
+     - none
+     - ``make synth SP_TOP=sp_ring_stop SYNTH_SIZE=layout``
+   * - Ring stop output link (``sp_ring_output``), one of two
+     - 27,077
+     - none
+     - the same run
+   * - Home agent with snoop filter (``sp_home_agent``)
+     - 275,059
+     - 412 ``fakeram7_64x28``
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"
+       SYNTH_SIZE=layout``
+   * - Snoop filter (``sp_snoop_filter``)
+     - 46,828
+     - 412 ``fakeram7_64x28``
+     - the same run
+
+The tag pipeline is laid out as its arrays, and the data array is a unit of
+its own. The ring stop's output link stands for the ring interface at the
+node clock. The ring stop and the home agent with its snoop filter are too
+large to lay out, and so is the snoop filter alone. The ring stop's six
+message slot buffers take 183,486 of its cells, because they are flops with
+wide read multiplexers.
+
+Two units have their own floorplan setting in ``syn/config.mk``. The output
+link's die is sized at 15% utilization, because its 4,750 ports do not fit on
+the die edge at the default of 30%. The data array's 144 macros take nearly
+all of its area, so its die is sized at 35% with a macro halo of 5 µm to
+leave detailed placement legal sites for the resizer buffers between the
+macros. Every other unit keeps the default.
+
+No layout has finished on this tree. The table gives the last stage that
+each one reached, with timing as the worst over both corners from the flow's
+metrics at that stage.
+
+.. list-table:: Layouts at layout size, not finished
+   :header-rows: 1
+   :widths: 16 16 10 12 10 10 10 16
+
+   * - Unit
+     - Stage reached
+     - Standard cells
+     - Die
+     - Worst setup slack
+     - Worst hold slack
+     - Clock skew, setup
+     - Make target
+   * - Ring stop output link
+     - global routing
+     - 34,556
+     - 162.5 µm square, 17%
+     - +858.3 ps
+     - +0.48 ps
+     - 124.5 ps
+     - ``make pnr SP_TOP=sp_ring_output``
+   * - Data array
+     - clock tree synthesis
+     - 127,695
+     - 298,294 µm², 38%
+     - −2,321.0 ps
+     - +0.0 ps
+     - 563.7 ps
+     - ``make pnr SP_TOP=sp_data_array``
+   * - Tag, directory and replacement arrays
+     - global routing
+     - 36,091
+     - 17,690 µm², 31%
+     - +326.0 ps
+     - −0.06 ps
+     - not recorded
+     - ``make pnr SP_TOP=sp_tag_pipe_array``
+
+The data array's read paths from the macros are far from closing after clock
+tree synthesis, with 639 failing endpoints. The flow resumes a stopped layout
+at the stage where it stopped, unless the sources have changed since.
+
+Clock gating
+------------
+
+The gating figure of ``make perf_gating`` counts the flops of the eight banks
+with their miss trackers, the home agent with its tracker file and pipeline
+gate, and the coherence engine. The testbench takes the flops of each gate
+domain from ``dv/top/sp_top_gate_flops.svh``, which ``make gate_flops``
+generates from the elaborated design, and ``make perf_gating`` fails when the
+carried counts differ from the elaborated ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Figure
+     - Measured
+     - Make target
+   * - Flops counted at full size
+     - 212,056
+     - ``make gate_flops``
+   * - Of those, flops on the free-running clock
+     - 1,470
+     - ``make gate_flops``
+
+No layout has finished, so no power figure has been measured, and the ASAP7
+SRAM macros have no sleep pins, so RAM sleep and shutdown only block access
+at the RAM wrappers.
+
+Miss tracker hold
+-----------------
+
+A miss tracker is held from its allocation to its completion. The miss
+bandwidth tests time each step of every tracker that sent a request in the
+measured span. The averages below are cycles from allocation, for one
+standalone node at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - Clean victims (``make perf_sa_miss_bandwidth``)
+     - Dirty victims (``make perf_sa_miss_bandwidth_dirty``)
+   * - Writeback buffer entry reserved
+     - 0.1
+     - 2.0
+   * - Request leaves the bank
+     - 1.4
+     - 4.6
+   * - Victim handled (tag retired, dirty data in the writeback buffer)
+     - 5.1
+     - 6.4
+   * - Data offered at the bank
+     - 153.7
+     - 155.9
+   * - Data taken by the tracker
+     - 154.7
+     - 156.9
+   * - Fill written, first reply sent and tracker free (install pass)
+     - 158.9
+     - 161.0
+
+The request leaves at allocation, with the victim's retire pass beside it. A
+dirty victim first needs its writeback buffer reservation, which the bank
+asks for from a register. A tracker completes after its last reply, in the
+decide stage of that pass, and its open fill acknowledgments join the
+per-core count that holds back core snoops. A tracker that holds a snoop
+still waits for every acknowledgment and answers the snoop after them.
+
+Six cycles beyond the miss remain in every hold:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 27 65
+
+   * - Cycles
+     - Step
+     - Why it stays
+   * - 1
+     - Request register
+     - The request leaves from a register, so the bank's ``home_req``
+       output carries no logic from the decide stage, which holds the bank's
+       longest paths.
+   * - 1
+     - Taking the Data
+     - The tracker registers the answer before it asks for its install
+       pass. Starting the pass from the arriving answer would put the cache
+       agent's steering register, the answer decode and the whole tag
+       pipeline arbitration into one cycle behind a bank input with a 550 ps
+       budget.
+   * - 4
+     - Install pass (arbitration, read, compare, decide)
+     - The pass writes the tag in its read stage and the directory and data
+       in its decide stage, and it rewrites the directory word from the word
+       that it read. The pass can find the response queue full and leave the
+       first reply to a reply pass, which needs the tracker, and readers can
+       merge into the tracker until the decide stage.
+
+With a 150-cycle miss, 64 trackers therefore carry at most 64 lines of 64
+bytes per 156 cycles, which is 26.3 bytes per cycle.
