@@ -1237,8 +1237,8 @@ unit tests run ``JOBS`` at a time and the tests of each top build
        ``verilator_coverage --annotate`` and prints the figures per unit
 
 The four-node coverage build counts lines, branches and cover bins, but not
-toggles. With toggle coverage its Verilator run was ended by the kernel at
-4 GB when the machine ran out of memory. It also runs Verilator without its
+toggles, because with toggle coverage its Verilator run does not fit in the
+memory of the build machine. It also runs Verilator without its
 own compile step and compiles afterwards, so the memory that Verilator holds
 is free before the compiler processes start. The compile runs ``TOP_JOBS``
 jobs, and Verilator joins its generated files into that many groups of run
@@ -1294,7 +1294,7 @@ source point once, as hit when any instance in any test hit it.
      - Each bin of the cover groups below and each labelled ``cover property``.
        A bin that no test hit is printed by name.
 
-A unit is a row of the status table in the README, matched by source file.
+A unit is a row of the units table in the README, matched by source file.
 The library wrappers and the node top, package and interfaces have no row of
 their own and are printed apart. Verilator's ``get_coverage()`` returns 0, so
 the figures come from the data files alone.
@@ -1455,362 +1455,100 @@ its own testbench.
 Results
 ~~~~~~~
 
-The run on the release RTL is ``make coverage`` with ``TOP_JOBS=2``,
-``JOBS=2``, ``COVERAGE_TEST_JOBS=1`` and ``COVERAGE_HEAVY`` set to a command
-that queues each top build until 10 GB of memory is free. It ran on six cores
-of a shared machine at a load of 20 to 30, and it had not finished when the
-figures below were taken. They are a ``make coverage-report`` of the tests
-that had finished by then, so they show how far the run got and are not the
-coverage of the release.
+``make coverage`` has no whole result on this tree, because the compile of
+the four-node coverage build has not completed, so the 90% aim for lines and
+branches is not shown.
 
-.. list-table:: Run on the release RTL, steps finished when the figures were taken
+Points that tests cannot reach
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points below stay uncovered in a whole run, or are reached only by a
+unit test, for the reason given. They are not excluded from the figures.
+
+.. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 40 60
 
-   * - Step
-     - Result
-   * - Standalone coverage build
-     - 1,423 s. Verilator's elaboration and C++ output (315 files) took
-       266 s and the compile on two jobs 1,094 s. Verilator allocated 852 MB.
-   * - Four-node coverage build, Verilator
-     - 1,142 s (198 s of processor time) and 2,522 MB, giving 562 C++ files
-       of 330 MB in all, which Verilator joins into two groups of run code and
-       two of start-up code
-   * - Four-node coverage build, compile
-     - Stopped unfinished. The four groups compiled on two jobs for 28 minutes, with compiler processes of up to 2.0 GB, and no group had finished when the compile was stopped to free memory for the closing CI run, while the machine was out of memory.
-   * - Unit tests
-     - 9 of 81 finished
-   * - Standalone top tests
-     - 17 of 46 finished
-   * - Four-node top tests
-     - none started, because they wait for their build
+   * - Point
+     - Reason
+   * - The body of ``path_exists`` in ``sp_msg_router.sv``
+     - The router calls it only in ``generate`` conditions, so it is
+       evaluated during elaboration and never counted. The paths it allows
+       are checked by ``router_random_ring`` and
+       ``router_random_standalone``.
+   * - A snoop finish pass that finds the answer queue full
+       (``sp_tag_pipe_snoop.sv``, ``sp_bank_snoop.sv``)
+     - The tag pipeline keeps one answer slot for the snoop worker while it
+       is active, and the worker starts only from a lookup that found a free
+       slot, so its finish pass always has one. ``sp_tag_pipe_checker``
+       asserts this (``finish_room``) in every test.
+   * - The empty ``default`` arm over pass kinds in
+       ``sp_miss_tracker_entry.sv``
+     - Every pass kind has its own arm.
+   * - ``agent_rows_cg.t8_failed``
+     - The home sends a Comp with ``error`` only for a message type that a
+       cache agent must not send or a line of another home, so at the top
+       level only a corrupted message reaches it. ``cache_agent_basic``
+       sends such Comps from its home model.
+   * - ``agent_rows_cg.t4_granted.shared``
+     - Needs another die that holds the line, so only the four-node tests
+       and ``cache_agent_basic`` reach it.
+   * - ``mem_port_events_cg.read_ids_all_out``
+     - Needs 64 memory reads in flight, and the top-level tests run at
+       layout size with 16 home trackers. ``memport_order`` and
+       ``memport_errors`` hold the read data and send a read with every ID.
 
-.. list-table:: 24 tests on the release RTL, ``make coverage-report``
+Mutants
+-------
+
+``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in a copy of
+the tree under ``build/mutants`` and runs the row's catching test against
+it. A row is killed when that test fails. Each row waits until its test has
+passed on the unchanged tree, and ``MUTANT_JOBS`` rows run at once. A row
+that is equivalent to the RTL has an eqy proof in ``formal/equiv``, which
+``make mutants`` runs beside the tests and ``make equiv-<row>`` runs alone.
+``make mutants`` passes only when every other row is killed and every proof
+passes.
+
+The table holds 48 one-line faults, each with its old text, new text and
+catching test. The first 30 were drawn across the units with
+``scripts/mutants.sh draw``, each unit's share when its own tests first
+passed. A row leaves only when its line is gone, and later draws only added
+rows, so that every unit has at least three. M006 and
+M008 are waived as equivalent, each with its reason in the table, and M047,
+M049 and M051 are equivalent without a waiver. Rows that their first test
+missed have tests of their own: ``bank_snoop_release`` (M042),
+``bank_flush_sweep`` (M048) and the ``quiesced`` check of
+``coreport_basic`` (M053).
+
+A row whose line moves no longer applies, so run ``make mutants`` again after
+every RTL change. ``scripts/mutants.sh relocate <revision>`` follows each
+row's line through the changes since that revision and lists every row whose
+text is gone or ambiguous. ``scripts/mutants.sh run core_port,M042`` runs a
+selection of units and row ids.
+
+``make mutants`` has no whole result on this tree. The rows below have one.
+
+.. list-table:: Mutant rows on this tree
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 30 70
 
-   * - Unit
-     - Lines
-     - Branches
-     - Toggles
-   * - Ring stop and message router
-     - 18/20, 90.0%
-     - 7/9, 77.8%
-     - 52.3%
-   * - Core port interface and response crossbar
-     - 315/326, 96.6%
-     - 132/137, 96.4%
-     - 83.0%
-   * - Data array controller
-     - 32/32, 100%
-     - 16/16, 100%
-     - 94.5%
-   * - Writeback buffer and cache agent
-     - 207/226, 91.6%
-     - 63/78, 80.8%
-     - 45.7%
-   * - Coherence engine
-     - 198/198, 100%
-     - 70/70, 100%
-     - 71.0%
-   * - Remote snoop handler and snoop responder
-     - 215/267, 80.5%
-     - 97/118, 82.2%
-     - 47.9%
-   * - Flush walker
-     - 136/169, 80.5%
-     - 36/48, 75.0%
-     - 60.5%
-   * - Tag pipeline, directory, miss trackers, bank clock gate
-     - 1184/1231, 96.2%
-     - 390/417, 93.5%
-     - 74.7%
-   * - Home agent, snoop filter and memory port
-     - 706/886, 79.7%
-     - 288/367, 78.5%
-     - 49.7%
-   * - I/O coherence port
-     - 245/280, 87.5%
-     - 127/148, 85.8%
-     - 82.2%
-   * - Registers
-     - 179/223, 80.3%
-     - 33/63, 52.4%
-     - 28.6%
-   * - Power manager
-     - 44/133, 33.1%
-     - 16/56, 28.6%
-     - 30.1%
-   * - Library wrappers
-     - 57/57, 100%
-     - 32/32, 100%
-     - 88.7%
+   * - Result
+     - Rows
+   * - Killed by its test
+     - M001, M003, M014, M015, M016, M033, M053
+   * - Proved equivalent with eqy
+     - M006 and M008 (waived), M047, M049, M051
+   * - No result
+     - the other 36 rows
 
-Of the 112 cover bins and cover properties, 44 were hit in these 24 tests.
+Formal results
+--------------
 
-Earlier runs
-~~~~~~~~~~~~
-
-The figures below were measured with ``make coverage-report`` on the merged
-data of 109 tests: every unit test except ``io_random``, ``io_reset`` and the
-three ``formal_*_sim`` harnesses, which had not finished, and all 41 tests of
-the standalone top. No four-node test ran, because the four-node coverage
-build did not complete. The builds were made from the tree of this branch
-before it merged main, whose RTL and bound checkers are the same as after the
-merge.
-
-.. list-table:: Unit and standalone tests, ``make coverage-report``
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Unit
-     - Lines
-     - Branches
-     - Toggles
-   * - Ring stop and message router
-     - 182/202, 90.1%
-     - 91/105, 86.7%
-     - 93.5%
-   * - Core port interface and response crossbar
-     - 300/300, 100%
-     - 127/127, 100%
-     - 97.5%
-   * - Tag pipeline, directory, miss trackers, bank clock gate
-     - 1168/1206, 96.8%
-     - 395/417, 94.7%
-     - 76.9%
-   * - Data array controller
-     - 32/32, 100%
-     - 16/16, 100%
-     - 100%
-   * - Writeback buffer and cache agent
-     - 236/236, 100%
-     - 83/83, 100%
-     - 90.0%
-   * - Coherence engine
-     - 191/191, 100%
-     - 70/70, 100%
-     - 96.3%
-   * - Remote snoop handler and snoop responder
-     - 240/267, 89.9%
-     - 111/118, 94.1%
-     - 58.1%
-   * - Home agent, snoop filter and memory port
-     - 949/955, 99.4%
-     - 396/398, 99.5%
-     - 87.9%
-   * - I/O coherence port
-     - 264/273, 96.7%
-     - 139/144, 96.5%
-     - 91.2%
-   * - Registers
-     - 197/197, 100%
-     - 58/58, 100%
-     - 73.9%
-   * - Flush walker
-     - 159/169, 94.1%
-     - 45/48, 93.8%
-     - 63.8%
-   * - Power manager
-     - 133/133, 100%
-     - 56/56, 100%
-     - 89.1%
-   * - Library wrappers
-     - 59/59, 100%
-     - 32/32, 100%
-     - 95.8%
-
-The ring stop and message router misses the branch aim and the snoop handler
-misses the line aim by 0.1 points. Of the 116 cover bins and cover properties
-in these builds, 109 were hit. The seven never hit were
-``bank_rsp_queue_events_cg.response_queue_full``,
-``agent_rows_cg.t8_failed``, ``agent_rows_cg.t4_granted.shared``,
-``agent_rows_cg.t4_granted.modified``, ``io_rows_cg.i5_unexpected``,
-``mem_port_events_cg.read_ids_all_out`` and
-``wb_buffer_events_cg.reservation_refused``. The bins of the four-node
-tests (the ring stop's credit bins, the corner cases that need two nodes) have
-no result.
-
-A second ``make coverage-report`` merged the data of the 111 tests that had
-finished in coverage builds of main at d388e06 with the coverage tests,
-before the RTL of main at 20ce209 was merged: 72 unit
-tests, among them ``ring_input_no_slot``, and 39 of the 46 standalone top
-tests, among them ``top_sa_snp_errors``. The register tests had not all
-finished. The standalone coverage build was made before the second versions
-of ``top_sa_rsp_queue_full`` and ``top_sa_dirty_victim_burst``, so it ran
-their first versions. The run leaves out the 18 points that end in
-``return``.
-
-.. list-table:: 111 tests before the release RTL, ``make coverage-report``
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Unit
-     - Lines
-     - Branches
-     - Toggles
-   * - Ring stop and message router
-     - 186/188, 98.9%
-     - 93/93, 100%
-     - 94.3%
-   * - Core port interface and response crossbar
-     - 304/304, 100%
-     - 127/127, 100%
-     - 97.5%
-   * - Tag pipeline, directory, miss trackers, bank clock gate
-     - 1206/1216, 99.2%
-     - 405/412, 98.3%
-     - 79.1%
-   * - Data array controller
-     - 32/32, 100%
-     - 16/16, 100%
-     - 100%
-   * - Writeback buffer and cache agent
-     - 236/236, 100%
-     - 83/83, 100%
-     - 90.0%
-   * - Coherence engine
-     - 198/198, 100%
-     - 70/70, 100%
-     - 96.4%
-   * - Remote snoop handler and snoop responder
-     - 263/267, 98.5%
-     - 114/118, 96.6%
-     - 60.6%
-   * - Home agent, snoop filter and memory port
-     - 953/959, 99.4%
-     - 396/398, 99.5%
-     - 87.9%
-   * - I/O coherence port
-     - 268/268, 100%
-     - 141/142, 99.3%
-     - 96.8%
-   * - Registers
-     - 191/199, 96.0%
-     - 50/58, 86.2%
-     - 46.6%
-   * - Flush walker
-     - 159/169, 94.1%
-     - 46/48, 95.8%
-     - 64.9%
-   * - Power manager
-     - 133/133, 100%
-     - 56/56, 100%
-     - 89.1%
-   * - Library wrappers
-     - 59/59, 100%
-     - 32/32, 100%
-     - 95.9%
-
-Of the 116 cover bins and cover properties, 111 were hit. The five never hit
-were ``agent_rows_cg.t8_failed``, ``agent_rows_cg.t4_granted.shared``,
-``agent_rows_cg.t4_granted.modified``, ``mem_port_events_cg.read_ids_all_out``
-and ``wb_buffer_events_cg.reservation_refused``.
-
-Uncovered lines and branches
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The points below were left uncovered by the 111 tests of the second earlier
-run, grouped by unit and cause, with the line numbers of that tree. The
-release RTL changed ``sp_tag_pipe.sv``, ``sp_tag_pipe_flush.sv`` and
-``sp_bank_flush.sv``, so their line numbers below may have moved, and the
-list has not been checked against the release run, which had not finished.
-``make coverage-report`` writes the full list with every line number to
-``build/coverage/report``. Points that only the four-node build reaches are
-marked as such, because no four-node coverage test has run.
-
-Ring stop and message router:
-
-- ``sp_msg_router.sv`` lines 89 and 90, the body of ``path_exists``. The
-  router calls it only in ``generate`` conditions, so it is evaluated during
-  elaboration and never counted. The paths it allows are checked by
-  ``router_random_ring`` and ``router_random_standalone``.
-
-Remote snoop handler and snoop responder:
-
-- The ``else`` arm of ``sp_tag_pipe_snoop.sv`` line 166, a directory
-  double-bit error found by a snoop lookup while every miss tracker of the
-  bank is busy. Reachable but untested.
-- ``sp_tag_pipe_snoop.sv`` lines 204 and 205, a SnpInv that hits a line with
-  no core copy while the line's tracker backs off (T10 with SnpInv). Reached
-  by the four-node snoop tests only.
-- ``sp_tag_pipe_snoop.sv`` lines 221 and 222 and the ``cond_else`` arm of
-  ``sp_bank_snoop.sv`` line 261, a finish pass that finds the answer queue
-  full. Unreachable. The tag pipeline keeps one answer slot for the snoop
-  worker while it is active, and the worker only starts from a lookup that
-  found a free slot with no slot kept, so its finish pass always has one.
-  ``sp_tag_pipe_checker`` asserts this (``finish_room``) in every test.
-
-Tag pipeline, directory, miss trackers, bank clock gate:
-
-- ``sp_miss_tracker_entry.sv`` line 301, the ``else`` arm of a snoop that took
-  the node's copy while a request that is not an Upgrade backed off, line
-  367, the empty ``default`` arm over pass kinds, and lines 373 and 374, a
-  reader that merges into a failed tracker that installs. The ``default`` arm
-  is unreachable because every pass kind has its own arm. The others are
-  reachable but untested.
-- ``sp_tag_pipe.sv`` lines 741 and 742, the ``cond_then`` arms of a flush
-  walker failure, and lines 826 and 827, a corrected directory error found
-  by a snoop lookup. Reachable but untested.
-- ``sp_tag_pipe_decide.sv`` line 211 and lines 227 to 231, a directory
-  double-bit error met by a lookup while every miss tracker of the bank is
-  busy. Reachable but untested.
-
-Flush walker:
-
-- ``sp_tag_pipe_flush.sv`` lines 177 to 191, a directory double-bit error found
-  by the walker and a walker error report delayed by another. Reachable but
-  untested.
-
-Registers:
-
-- ``sp_regs.sv`` lines 129 to 132 and 207 to 210 and two ``cond_then`` arms of
-  ``sp_regs_errors.sv``, register accesses and error reports that
-  ``regs_unit`` and ``regs_unit_layout`` reach. Their coverage runs had not
-  finished when the run was taken, and the first run had every register point
-  covered.
-
-Home agent, snoop filter and memory port:
-
-- The ``else`` arm of ``sp_home_tracker_entry.sv`` line 177, memory data
-  arriving after dirty or owner data of a tracker, and ``sp_mem_port.sv``
-  lines 70 to 75, the ring-build arm of the memory port. Reachable, reached
-  only by four-node tests.
-
-I/O coherence port:
-
-- The ``else`` arm of ``sp_io_tracker.sv`` line 141, a Retry of a request
-  whose retry count is already at its limit. Reachable but untested.
-
-Cover bins:
-
-- ``agent_rows_cg.t8_failed`` needs a Comp with ``error`` for a request of the
-  cache agent, which the home sends only for a message type that a cache
-  agent must not send or a line of another home. A correct cache agent sends
-  neither, so at the top level only a corrupted message reaches it, and no
-  top-level test corrupts one. ``cache_agent_basic`` now sends such Comps from
-  its home model, and hit the bin 327 times in its coverage build
-  (``make COVERAGE=1 BUILD_DIR=build/coverage cache_agent_basic``).
-- ``agent_rows_cg.t4_granted.shared`` needs another die that holds the line,
-  so at the top level only the four-node build can reach it, and the
-  four-node coverage build has not completed. ``cache_agent_basic`` now grants
-  S, E and M and hit the shared and modified bins 475 and 458 times.
-- ``agent_rows_cg.t4_granted.modified`` is driven at the top level by
-  ``top_sa_dirty_victim_burst``, whose probe sees the cache agent take Data M
-  (test build, not a coverage build).
-- ``wb_buffer_events_cg.reservation_refused`` could not be hit before the
-  final RTL, because a bank then had to hold ``reserve_valid`` low while
-  ``reserve_allow`` was low. A bank now asks from a register and a request
-  while ``reserve_allow`` is low is refused, so the bin counts refusals, and
-  ``top_sa_dirty_victim_burst`` drives them.
-- ``bank_rsp_queue_events_cg.response_queue_full`` was hit by the standalone
-  tests, although not by the first versions of ``top_sa_rsp_queue_full``.
-- ``mem_port_events_cg.read_ids_all_out`` needs 64 memory reads in flight. The
-  top-level tests run at layout size with 16 home trackers. ``memport_order``
-  and ``memport_errors`` now end by holding the read data and sending a read
-  with every ID, and ``memport_order`` hit the bin 400 times in its coverage
-  build (``make COVERAGE=1 BUILD_DIR=build/coverage memport_order``).
-- ``io_rows_cg.i5_unexpected`` was hit by ``io_random``.
+``make formal`` runs the eleven SymbiYosys tasks of Formal proofs, two at a
+time, and fails unless every task passes. Its last whole run on this tree
+passed all eleven. The engine, depth and result of each property are given in
+Formal proofs, Results, with the sizes at which the proofs hold.
 
 Tests not written yet
 ---------------------
