@@ -127,7 +127,7 @@ memory.
 
 | Variable | Default | Effect |
 |---|---|---|
-| `JOBS` | half the cores | Parallel unit builds and tests |
+| `JOBS` | half the cores, one below four | Parallel unit builds and tests |
 | `TOP_JOBS` | up to 4 | Compile jobs of each top-level testbench |
 | `TEST_TIMEOUT` | 900 | Seconds a test may run. Under `make test` the limit is on processor time, with a wall-clock limit of ten times that |
 | `PERF_COMPLEX` | 1 | 0 leaves the four-node full-size build `perf_complex` out of `make perf` |
@@ -162,8 +162,8 @@ CI far past its time limit. Run `make mutants` after every RTL change, and
 
 ## Results
 
-Figures are clock cycles counted by the testbench, at full size unless the
-row says otherwise.
+Figures are counted in clock cycles by the testbench, at full size unless
+the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -218,7 +218,7 @@ Not built, run or met:
 - In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the time limit in their liveness pass, and each passes alone with a limit of 1,800 s.
 - CI misses its ten-minute aim (2,001 s on 8 cores), and coverage, formal and mutants are not in CI, because they would take it far past its time limit.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
-- An I/O partial write to a line that memory holds poisoned, with no cached copy, is written with `WUSER` clear, because the memory port specification does not say how memory combines poison with `WSTRB`, and no test covers it.
+- An I/O partial write to a line that memory holds poisoned, with no cached copy, is a masked write with `WUSER` clear, which clears the poison of the beats it touches in the testbench's memory model. No test covers it, because the memory port specification does not say how memory combines poison with `WSTRB`.
 
 Failing tests, each listed in `dv/known_issues.txt` with its reason:
 - `top_random_footprint` reaches no snoop filter eviction, so no top-level test shows one, although `home_filter` does in the home agent testbench.
