@@ -194,8 +194,8 @@ usage report, macros included.
      - ``select_eligible[1]`` to ``select_oldest[1]``
      - ``make synth SP_TOP=sp_bank_conflict_queue``
 
-The ring stop's and the router's worst paths start at ``node_id``, which the
-node constrains as a strap (see Constraints). The worst paths of the
+The ring stop's and the router's worst paths start at ``node_id``, a strap
+that the node gives 1,100 ps (see Constraints) and a unit run 550 ps. The worst paths of the
 writeback buffer, the message router, the snoop handler and the core ports
 run from an input to an output, so each has a neighbour's logic on both
 sides and is timed across its ports in the joined runs below. The tag
@@ -217,16 +217,16 @@ trackers drive ``trackers`` from their own flops.
    * - Worst setup slack into an output port, a data array read into
        ``rsp.poison``
      - +403.6 ps
-     - the same run
+     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Worst setup slack at the fast corner
      - +769.6 ps
-     - the same run
+     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Worst hold slack before clock tree synthesis, slow corner
      - −1.8 ps
-     - the same run
+     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Worst hold slack before clock tree synthesis, fast corner
      - −42.3 ps
-     - the same run
+     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
 
 Hold is repaired after clock tree synthesis, which ``make synth`` does not
 run.
@@ -248,13 +248,13 @@ run.
        trackers' match and uses the answer in the same cycle, into the
        overflow age matrix
      - −449.3 ps
-     - the same run
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
    * - The same, into ``s4_row``
      - −188.7 ps
-     - the same run
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
    * - The output ``req_in.ready``
      - −212.2 ps
-     - the same run
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
 
 The whole node at full size has no timing result on this tree.
 
@@ -442,19 +442,21 @@ first.
      - 245,606
      - none
      - ``make synth SP_TOP=sp_ring_stop SYNTH_SIZE=layout``
-   * - Ring stop output link (``sp_ring_output``), one of two
+   * - Ring stop output link (``sp_ring_output``), one of two, a block of
+       the ring stop run
      - 27,077
      - none
-     - the same run
+     - ``make synth SP_TOP=sp_ring_stop SYNTH_SIZE=layout``
    * - Home agent with snoop filter (``sp_home_agent``)
      - 275,059
      - 412 ``fakeram7_64x28``
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"
        SYNTH_SIZE=layout``
-   * - Snoop filter (``sp_snoop_filter``)
+   * - Snoop filter (``sp_snoop_filter``), a block of the home agent run
      - 46,828
      - 412 ``fakeram7_64x28``
-     - the same run
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"
+       SYNTH_SIZE=layout``
 
 The tag pipeline is laid out as its arrays, and the data array is a unit of
 its own. The ring stop's output link stands for the ring interface at the
