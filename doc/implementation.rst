@@ -472,18 +472,18 @@ all of its area, so its die is sized at 35% with a macro halo of 5 µm to
 leave detailed placement legal sites for the resizer buffers between the
 macros. Every other unit keeps the default.
 
-No layout has finished on this tree. The table gives the last stage that
-each one reached, with timing as the worst over both corners from the flow's
-metrics at that stage.
+No layout has finished on this tree. The table gives the flow's metrics of
+the last finished stage of each, with timing as the worst over both
+corners.
 
 .. list-table:: Layouts at layout size, not finished
    :header-rows: 1
    :widths: 16 16 10 12 10 10 10 16
 
    * - Unit
-     - Stage reached
+     - Figures after
      - Standard cells
-     - Die
+     - Size, utilization
      - Worst setup slack
      - Worst hold slack
      - Clock skew, setup
@@ -491,7 +491,7 @@ metrics at that stage.
    * - Ring stop output link
      - global routing
      - 34,556
-     - 162.5 µm square, 17%
+     - die of 162.5 µm square, 17%
      - +858.3 ps
      - +0.48 ps
      - 124.5 ps
@@ -499,7 +499,7 @@ metrics at that stage.
    * - Data array
      - clock tree synthesis
      - 127,695
-     - 298,294 µm², 38%
+     - die of 298,294 µm², 38%
      - −2,321.0 ps
      - +0.0 ps
      - 563.7 ps
@@ -507,7 +507,7 @@ metrics at that stage.
    * - Tag, directory and replacement arrays
      - global routing
      - 36,091
-     - 17,690 µm², 31%
+     - cells of 17,690 µm², 31%
      - +326.0 ps
      - −0.06 ps
      - not recorded
