@@ -9,8 +9,8 @@ tests or runs that cover it. Every name in the last column is a make target.
 Each test is in the lists of ``make test`` and none of them is a known issue.
 ``model`` is ``make model``, with its counterexamples numbered as in the
 protocol specification. ``perf_*`` and ``ring_util`` are targets of ``make
-perf``, and the README's results give each figure with the tree on which it
-was measured. A row marked open has no passing test or run that shows the
+perf``, and the README's results give each figure with the make target that
+measured it. A row marked open has no passing test or run that shows the
 fix, and the row gives the reason.
 
 .. list-table::

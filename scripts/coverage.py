@@ -9,7 +9,7 @@ import re
 import subprocess
 import sys
 
-# Units are the rows of the README's status table, matched by source file, first match wins
+# Units are the rows of the README's units table, matched by source file, first match wins
 UNITS = [
     ("Ring stop and message router", ["rtl/ring/*"]),
     ("Core port interface and response crossbar",

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Layout results as a README table
+# Layout results as a table row
 #
 # Usage: pnr_report.sh <layout-folder>...
 set -euo pipefail
