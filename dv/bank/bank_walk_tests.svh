@@ -229,7 +229,7 @@ task automatic test_flush_noted();
     expect_err.delete(k);
   end
   expect_err[ERR_TAG_UE] = 1'b1;
-  // The walk must reach the noted set before the lookup's set, where it notes the high way again
+  // The walk reaches the high way's other failed word before the set of the lookup
   noted_set  = cfg_sets(SIZE) - 40;
   lookup_set = cfg_sets(SIZE) - 12;
 
@@ -264,8 +264,8 @@ task automatic test_flush_noted();
   drain(20000);
   require(multi_way_fails > 0, "lookup failing two ways");
 
-  // Each failed word is counted, and the one the lookup did not meet is reported by address
-  if (seen_count(ERR_TAG_UE) < earlier + 3) begin
+  // Each failed word is counted once, and the one the lookup did not meet is reported by address
+  if (seen_count(ERR_TAG_UE) != earlier + 3) begin
     fail($sformatf("%0d tag error reports for three failed words",
                    seen_count(ERR_TAG_UE) - earlier));
   end

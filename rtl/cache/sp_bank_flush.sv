@@ -103,6 +103,13 @@ module sp_bank_flush
   assign last_pass = pass_issue && (next_set == LAST_SET);
   assign sweep_end = (state == WALK_SWEEP) && issued_all && (in_flight == '0);
 
+  // First report of a way, and the ways whose every set a reporting sweep has visited
+  way_mask_t first_fails;
+  way_mask_t swept_ways;
+
+  assign first_fails = fail_valid ? (fail_ways & ~failed_ways) : '0;
+  assign swept_ways  = (sweep_end && !clearing) ? ways : '0;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       state        <= WALK_IDLE;
@@ -120,15 +127,14 @@ module sp_bank_flush
       noted_valid  <= '0;
       sleep_seen   <= '0;
     end else begin
-      sleep_seen   <= group_sleep;
-      queued_ways  <= queued_ways | new_ways;
+      sleep_seen <= group_sleep;
+      queued_ways <= queued_ways | new_ways;
       queued_clear <= queued_clear | clear_wanted;
 
-      // Record the failed ways and the set already reported for each
-      if (fail_valid) begin
-        failed_ways <= failed_ways | fail_ways;
-        noted_valid <= noted_valid | fail_ways;
-      end
+      // Record the failed ways. A sweep reports every failed word of a way except the noted one,
+      // so after a whole sweep the way reports nothing more.
+      failed_ways <= failed_ways | first_fails;
+      noted_valid <= (noted_valid & ~swept_ways) | first_fails;
 
       // Count passes between issue and decide
       in_flight <= in_flight + FLIGHT_BITS'(pass_issue) - FLIGHT_BITS'(visit_valid);
@@ -196,10 +202,10 @@ module sp_bank_flush
     end
   end
 
-  // Note the set of every way that failed together, since one report counted them all
+  // Note the set of the first report of each way, which counted every way that failed with it
   always_ff @(posedge clk) begin
     for (int w = 0; w < WAYS; w++) begin
-      if (fail_valid && fail_ways[w]) begin
+      if (first_fails[w]) begin
         noted_set[w] <= fail_set;
       end
     end

@@ -65,16 +65,16 @@ module sp_tag_pipe_flush
   /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
-    logic       done;
-    logic       target_valid;
-    logic       target_clean;
-    logic       target_dir_ue;
-    way_t       target_way;
-    line_addr_t target_addr;
-    dir_t       target_dir;
-    logic       ue_valid;
-    way_t       ue_way;
-    line_addr_t ue_addr;
+    logic                     done;
+    logic                     target_valid;
+    logic                     target_clean;
+    logic                     target_dir_ue;
+    way_t                     target_way;
+    line_addr_t               target_addr;
+    dir_t                     target_dir;
+    way_mask_t                ue_ways;
+    logic [ERR_MORE_BITS-1:0] ue_more;
+    line_addr_t               ue_addr;
   } visit_t;
 
   visit_t visit_c;
@@ -85,18 +85,18 @@ module sp_tag_pipe_flush
     set_t      set;
     way_mask_t live;
     way_mask_t held;
-    way_mask_t failed_here;
+    way_mask_t reported;
     way_mask_t unreported;
     way_mask_t target_mask;
-    way_mask_t ue_mask;
 
     set  = set_index(compare_addr);
     live = valid_ways & walk_ways & ~pending_ways;
     held = walk_ways & pending_ways & ~disabled_ways;
+    // A failed way whose note has been cleared was reported in every set by an earlier sweep
     for (int w = 0; w < WAYS; w++) begin
-      failed_here[w] = failed_ways[w] && noted_valid[w] && (noted_set[w] == set);
+      reported[w] = failed_ways[w] && (!noted_valid[w] || (noted_set[w] == set));
     end
-    unreported = tag_double & walk_ways & ~disabled_ways & ~failed_here;
+    unreported = tag_double & walk_ways & ~disabled_ways & ~reported;
 
     visit_c = '0;
     visit_c.target_valid = |live;
@@ -107,14 +107,16 @@ module sp_tag_pipe_flush
     visit_c.target_clean = !visit_c.target_dir_ue && (visit_c.target_dir.state != STATE_M) &&
         (visit_c.target_dir.cores == '0);
 
-    visit_c.ue_valid = |unreported;
-    visit_c.ue_way = lowest_way(unreported);
-    visit_c.ue_addr = line_of(SIZE, BANK, tag_raw[visit_c.ue_way], set);
+    // Report every failed word of the set in this pass
+    visit_c.ue_ways = unreported;
+    if (unreported != '0) begin
+      visit_c.ue_more = ERR_MORE_BITS'($countones(unreported) - 1);
+    end
+    visit_c.ue_addr = line_of(SIZE, BANK, tag_raw[lowest_way(unreported)], set);
 
     // A clean line is dropped in this pass, anything else needs another visit
     target_mask = way_mask_t'(1) << visit_c.target_way;
-    ue_mask = way_mask_t'(1) << visit_c.ue_way;
-    visit_c.done = (held == '0) && ((unreported & ~ue_mask) == '0) &&
+    visit_c.done = (held == '0) &&
         (!visit_c.target_valid || (visit_c.target_clean && ((live & ~target_mask) == '0)));
   end
 
@@ -129,6 +131,7 @@ module sp_tag_pipe_flush
   // Act on the chosen line in the decide stage
   logic [FREE_BITS-1:0] free_count;
   logic                 tracker_wanted;
+  logic                 dir_ue_report;
 
   always_comb begin
     free_count = '0;
@@ -148,6 +151,7 @@ module sp_tag_pipe_flush
     report              = '0;
     fail_valid          = 1'b0;
     fail_ways           = '0;
+    dir_ue_report       = 1'b0;
 
     // Take the line as the victim of a tracker that requests nothing
     alloc.addr          = visit_d.target_addr;
@@ -171,22 +175,24 @@ module sp_tag_pipe_flush
         dir_clear          = 1'b1;
         clean_report_valid = RING_EN;
       end else if (free_count != '0) begin
-        alloc_valid = 1'b1;
-        if (visit_d.target_dir_ue) begin
-          report.valid = 1'b1;
-          report.kind  = ERR_DIR_UE;
-          report.addr  = visit_d.target_addr;
-        end
+        alloc_valid   = 1'b1;
+        dir_ue_report = visit_d.target_dir_ue;
       end
     end
 
-    // One tag error per pass, unless the directory error took the report
-    if (decide_valid && visit_d.ue_valid && !report.valid) begin
+    // Give the tag errors the address and count the directory error with them
+    if (decide_valid && (visit_d.ue_ways != '0)) begin
+      report.valid            = 1'b1;
+      report.kind             = ERR_TAG_UE;
+      report.addr             = visit_d.ue_addr;
+      report.more[ERR_TAG_UE] = visit_d.ue_more;
+      report.more[ERR_DIR_UE] = ERR_MORE_BITS'(dir_ue_report);
+      fail_valid              = 1'b1;
+      fail_ways               = visit_d.ue_ways;
+    end else if (dir_ue_report) begin
       report.valid = 1'b1;
-      report.kind  = ERR_TAG_UE;
-      report.addr  = visit_d.ue_addr;
-      fail_valid   = 1'b1;
-      fail_ways    = way_mask_t'(1) << visit_d.ue_way;
+      report.kind  = ERR_DIR_UE;
+      report.addr  = visit_d.target_addr;
     end
   end
 
