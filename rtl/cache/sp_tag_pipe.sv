@@ -37,47 +37,47 @@ module sp_tag_pipe
     output wb_slot_t                   slot_free_index,
 
     // Snoops from homes
-    input  logic                             finish_request,
-    input  pipe_op_t                         finish_op,
-    output logic                             finish_issue,
-    input  snoop_mask_t                      snoop_ready,
-    input  line_addr_t   [SNOOP_ENTRIES-1:0] snoop_addr,
-    input  logic         [SNOOP_ENTRIES-1:0] snoop_inv,
-    input  node_id_t     [SNOOP_ENTRIES-1:0] snoop_home,
-    input  txn_t         [SNOOP_ENTRIES-1:0] snoop_home_txn,
-    output logic                             snoop_issue_valid,
-    output snoop_index_t                     snoop_issue_index,
-    output logic                             snoop_decide_valid,
-    output snoop_index_t                     snoop_decide_index,
-    output logic                             snoop_decide_finish,
-    output snoop_outcome_e                   snoop_outcome,
-    output tracker_index_t                   snoop_tracker,
-    output logic                             snoop_bound,
-    output way_t                             snoop_way,
-    output core_snp_op_e                     snoop_op,
-    output core_mask_t                       snoop_cores,
-    output tracker_mask_t                    snoop_lost,
-    input  logic                             worker_free,
-    input  logic                             worker_active,
-    input  line_addr_t                       worker_addr,
-    input  way_t                             worker_way,
-    input  core_mask_t                       worker_cores,
-    input  core_mask_t                       worker_shared,
-    input  logic                             worker_dirty,
-    input  logic                             worker_bound,
-    input  tracker_index_t                   worker_tracker,
-    output logic                             snoop_push_valid,
-    output msg_hdr_t                         snoop_push_hdr,
-    output line_data_t                       snoop_push_data,
-    output snoop_index_t                     snoop_push_index,
-    input  logic [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count,
-    output logic                             take_request,
-    input  logic                             take_allow,
-    output logic                             take_valid,
-    output line_addr_t                       take_addr,
-    input  logic                             take_hit,
-    input  line_data_t                       take_data,
-    input  poison_t                          take_poison,
+    input  logic                                           finish_request,
+    input  pipe_op_t                                       finish_op,
+    output logic                                           finish_issue,
+    input  snoop_mask_t                                    snoop_ready,
+    input  line_addr_t     [            SNOOP_ENTRIES-1:0] snoop_addr,
+    input  logic           [            SNOOP_ENTRIES-1:0] snoop_inv,
+    input  node_id_t       [            SNOOP_ENTRIES-1:0] snoop_home,
+    input  txn_t           [            SNOOP_ENTRIES-1:0] snoop_home_txn,
+    output logic                                           snoop_issue_valid,
+    output snoop_index_t                                   snoop_issue_index,
+    output logic                                           snoop_decide_valid,
+    output snoop_index_t                                   snoop_decide_index,
+    output logic                                           snoop_decide_finish,
+    output snoop_outcome_e                                 snoop_outcome,
+    output tracker_index_t                                 snoop_tracker,
+    output logic                                           snoop_bound,
+    output way_t                                           snoop_way,
+    output core_snp_op_e                                   snoop_op,
+    output core_mask_t                                     snoop_cores,
+    output tracker_mask_t                                  snoop_lost,
+    input  logic                                           worker_free,
+    input  logic                                           worker_active,
+    input  line_addr_t                                     worker_addr,
+    input  way_t                                           worker_way,
+    input  core_mask_t                                     worker_cores,
+    input  core_mask_t                                     worker_shared,
+    input  logic                                           worker_dirty,
+    input  logic                                           worker_bound,
+    input  tracker_index_t                                 worker_tracker,
+    output logic                                           snoop_push_valid,
+    output msg_hdr_t                                       snoop_push_hdr,
+    output line_data_t                                     snoop_push_data,
+    output snoop_index_t                                   snoop_push_index,
+    input  logic           [$clog2(SNOOP_RSP_DEPTH+1)-1:0] snoop_rsp_count,
+    output logic                                           take_request,
+    input  logic                                           take_allow,
+    output logic                                           take_valid,
+    output line_addr_t                                     take_addr,
+    input  logic                                           take_hit,
+    input  line_data_t                                     take_data,
+    input  poison_t                                        take_poison,
 
     // Conflict queue
     input  cq_mask_t                         queue_valid,
@@ -168,21 +168,21 @@ module sp_tag_pipe
     input  logic      [$clog2(RSP_QUEUE_DEPTH+1)-1:0] rsp_count,
 
     // Flush walker
-    input  logic                  flush_request,
-    input  line_addr_t            flush_addr,
-    input  logic                  flush_clear,
-    output logic                  flush_issue,
-    output logic                  flush_visit_valid,
-    output logic                  flush_visit_done,
-    input  way_mask_t             walk_ways,
-    input  way_mask_t             disabled_ways,
-    input  way_mask_t             failed_ways,
-    input  logic      [WAYS-1:0]  noted_valid,
-    input  set_t      [WAYS-1:0]  noted_set,
-    input  logic [WAY_GROUPS-1:0] group_sleep,
-    output logic                  fail_valid,
-    output way_mask_t             fail_ways,
-    output set_t                  fail_set,
+    input  logic                        flush_request,
+    input  line_addr_t                  flush_addr,
+    input  logic                        flush_clear,
+    output logic                        flush_issue,
+    output logic                        flush_visit_valid,
+    output logic                        flush_visit_done,
+    input  way_mask_t                   walk_ways,
+    input  way_mask_t                   disabled_ways,
+    input  way_mask_t                   failed_ways,
+    input  logic       [      WAYS-1:0] noted_valid,
+    input  set_t       [      WAYS-1:0] noted_set,
+    input  logic       [WAY_GROUPS-1:0] group_sleep,
+    output logic                        fail_valid,
+    output way_mask_t                   fail_ways,
+    output set_t                        fail_set,
 
     output err_report_t [1:0] decide_err,
     output err_report_t       data_err,
@@ -197,6 +197,10 @@ module sp_tag_pipe
   localparam int TAG_CHECK_BITS = sp_lib_pkg::secded_check_bits(TAG_DATA_BITS);
 
   typedef logic [TAG_BITS-1:0] tag_t;
+
+  // Answer queue counts with their in-flight entries, one bit wider than the queue's own count
+  typedef logic [$clog2(RSP_QUEUE_DEPTH+1):0] rsp_sum_t;
+  typedef logic [$clog2(SNOOP_RSP_DEPTH+1):0] snoop_sum_t;
 
   // Field helpers take a whole line address and read only their own bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -358,31 +362,31 @@ module sp_tag_pipe
   sp_tag_pipe_array #(
       .SIZE(SIZE)
   ) u_array (
-      .clk             (clk),
-      .sleep           (sleep),
-      .shutdown        (ram_shutdown),
-      .group_sleep     (group_sleep),
+      .clk(clk),
+      .sleep(sleep),
+      .shutdown(ram_shutdown),
+      .group_sleep(group_sleep),
       .read_valid      (op_r.valid && ((op_r.kind == PASS_LOOKUP) || (op_r.kind == PASS_INSTALL) ||
                                        (op_r.kind == PASS_SNOOP) || (op_r.kind == PASS_FINISH) ||
                                        (op_r.kind == PASS_FLUSH))),
-      .read_set        (set_index(op_r.addr)),
-      .tag_write_mask  (tag_write_mask),
-      .tag_write_set   (tag_write_set),
-      .tag_write_word  (tag_write_word),
+      .read_set(set_index(op_r.addr)),
+      .tag_write_mask(tag_write_mask),
+      .tag_write_set(tag_write_set),
+      .tag_write_word(tag_write_word),
       .dir_write_groups(dir_write_groups),
-      .dir_write_set   (dir_write_set),
-      .dir_write_words (dir_write_words),
-      .plru_write      (plru_write),
-      .plru_write_set  (plru_write_set),
-      .plru_write_bits (plru_write_bits),
-      .tag_raw         (tag_raw),
-      .tag_corrected   (tag_corrected),
-      .tag_single      (tag_single),
-      .tag_double      (tag_double),
-      .dir_corrected   (dir_corrected),
-      .dir_single      (dir_single),
-      .dir_double      (dir_double),
-      .plru_bits       (plru_bits)
+      .dir_write_set(dir_write_set),
+      .dir_write_words(dir_write_words),
+      .plru_write(plru_write),
+      .plru_write_set(plru_write_set),
+      .plru_write_bits(plru_write_bits),
+      .tag_raw(tag_raw),
+      .tag_corrected(tag_corrected),
+      .tag_single(tag_single),
+      .tag_double(tag_double),
+      .dir_corrected(dir_corrected),
+      .dir_single(dir_single),
+      .dir_double(dir_double),
+      .plru_bits(plru_bits)
   );
 
   // ---------------------------------------------------------------------
@@ -451,15 +455,8 @@ module sp_tag_pipe
   logic           tracker_free;
   tracker_index_t tracker_free_index;
 
-  assign rsp_slot = ($bits(
-      rsp_count
-  ) + 1)'(rsp_count) + ($bits(
-      rsp_count
-  ) + 1)'(stage_e1.to_rsp) + ($bits(
-      rsp_count
-  ) + 1)'(stage_e2.to_rsp) < ($bits(
-      rsp_count
-  ) + 1)'(RSP_QUEUE_DEPTH);
+  assign rsp_slot = rsp_sum_t'(rsp_count) + rsp_sum_t'(stage_e1.to_rsp) +
+      rsp_sum_t'(stage_e2.to_rsp) < rsp_sum_t'(RSP_QUEUE_DEPTH);
 
   logic wb_held;
   logic victim_held;
@@ -479,8 +476,8 @@ module sp_tag_pipe
         victim_held = 1'b1;
       end
     end
-    writeback_match = wb_held || victim_held;
-    snoop_line      = worker_active && (worker_addr == op_d.addr);
+    writeback_match    = wb_held || victim_held;
+    snoop_line         = worker_active && (worker_addr == op_d.addr);
 
     tracker_free       = !(&tracker_busy);
     tracker_free_index = '0;
@@ -606,64 +603,56 @@ module sp_tag_pipe
   // Keep one answer slot for the worker while it is active, so its finish
   // pass, which holds dirty data at the head of the engine done queue, never
   // waits for the ring to drain the answer queue.
-  assign snoop_room = ($bits(
-      snoop_rsp_count
-  ) + 1)'(snoop_rsp_count) + ($bits(
-      snoop_rsp_count
-  ) + 1)'(stage_e1.to_snoop) + ($bits(
-      snoop_rsp_count
-  ) + 1)'(stage_e2.to_snoop) + ($bits(
-      snoop_rsp_count
-  ) + 1)'(worker_active && !is_finish) < ($bits(
-      snoop_rsp_count
-  ) + 1)'(SNOOP_RSP_DEPTH);
+  assign snoop_room = snoop_sum_t'(snoop_rsp_count) + snoop_sum_t'(stage_e1.to_snoop) +
+      snoop_sum_t'(stage_e2.to_snoop) + snoop_sum_t'(worker_active && !is_finish) <
+      snoop_sum_t'(SNOOP_RSP_DEPTH);
 
   sp_tag_pipe_snoop u_snoop (
-      .lookup            (is_snoop),
-      .finish            (is_finish),
-      .op                (op_d),
-      .hit               (look_d.hit),
-      .hit_way           (look_d.hit_way),
-      .hit_dir           (look_d.dir_words[look_d.hit_way]),
-      .tag_ue            (look_d.tag_ue),
-      .tag_ce            (look_d.tag_ce),
-      .dir_ue            (look_d.dir_ue),
-      .dir_ue_way        (look_d.dir_ue_way),
-      .dir_ue_addr       (look_d.dir_ue_addr),
-      .finish_dir        (look_d.dir_words[op_d.way]),
-      .trackers          (trackers),
-      .victim_held       (victim_held),
-      .wb_held           (wb_held),
-      .take_allow        (take_allow),
-      .rsp_room          (snoop_room),
-      .worker_free       (worker_free),
-      .tracker_free      (tracker_free),
-      .worker_cores      (worker_cores),
-      .worker_shared     (worker_shared),
-      .worker_dirty      (worker_dirty),
-      .worker_bound      (worker_bound),
-      .worker_tracker    (worker_tracker),
-      .outcome           (snoop_outcome),
-      .hold_tracker      (snoop_tracker),
-      .backoff_bound     (snoop_bound),
-      .work_op           (snoop_op),
-      .work_cores        (snoop_cores),
-      .lost              (snoop_lost),
-      .rsp_state         (snoop_state),
-      .rsp_has_data      (snoop_has_data),
-      .rsp_read          (snoop_read),
-      .rsp_take          (snoop_take),
-      .rsp_from_engine   (snoop_from_engine),
-      .data_write        (snoop_data_write),
-      .dir_write         (snoop_dir_write),
-      .dir_way           (snoop_dir_way),
-      .dir_value         (snoop_dir_value),
-      .alloc_valid       (snoop_alloc_valid),
-      .alloc             (snoop_alloc),
-      .scrub             (snoop_scrub),
-      .disable_ways      (snoop_disable),
-      .report_valid      (snoop_report),
-      .report_kind       (snoop_report_kind)
+      .lookup         (is_snoop),
+      .finish         (is_finish),
+      .op             (op_d),
+      .hit            (look_d.hit),
+      .hit_way        (look_d.hit_way),
+      .hit_dir        (look_d.dir_words[look_d.hit_way]),
+      .tag_ue         (look_d.tag_ue),
+      .tag_ce         (look_d.tag_ce),
+      .dir_ue         (look_d.dir_ue),
+      .dir_ue_way     (look_d.dir_ue_way),
+      .dir_ue_addr    (look_d.dir_ue_addr),
+      .finish_dir     (look_d.dir_words[op_d.way]),
+      .trackers       (trackers),
+      .victim_held    (victim_held),
+      .wb_held        (wb_held),
+      .take_allow     (take_allow),
+      .rsp_room       (snoop_room),
+      .worker_free    (worker_free),
+      .tracker_free   (tracker_free),
+      .worker_cores   (worker_cores),
+      .worker_shared  (worker_shared),
+      .worker_dirty   (worker_dirty),
+      .worker_bound   (worker_bound),
+      .worker_tracker (worker_tracker),
+      .outcome        (snoop_outcome),
+      .hold_tracker   (snoop_tracker),
+      .backoff_bound  (snoop_bound),
+      .work_op        (snoop_op),
+      .work_cores     (snoop_cores),
+      .lost           (snoop_lost),
+      .rsp_state      (snoop_state),
+      .rsp_has_data   (snoop_has_data),
+      .rsp_read       (snoop_read),
+      .rsp_take       (snoop_take),
+      .rsp_from_engine(snoop_from_engine),
+      .data_write     (snoop_data_write),
+      .dir_write      (snoop_dir_write),
+      .dir_way        (snoop_dir_way),
+      .dir_value      (snoop_dir_value),
+      .alloc_valid    (snoop_alloc_valid),
+      .alloc          (snoop_alloc),
+      .scrub          (snoop_scrub),
+      .disable_ways   (snoop_disable),
+      .report_valid   (snoop_report),
+      .report_kind    (snoop_report_kind)
   );
 
   // Flush walker passes
@@ -718,7 +707,7 @@ module sp_tag_pipe
   );
 
   assign flush_visit_valid = is_flush;
-  assign flush_visit_done  = op_d.tag_write || flush_visit_done_set;
+  assign flush_visit_done = op_d.tag_write || flush_visit_done_set;
 
   // A failed tag takes its way out of allocation and starts a walk of it
   assign fail_valid = (is_lookup && (|decide_disable)) || (is_snoop && (|snoop_disable)) ||
@@ -726,50 +715,49 @@ module sp_tag_pipe
   assign fail_ways = flush_fail_valid ? flush_fail_ways : (decide_disable | snoop_disable);
   assign fail_set = set_index(op_d.addr);
 
-  assign snoop_decide_valid     = is_snoop;
-  assign snoop_decide_index     = op_d.snoop_index;
-  assign snoop_decide_finish    = is_finish;
-  assign snoop_way              = look_d.hit_way;
+  assign snoop_decide_valid = is_snoop;
+  assign snoop_decide_index = op_d.snoop_index;
+  assign snoop_decide_finish = is_finish;
+  assign snoop_way = look_d.hit_way;
 
-  assign alloc_valid            = request_alloc_valid || snoop_alloc_valid || flush_alloc_valid;
-  assign alloc                  = snoop_alloc_valid ? snoop_alloc :
-                                  flush_alloc_valid ? flush_alloc : request_alloc;
-  assign alloc_index            = tracker_free_index;
-  assign merge_core             = op_d.req.core;
-  assign merge_txn              = op_d.req.txn;
-  assign hit_fill_valid         = decide_hit_fill;
-  assign hit_fill_core          = op_d.req.core;
+  assign alloc_valid = request_alloc_valid || snoop_alloc_valid || flush_alloc_valid;
+  assign alloc = snoop_alloc_valid ? snoop_alloc : flush_alloc_valid ? flush_alloc : request_alloc;
+  assign alloc_index = tracker_free_index;
+  assign merge_core = op_d.req.core;
+  assign merge_txn = op_d.req.txn;
+  assign hit_fill_valid = decide_hit_fill;
+  assign hit_fill_core = op_d.req.core;
 
   // Conflict queue insert and replay outcome
-  assign queue_insert_valid     = is_lookup && !op_d.from_queue && requeue;
-  assign queue_insert_req       = op_d.req;
-  assign queue_insert_wait      = wait_kind;
-  assign queue_insert_tracker   = wait_tracker;
-  assign queue_insert_woken     = woken;
+  assign queue_insert_valid = is_lookup && !op_d.from_queue && requeue;
+  assign queue_insert_req = op_d.req;
+  assign queue_insert_wait = wait_kind;
+  assign queue_insert_tracker = wait_tracker;
+  assign queue_insert_woken = woken;
   assign queue_insert_same_line = look_d.queue_same_line;
-  assign queue_update_valid     = is_lookup && op_d.from_queue;
-  assign queue_update_index     = op_d.cq_index;
-  assign queue_update_free      = served;
-  assign queue_update_wait      = wait_kind;
-  assign queue_update_tracker   = wait_tracker;
-  assign queue_update_woken     = woken;
+  assign queue_update_valid = is_lookup && op_d.from_queue;
+  assign queue_update_index = op_d.cq_index;
+  assign queue_update_free = served;
+  assign queue_update_wait = wait_kind;
+  assign queue_update_tracker = wait_tracker;
+  assign queue_update_woken = woken;
 
-  assign slot_read              = op_d.req.slot;
-  assign slot_free              = is_lookup && served && (op_d.req.op == CORE_WB_DIRTY);
-  assign slot_free_index        = op_d.req.slot;
+  assign slot_read = op_d.req.slot;
+  assign slot_free = is_lookup && served && (op_d.req.op == CORE_WB_DIRTY);
+  assign slot_free_index = op_d.req.slot;
 
   // Tracker pass ends
-  assign pass_end_valid         = is_install || is_retire || is_reply;
-  assign pass_end_index         = op_d.tracker;
-  assign pass_end_kind          = op_d.kind;
-  assign pass_end_abort         = (is_reply || is_install) && !reply_sent;
-  assign pass_end_core          = is_install ? install_core[op_d.tracker] : op_d.req.core;
+  assign pass_end_valid = is_install || is_retire || is_reply;
+  assign pass_end_index = op_d.tracker;
+  assign pass_end_kind = op_d.kind;
+  assign pass_end_abort = (is_reply || is_install) && !reply_sent;
+  assign pass_end_core = is_install ? install_core[op_d.tracker] : op_d.req.core;
 
   // Held fill data leaves its input once the install pass has used it
-  assign home_consume           = stage_e2.valid && stage_e2.from_home;
-  assign done_consume           = stage_e2.valid && stage_e2.from_engine;
-  assign clean_report_valid     = (is_retire && op_d.victim_report) || flush_report_valid;
-  assign clean_report_addr      = flush_report_valid ? flush_report_addr : op_d.addr;
+  assign home_consume = stage_e2.valid && stage_e2.from_home;
+  assign done_consume = stage_e2.valid && stage_e2.from_engine;
+  assign clean_report_valid = (is_retire && op_d.victim_report) || flush_report_valid;
+  assign clean_report_addr = flush_report_valid ? flush_report_addr : op_d.addr;
 
   // Directory writes merge into the group word read by the same pass, which
   // also rewrites any corrected words of that group
@@ -853,8 +841,8 @@ module sp_tag_pipe
       if (decide_rsp_read) begin
         data.request_valid = 1'b1;
       end else if (decide_data_write) begin
-        data.request_valid = 1'b1;
-        data.request_write = 1'b1;
+        data.request_valid  = 1'b1;
+        data.request_write  = 1'b1;
         data.request_data   = slot_data;
         data.request_poison = slot_poison;
       end
@@ -891,21 +879,21 @@ module sp_tag_pipe
       stage_d.read       = 1'b1;
     end else if ((is_snoop || is_finish) && (snoop_outcome == SNOOP_ANSWER)) begin
       // Snoop answers leave through the data stages, with array data when dirty
-      data.request_way               = snoop_dir_way;
-      data.request_valid             = snoop_read || snoop_data_write;
-      data.request_write             = snoop_data_write;
-      data.request_data              = done_data;
-      data.request_poison            = done_poison;
-      stage_d.valid                  = 1'b1;
-      stage_d.to_snoop               = 1'b1;
-      stage_d.read                   = snoop_read;
-      stage_d.from_engine            = snoop_from_engine;
-      stage_d.snoop.index            = op_d.snoop_index;
-      stage_d.snoop.home             = op_d.snoop_home;
-      stage_d.snoop.home_txn         = op_d.snoop_home_txn;
-      stage_d.snoop.state            = snoop_state;
-      stage_d.snoop.has_data         = snoop_has_data;
-      stage_d.snoop.take             = snoop_take;
+      data.request_way       = snoop_dir_way;
+      data.request_valid     = snoop_read || snoop_data_write;
+      data.request_write     = snoop_data_write;
+      data.request_data      = done_data;
+      data.request_poison    = done_poison;
+      stage_d.valid          = 1'b1;
+      stage_d.to_snoop       = 1'b1;
+      stage_d.read           = snoop_read;
+      stage_d.from_engine    = snoop_from_engine;
+      stage_d.snoop.index    = op_d.snoop_index;
+      stage_d.snoop.home     = op_d.snoop_home;
+      stage_d.snoop.home_txn = op_d.snoop_home_txn;
+      stage_d.snoop.state    = snoop_state;
+      stage_d.snoop.has_data = snoop_has_data;
+      stage_d.snoop.take     = snoop_take;
     end else if (is_reply && reply_sent) begin
       data.request_valid = op_d.fill_kind == CORE_FILL_DATA;
       stage_d.valid      = 1'b1;
@@ -949,16 +937,16 @@ module sp_tag_pipe
 
   // Snoop answers
   always_comb begin
-    snoop_push_valid             = stage_e2.valid && stage_e2.to_snoop;
-    snoop_push_hdr               = '0;
-    snoop_push_hdr.msg_type      = MSG_SNP_RSP;
-    snoop_push_hdr.dst_node      = stage_e2.snoop.home;
-    snoop_push_hdr.home_txn      = stage_e2.snoop.home_txn;
-    snoop_push_hdr.addr          = stage_e2.addr;
-    snoop_push_hdr.state         = stage_e2.snoop.state;
-    snoop_push_hdr.has_data      = stage_e2.snoop.has_data;
-    snoop_push_data              = '0;
-    snoop_push_index             = stage_e2.snoop.index;
+    snoop_push_valid        = stage_e2.valid && stage_e2.to_snoop;
+    snoop_push_hdr          = '0;
+    snoop_push_hdr.msg_type = MSG_SNP_RSP;
+    snoop_push_hdr.dst_node = stage_e2.snoop.home;
+    snoop_push_hdr.home_txn = stage_e2.snoop.home_txn;
+    snoop_push_hdr.addr     = stage_e2.addr;
+    snoop_push_hdr.state    = stage_e2.snoop.state;
+    snoop_push_hdr.has_data = stage_e2.snoop.has_data;
+    snoop_push_data         = '0;
+    snoop_push_index        = stage_e2.snoop.index;
     if (stage_e2.snoop.take) begin
       snoop_push_hdr.has_data = take_hit_e2;
       if (take_hit_e2) begin
@@ -1029,9 +1017,14 @@ module sp_tag_pipe
       endcase
     end
 
-    // Count every way that failed
+    // Count every way that failed. Leave out a way that the operation ahead has just failed,
+    // because the walker reports its word here and must not count it twice.
     if (lookup_err.valid && (lookup_err.kind == ERR_TAG_UE)) begin
-      lookup_err.more[ERR_TAG_UE] = ERR_MORE_BITS'($countones(look_d.tag_ue) - 1);
+      if ((look_d.tag_ue & ~failed_ways) == '0) begin
+        lookup_err = '0;
+      end else begin
+        lookup_err.more[ERR_TAG_UE] = ERR_MORE_BITS'($countones(look_d.tag_ue & ~failed_ways) - 1);
+      end
     end
 
     dir_ce_err = '0;
@@ -1045,8 +1038,8 @@ module sp_tag_pipe
     decide_err[1] = err_merge(dir_ce_err, flush_err);
 
     // A line can have corrected and uncorrected words at once
-    data_ue_err = '0;
-    data_ce_err = '0;
+    data_ue_err   = '0;
+    data_ce_err   = '0;
     if (stage_e2.valid && stage_e2.read && data.read_uncorrected) begin
       data_ue_err = err_report(ERR_DATA_UE, stage_e2.addr);
     end
