@@ -203,6 +203,17 @@ stage starts a transfer only when the queue and the two data stages hold
 fewer than four. A lookup that finds no room goes to the conflict queue and
 is replayed, and a reply pass is tried again.
 
+A transfer waits in the queue only while the bank's four places in the
+response crossbar are taken. Because the decide stage counts the data stages,
+the queue holds four transfers only after three cycles in which the crossbar
+took no line from the bank. A port takes a line at most every other cycle, in
+turn from the banks that hold lines for it. A core has at most 16 requests
+outstanding, and its return buffer, the crossbar places and the queue hold 12
+of them, which leaves too few for the requests in flight when the core reads
+from this bank alone. Two cores that read from the bank take from it too
+often. To see the queue full, read with one core, and place a few of its
+lines in another bank.
+
 Directory and replacement
 -------------------------
 
@@ -611,12 +622,14 @@ the way with a double-bit error. After the walk the way is out of service in
 every set until reset. Only the failed entries are lost, and the cores may
 keep copies of their lines, which is why the error is fatal.
 
-A lookup or snoop that fails several ways counts every failed word in its one
-report. The walker keeps, for each failed way, the set at which its word was
-last reported, and a walk pass does not report that word again. It keeps one
-set per way, so when the walk itself reports a second word of a way, the set
-kept for that way is replaced, and a later visit of the first set reports its
-word again.
+A lookup or snoop counts every failed word of its set in one report, and it
+never reports a way that has already failed. The walker keeps, for each failed
+way, the set of the way's first report. Each walk pass reports every other
+failed word of the walked ways in its set, counted one by one, at the address
+of the lowest of them, until a whole sweep has ended after the way failed.
+From then on the way reports nothing, so every failed word is reported exactly
+once. A word of a failed way that fails only after that sweep is not
+reported, and its entry is lost with the way.
 
 Snoops from homes
 -----------------

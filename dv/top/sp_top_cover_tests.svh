@@ -3,6 +3,9 @@
 localparam int COVER_SET_FIRST = 80;
 localparam int MEMORY_PORT_WRITES = 8;
 localparam int FLOOD_OFFSET[4] = '{-1, 2, -4, 5};
+localparam int QUEUE_SPREAD[4] = '{3, 3, 2, 2};
+localparam int QUEUE_LINES = 64;
+localparam int QUEUE_SETS = 16;
 
 // Cycles in which a bank's line waits for the crossbar, and a core's request for a bank
 longint unsigned crossbar_full_cycles;
@@ -112,44 +115,45 @@ class sp_top_cover_tests extends sp_top_poison_tests;
   endtask
 
   // ---------------------------------------------------------------------
-  // Hits from a few cores in every bank, finished faster than their ports drain them
+  // Hits from one core, finished faster than its port drains them
 
-  // Each port drains half a line a cycle and each bank finishes one, so fewer readers than twice
-  // the banks outrun the ports, and three at layout size keep the most lines waiting.
-  static function automatic int queue_readers();
-    return (2 * banks - 1 < NUM_CORES) ? 2 * banks - 1 : NUM_CORES;
-  endfunction
-
+  // A bank's response queue fills only while nothing takes from its crossbar places for four
+  // cycles, and a second reader takes from the bank too often. One core therefore reads, and
+  // every few of its lines lie in the other bank, so its port takes from the busy bank only every
+  // other time it has room.
   static task automatic test_response_queue_full();
-    int readers = queue_readers();
-    int per_reader = 64;
-    line_addr_t lines[NUM_CORES][$];
+    int reader = 0;
     int rounds = 0;
+    line_addr_t lines[$];
     start_complex();
     sp_top_cover_pkg::clear();
+    ack_delay_max[slot_of(0, reader)] = 0;
 
-    // Place each reader's lines across the banks in sets of its own, with no core copy left. Two
-    // readers on one set would stall each other on the tag pipeline's set hazard.
-    for (int core = 0; core < readers; core++) begin
-      ack_delay_max[slot_of(0, core)] = 0;
-      for (int k = 0; k < per_reader; k++) begin
-        line_addr_t line = make_line(0, k % banks, COVER_SET_FIRST + 8 * core + (k / banks) % 8,
-                                     5200 + 64 * core + k);
-        lines[core].push_back(line);
-        issue(0, core, CMD_RD_SHARED, line);
-        issue(0, core, CMD_EVICT_CLEAN, line);
-      end
-    end
-    wait_idle();
-    $display("[%0d] %0d readers hold no copy of their %0d lines", cycle, readers, per_reader);
-
-    // Read them back to back, each a hit in its bank and a miss in the core
     while (sp_top_cover_pkg::response_queue_full == 0 && rounds < 4) begin
-      for (int core = 0; core < readers; core++)
-      foreach (lines[core][k]) issue(0, core, CMD_RD_SHARED, lines[core][k]);
+      int busy_bank = rounds % banks;
+      int other_bank = (busy_bank + 1) % banks;
+      int spread = QUEUE_SPREAD[rounds];
+
+      // Place the round's lines with no core copy left, each set in turn so that no two reads
+      // in a row stall on the tag pipeline's set hazard
+      lines.delete();
+      for (int k = 0; k < QUEUE_LINES; k++) begin
+        int bank = (k % (spread + 1) == spread) ? other_bank : busy_bank;
+        lines.push_back(make_line(0, bank, COVER_SET_FIRST + k % QUEUE_SETS,
+                                  5200 + QUEUE_LINES * rounds + k));
+      end
+      foreach (lines[k]) begin
+        issue(0, reader, CMD_RD_SHARED, lines[k]);
+        issue(0, reader, CMD_EVICT_CLEAN, lines[k]);
+      end
       wait_idle();
-      for (int core = 0; core < readers; core++)
-      foreach (lines[core][k]) issue(0, core, CMD_EVICT_CLEAN, lines[core][k]);
+      $display("[%0d] round %0d: %0d lines, %0d of every %0d in bank %0d", cycle, rounds + 1,
+               QUEUE_LINES, spread, spread + 1, busy_bank);
+
+      // Read them back to back, each a hit in its bank and a miss in the core
+      foreach (lines[k]) issue(0, reader, CMD_RD_SHARED, lines[k]);
+      wait_idle();
+      foreach (lines[k]) issue(0, reader, CMD_EVICT_CLEAN, lines[k]);
       wait_idle();
       rounds++;
       $display("[%0d] round %0d: a bank response queue held its last transfer in %0d cycles",
