@@ -624,12 +624,12 @@ keep copies of their lines, which is why the error is fatal.
 
 A lookup or snoop counts every failed word of its set in one report, and it
 never reports a way that has already failed. The walker keeps, for each failed
-way, the set of the way's first report. Each walk pass reports every other
-failed word of the walked ways in its set, counted one by one, at the address
-of the lowest of them, until a whole sweep has ended after the way failed.
-From then on the way reports nothing, so every failed word is reported exactly
-once. A word of a failed way that fails only after that sweep is not
-reported, and its entry is lost with the way.
+way, the set of the way's first report. Each walk pass reports the failed
+words of the walked ways in its set, except one reported before, with a count
+for each word and the address of the lowest of them. Once a whole sweep has
+ended after a way failed, the way reports nothing more, so every failed word
+is reported exactly once. A word that fails after that sweep has passed its
+set is not reported, and its entry is lost with the way.
 
 Snoops from homes
 -----------------
