@@ -92,6 +92,7 @@ module sp_tag_pipe_flush
     set  = set_index(compare_addr);
     live = valid_ways & walk_ways & ~pending_ways;
     held = walk_ways & pending_ways & ~disabled_ways;
+
     // A failed way whose note has been cleared was reported in every set by an earlier sweep
     for (int w = 0; w < WAYS; w++) begin
       reported[w] = failed_ways[w] && (!noted_valid[w] || (noted_set[w] == set));
