@@ -1435,10 +1435,10 @@ its own testbench.
      - No snoop lookup reports the error, or the counters, logs, interrupt or
        data differ from the reference model
    * - ``top_sa_rsp_queue_full``
-     - Three cores (one fewer than twice the banks) each read 64 lines that
-       the banks hold and the cores do not, back to back, spread over both
-       banks and over sets of their own. The banks finish two lines a cycle
-       and the three ports drain one and a half.
+     - One core reads 64 lines that the banks hold and the core does not,
+       back to back, three of every four in one bank and the fourth in the
+       other, each in the next of 16 sets. Later rounds switch the bank and
+       place two of every three there.
      - No bank response queue fills within four rounds
    * - ``top_sa_dirty_victim_burst``
      - With the home's memory writes held, enough dirty victims to fill the

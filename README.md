@@ -217,11 +217,10 @@ Not built, run or met:
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
 - In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the time limit in their liveness pass, and each passes alone with a limit of 1,800 s.
 - CI misses its ten-minute aim (2,001 s on 8 cores), and coverage, formal and mutants are not in CI, because they would take it far past its time limit.
+- A directory write rewrites its whole way group word from the corrected read, so a double-bit error in another way of the group gets valid check bits and is no longer seen. No test covers it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 - An I/O partial write to a line that memory holds poisoned, with no cached copy, is a masked write with `WUSER` clear, which clears the poison of the beats it touches in the testbench's memory model. No test covers it, because the memory port specification does not say how memory combines poison with `WSTRB`.
 
 Failing tests, each listed in `dv/known_issues.txt` with its reason:
 - `top_random_footprint` reaches no snoop filter eviction, so no top-level test shows one, although `home_filter` does in the home agent testbench.
-- `top_sa_rsp_queue_full` has not filled a bank response queue in four rounds, and the cause has not been found.
-- `bank_flush_ue_two_sets` counts 3 tag error reports for 2 failed words, because the flush walker keeps one reported set per way (`noted_set`).
 - The ring-message, miss-bandwidth and `_layout` tests named in the issues above.
