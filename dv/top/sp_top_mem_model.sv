@@ -203,8 +203,7 @@ module sp_top_mem_model
       poison_t poison = mem_poison[NODE].exists(line) ? mem_poison[NODE][line] : '0;
       for (int b = 0; b < LINE_BYTES; b++)
       if (write.mask[i][b]) data[b*8+:8] = write.data[i][b*8+:8];
-      for (int beat = 0; beat < BEATS_PER_LINE; beat++)
-      if (write.mask[i][beat*BEAT_BYTES+:BEAT_BYTES] != '0) poison[beat] = write.poison[i][beat];
+      poison = merged_poison(poison, write.mask[i], write.poison[i]);
       ref_model.memory_write(NODE, line, write.data[i], write.mask[i], write.poison[i]);
       if (write.resp == RESP_OKAY) begin
         mem_data[NODE][line]   = data;

@@ -1,6 +1,18 @@
 // Poison through the cores
 
 localparam int POISON_SET = 48;
+localparam int PARTIAL_CASES = 7;
+
+// Partial write to a poisoned half line: the poison before, the bytes written, the poison after
+typedef struct {
+  string   name;
+  poison_t poison;
+  bit      whole_low;
+  bit      part_low;
+  bit      whole_high;
+  bit      part_high;
+  poison_t expected;
+} partial_case_t;
 
 class sp_top_poison_tests extends sp_top_snoop_off_tests;
   // Poison a memory line and tell the model
@@ -240,6 +252,180 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     if (ring_on()) begin
       remote_snoop(home, 1'b0);
       remote_snoop(home, 1'b1);
+    end
+  endtask
+  // ---------------------------------------------------------------------
+  // I/O partial writes to poisoned lines
+
+  static function automatic partial_case_t partial_case(int index);
+    case (index)
+      0: return '{"part of both poisoned halves", 2'b11, 0, 1, 0, 1, 2'b11};
+      1: return '{"part of the poisoned low half", 2'b01, 0, 1, 0, 0, 2'b01};
+      2: return '{"part of the poisoned high half, all of the low", 2'b10, 1, 0, 0, 1, 2'b10};
+      3: return '{"all of the low half, part of the high, both poisoned", 2'b11, 1, 0, 0, 1, 2'b10};
+      4: return '{"all of the poisoned high half", 2'b10, 0, 0, 1, 0, 2'b00};
+      5: return '{"part of the low half, the high poisoned", 2'b10, 0, 1, 0, 0, 2'b10};
+      default: return '{"all of the high half, the low poisoned", 2'b01, 0, 0, 1, 0, 2'b01};
+    endcase
+  endfunction
+
+  // Some but not all bytes of a half line
+  static function automatic logic [BEAT_BYTES-1:0] part_of_half();
+    logic [BEAT_BYTES-1:0] lanes;
+    do begin
+      lanes = $urandom();
+    end while (lanes == '0 || lanes == '1);
+    return lanes;
+  endfunction
+
+  static function automatic byte_mask_t partial_mask(partial_case_t test_case);
+    byte_mask_t mask = '0;
+    if (test_case.whole_low) mask[BEAT_BYTES-1:0] = '1;
+    if (test_case.part_low) mask[BEAT_BYTES-1:0] = part_of_half();
+    if (test_case.whole_high) mask[LINE_BYTES-1:BEAT_BYTES] = '1;
+    if (test_case.part_high) mask[LINE_BYTES-1:BEAT_BYTES] = part_of_half();
+    return mask;
+  endfunction
+
+  // Compare the stored line, byte by byte, and its poison with the model after a write
+  static function automatic void expect_memory_line(int home, line_addr_t line, byte_mask_t mask,
+                                                    poison_t poison, string what);
+    line_data_t stored = mem_data[home].exists(line) ? mem_data[home][line] : initial_line(line);
+    line_data_t expected = ref_model.value(line);
+    int written_wrong = 0;
+    int kept_wrong = 0;
+    expect_memory_poison(home, line, poison, what);
+    if (ref_model.poison_of(line) != poison)
+      tb_error($sformatf("%s: the model holds line %h poisoned on beats %b, expected %b", what, line,
+                         ref_model.poison_of(line), poison));
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (stored[b*8+:8] == expected[b*8+:8]) continue;
+      if (mask[b]) written_wrong++;
+      else kept_wrong++;
+    end
+    if (written_wrong != 0 || kept_wrong != 0)
+      tb_error($sformatf("%s: line %h in memory has %0d written and %0d kept bytes wrong", what,
+                         line, written_wrong, kept_wrong));
+  endfunction
+
+  // Read a line by the I/O port, SLVERR on the poisoned beats, and check the clean beats' bytes
+  static task automatic io_read_halves(int node, int id, line_addr_t line, poison_t poison,
+                                       string step);
+    if (poison == '0) begin
+      io_read_line(node, id, line);
+      wait_idle();
+      check_errors(step);
+      return;
+    end
+    io_read_poisoned(node, id, line, poison, step);
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      if (poison[beat]) continue;
+      io_send(node, io_burst(IO_READ, id, byte_addr(line) + PA_BITS'(beat * BEAT_BYTES), 1, 5,
+                             AXI_INCR));
+    end
+    wait_idle();
+    check_errors($sformatf("%s, clean half", step));
+  endtask
+
+  // A core read fills the line with the poison of each half, and the model checks its clean bytes
+  static task automatic core_read_poison(int node, int core, line_addr_t line, poison_t poison,
+                                         string step);
+    issue(node, core, CMD_READ, line);
+    wait_idle();
+    expect_fill_poison(node, core, poison, 1'b0, step);
+    check_errors(step);
+  endtask
+
+  // Partial writes to lines that memory holds poisoned and no cache holds
+  static task automatic poison_partial_round(int io_node, int home, int reader, int tag_base);
+    for (int index = 0; index < PARTIAL_CASES; index++) begin
+      partial_case_t test_case = partial_case(index);
+      line_addr_t line = make_line(home, index % banks, POISON_SET + 2, tag_base + index);
+      byte_mask_t mask = partial_mask(test_case);
+      string step = $sformatf("home %0d, %s", home, test_case.name);
+      poison_memory(home, line, test_case.poison);
+
+      // Partial write, a masked memory write with no snoop
+      io_clear_stats();
+      io_write_line(io_node, index, line, mask);
+      wait_idle();
+      $display("[%0d] %s: node %0d wrote line %h (mask %h) poisoned on beats %b", cycle, step,
+               io_node, line, mask, test_case.poison);
+      if (ring_on() && ring_snoops() != 0)
+        tb_error($sformatf("%s: %0d snoops for a line no node holds", step, ring_snoops()));
+      expect_memory_line(home, line, mask, test_case.expected, step);
+      check_errors($sformatf("%s, write", step));
+
+      // Reads by the I/O port and a core
+      io_read_halves(io_node, index + 8, line, test_case.expected, $sformatf("%s, I/O read", step));
+      core_read_poison(reader, index % NUM_CORES, line, test_case.expected,
+                       $sformatf("%s, core read", step));
+      $display("[%0d] %s: line %h reads back poisoned on beats %b", cycle, step, line,
+               test_case.expected);
+    end
+  endtask
+
+  static task automatic test_io_poison_partial();
+    int io_node = 0;
+    start_complex();
+    error_setup();
+    enable_interrupts();
+    if (ring_on()) begin
+      poison_partial_round(io_node, 2, 1, 4800);
+      poison_partial_round(io_node, io_node, 3, 4820);
+    end else begin
+      poison_partial_round(io_node, io_node, io_node, 4800);
+    end
+  endtask
+
+  // Partial writes to lines that another node holds poisoned in M, in a core or in its cache
+  static task automatic test_io_poison_partial_owned();
+    int io_node = 0;
+    int owner = 1;
+    int home = 2;
+    int third = 3;
+    start_complex();
+    error_setup();
+    enable_interrupts();
+    for (int in_cache = 0; in_cache < 2; in_cache++) begin
+      for (int index = 0; index < PARTIAL_CASES; index++) begin
+        partial_case_t test_case = partial_case(index);
+        line_addr_t line = make_line(home, index % banks, POISON_SET + 3,
+                                     4840 + 20 * in_cache + index);
+        byte_mask_t mask = partial_mask(test_case);
+        string holder = pick(in_cache == 1, "cache", "core");
+        string step = $sformatf("%s owner, %s", holder, test_case.name);
+        longint unsigned start;
+
+        // Owner's line in M with the poison, the memory copy clean
+        poison_memory(home, line, test_case.poison);
+        take_and_store(owner, 4, home, line, test_case.poison);
+        if (in_cache == 1) begin
+          issue(owner, 4, CMD_WB_DIRTY, line);
+          wait_idle();
+        end
+        check_errors($sformatf("%s, owner set up", step));
+
+        // Partial write, merged at the home with the owner's data
+        io_clear_stats();
+        start = cycle;
+        io_write_line(io_node, index, line, mask);
+        wait_idle();
+        $display("[%0d] %s: node %0d wrote line %h (mask %h) held by node %0d, %0d ring snoops",
+                 cycle, step, io_node, line, mask, owner, ring_snoops());
+        check_ring_data(line, owner, home, test_case.poison, 1'b0, start, MSG_SNP_RSP);
+        expect_memory_line(home, line, mask, test_case.expected, step);
+        check_errors($sformatf("%s, write", step));
+
+        // Reads on the owner's node, a third node and the I/O port
+        core_read_poison(owner, 6, line, test_case.expected, $sformatf("%s, owner node read", step));
+        core_read_poison(third, index % NUM_CORES, line, test_case.expected,
+                         $sformatf("%s, third node read", step));
+        io_read_halves(io_node, index + 8, line, test_case.expected,
+                       $sformatf("%s, I/O read", step));
+        $display("[%0d] %s: line %h reads back poisoned on beats %b on two nodes", cycle, step,
+                 line, test_case.expected);
+      end
     end
   endtask
 endclass

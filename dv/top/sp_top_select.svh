@@ -355,6 +355,14 @@ initial begin
     test_matched = 1'b1;
     all_tests::test_poison_snoop();
   end
+  if (test_name == "top_io_poison_partial" || test_name == "top_sa_io_poison_partial") begin
+    test_matched = 1'b1;
+    all_tests::test_io_poison_partial();
+  end
+  if (test_name == "top_io_poison_partial_owned") begin
+    test_matched = 1'b1;
+    all_tests::test_io_poison_partial_owned();
+  end
   if (test_name == "top_snp_errors" || test_name == "top_sa_snp_errors") begin
     test_matched = 1'b1;
     all_tests::test_snoop_errors();

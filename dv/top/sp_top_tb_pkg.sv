@@ -245,6 +245,18 @@ package sp_top_tb_pkg;
     return AXI_OKAY;
   endfunction
 
+  // Poison per half line after a write of the bytes in a mask. A half written in part keeps its
+  // old poison, because its other bytes are merged from the stored data.
+  function automatic poison_t merged_poison(poison_t stored, byte_mask_t mask, poison_t written);
+    poison_t poison = stored;
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      logic [BEAT_BYTES-1:0] lanes = mask[beat*BEAT_BYTES+:BEAT_BYTES];
+      if (lanes == '1) poison[beat] = written[beat];
+      else if (lanes != '0) poison[beat] = stored[beat] | written[beat];
+    end
+    return poison;
+  endfunction
+
   // Memory model contents, controls and logs, indexed by node
   line_data_t mem_data[MAX_NODES][line_addr_t];
   poison_t mem_poison[MAX_NODES][line_addr_t];
@@ -593,7 +605,16 @@ package sp_top_tb_pkg;
       int index = -1;
       note(addr, $sformatf("memory write at node %0d, mask %h, poison %b", node, mask, poison));
       checked_memory_writes++;
-      if (mask != '1) return;
+
+      // Check a masked write, which only a WrPtl makes, for the poison that a WrPtl never carries
+      if (mask != '1) begin
+        for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          if (mask[beat*BEAT_BYTES+:BEAT_BYTES] != '0 && poison[beat])
+            fail(addr, $sformatf(
+                 "masked memory write at node %0d, mask %h, carries poison %b", node, mask, poison));
+        end
+        return;
+      end
       if (poison != '0) begin
         void'(io_write_seen(addr, data, poison));
         check_poison(addr, poison, $sformatf("memory write at node %0d", node));
@@ -672,12 +693,9 @@ package sp_top_tb_pkg;
       return count;
     endfunction
 
+    // Apply an ordered I/O write, which clears the poison of a half only where it covers all of it
     function void apply_io_write(io_write_t write, string why);
-      poison_t poison = poison_of(write.addr);
-
-      // Clear the poison of every beat that the write covers whole
-      for (int beat = 0; beat < BEATS_PER_LINE; beat++)
-      if (write.mask[beat*BEAT_BYTES+:BEAT_BYTES] == '1) poison[beat] = 1'b0;
+      poison_t poison = merged_poison(poison_of(write.addr), write.mask, '0);
       if (poison != poison_of(write.addr))
         note(write.addr, $sformatf("I/O write leaves poison %b", poison));
       if (poison == '0) poisoned.delete(write.addr);

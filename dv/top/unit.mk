@@ -111,6 +111,9 @@ TOP_SA_TESTS += top_sa_err_poison top_sa_err_data_ue top_sa_err_dir_ue top_sa_er
 # Poisoned lines written back and snooped from the cores
 TOP_RING_TESTS += top_poison_core_wb top_poison_snoop
 TOP_SA_TESTS += top_sa_poison_core_wb top_sa_poison_snoop
+# I/O partial writes to lines held poisoned in memory or by an owner on another die
+TOP_RING_TESTS += top_io_poison_partial top_io_poison_partial_owned
+TOP_SA_TESTS += top_sa_io_poison_partial
 # Snoop-class messages that are not snoops, at a node whose cache is off
 TOP_RING_TESTS += top_err_snoop_off
 # Directory error on a line shared with another die
