@@ -225,6 +225,9 @@ entry in an unknown set, and every WB in the standalone build.
 Every memory write carries the poison of the line's beats on
 ``write_poison``, as the message that supplied the data (SnpRsp, WB, WrFull
 or WrPtl) sent it, merged per beat for WrPtl as the protocol section gives.
+The masked write of H13 carries the poison of the WrPtl, which is clear, and
+memory keeps the poison of a half that it writes only in part, as the Memory
+port section gives.
 
 Writebacks and snoop responses
 ------------------------------

@@ -84,6 +84,33 @@ behind one home is dense. With PA the line's physical address:
 
 PA[5:0] is always zero.
 
+Poison in memory
+~~~~~~~~~~~~~~~~
+
+Your memory controller must keep the poison of every line per 256-bit half
+and return it on RUSER with each read of the line. A write sets the poison of
+each half by the bytes of that half that WSTRB enables:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes of the half enabled
+     - Poison of the half after the write
+   * - All 32
+     - Its WUSER bit
+   * - Some but not all
+     - Set if it was set before or its WUSER bit is set
+   * - None
+     - Unchanged
+
+A half that is written in part stays poisoned, because the controller merges
+the bytes that WSTRB leaves out from the stored data, which are still bad.
+The home writes whole lines, except for a partial I/O write that no holder
+answered with data, which it sends as a masked write with WUSER clear. Such a
+write therefore clears the poison of a half only when it covers every byte of
+that half. The home merges a partial I/O write into an owner's dirty line by
+the same rule, as the I/O writes of the Ring and home protocol section give.
+
 Ordering
 --------
 
