@@ -308,7 +308,8 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
                          line, written_wrong, kept_wrong));
   endfunction
 
-  // Read a line by the I/O port, SLVERR on the poisoned beats, and check the clean beats' bytes
+  // Read a line by the I/O port, SLVERR on the poisoned beats, and check the clean beats' bytes.
+  // The read of a clean half is answered OKAY but still logged, because its Data is poisoned.
   static task automatic io_read_halves(int node, int id, line_addr_t line, poison_t poison,
                                        string step);
     if (poison == '0) begin
@@ -322,9 +323,10 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
       if (poison[beat]) continue;
       io_send(node, io_burst(IO_READ, id, byte_addr(line) + PA_BITS'(beat * BEAT_BYTES), 1, 5,
                              AXI_INCR));
+      wait_idle();
+      expect_error(node, ERR_IO_SLVERR, sp_node_regs_pkg::SP_NODE_SOURCE_IO, line);
+      check_errors($sformatf("%s, clean half", step));
     end
-    wait_idle();
-    check_errors($sformatf("%s, clean half", step));
   endtask
 
   // A core read fills the line with the poison of each half, and the model checks its clean bytes
