@@ -254,6 +254,7 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
       remote_snoop(home, 1'b1);
     end
   endtask
+
   // ---------------------------------------------------------------------
   // I/O partial writes to poisoned lines
 
@@ -347,7 +348,7 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
       string step = $sformatf("home %0d, %s", home, test_case.name);
       poison_memory(home, line, test_case.poison);
 
-      // Partial write, a masked memory write with no snoop
+      // Write part of the line, which reaches memory as a masked write with no snoop
       io_clear_stats();
       io_write_line(io_node, index, line, mask);
       wait_idle();
@@ -358,7 +359,7 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
       expect_memory_line(home, line, mask, test_case.expected, step);
       check_errors($sformatf("%s, write", step));
 
-      // Reads by the I/O port and a core
+      // Read it back by the I/O port and a core
       io_read_halves(io_node, index + 8, line, test_case.expected, $sformatf("%s, I/O read", step));
       core_read_poison(reader, index % NUM_CORES, line, test_case.expected,
                        $sformatf("%s, core read", step));
@@ -399,7 +400,7 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
         string step = $sformatf("%s owner, %s", holder, test_case.name);
         longint unsigned start;
 
-        // Owner's line in M with the poison, the memory copy clean
+        // Give the owner the line in M with the poison, and clean the memory copy
         poison_memory(home, line, test_case.poison);
         take_and_store(owner, 4, home, line, test_case.poison);
         if (in_cache == 1) begin
@@ -408,7 +409,7 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
         end
         check_errors($sformatf("%s, owner set up", step));
 
-        // Partial write, merged at the home with the owner's data
+        // Write part of the line, merged at the home with the owner's data
         io_clear_stats();
         start = cycle;
         io_write_line(io_node, index, line, mask);
@@ -419,7 +420,7 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
         expect_memory_line(home, line, mask, test_case.expected, step);
         check_errors($sformatf("%s, write", step));
 
-        // Reads on the owner's node, a third node and the I/O port
+        // Read it on the owner's node, a third node and the I/O port
         core_read_poison(owner, 6, line, test_case.expected, $sformatf("%s, owner node read", step));
         core_read_poison(third, index % NUM_CORES, line, test_case.expected,
                          $sformatf("%s, third node read", step));
