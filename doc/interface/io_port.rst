@@ -201,9 +201,9 @@ to send, a reserved resend goes first, and otherwise the order is round-robin.
      - 1, the line with the unstrobed bytes zero
 
 Every other header field is zero, ``poison`` included, because the AXI slave
-carries no poison. A partial write therefore makes a poisoned 32-byte half of
-its line clean only when it strobes every byte of that half. A half that it
-strobes in part stays poisoned, whether memory or an owner held the poison.
+carries no poison. A partial write therefore clears the poison of a 32-byte
+half of its line only when it strobes every byte of that half, as the Memory
+port section gives.
 
 Answers
 -------
