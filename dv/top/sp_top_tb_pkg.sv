@@ -611,7 +611,8 @@ package sp_top_tb_pkg;
         for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
           if (mask[beat*BEAT_BYTES+:BEAT_BYTES] != '0 && poison[beat])
             fail(addr, $sformatf(
-                 "masked memory write at node %0d, mask %h, carries poison %b", node, mask, poison));
+                 "masked memory write at node %0d, mask %h, carries poison %b", node, mask, poison
+                 ));
         end
         return;
       end
