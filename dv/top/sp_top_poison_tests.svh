@@ -297,16 +297,28 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     int kept_wrong = 0;
     expect_memory_poison(home, line, poison, what);
     if (ref_model.poison_of(line) != poison)
-      tb_error($sformatf("%s: the model holds line %h poisoned on beats %b, expected %b", what, line,
-                         ref_model.poison_of(line), poison));
+      tb_error($sformatf(
+               "%s: the model holds line %h poisoned on beats %b, expected %b",
+               what,
+               line,
+               ref_model.poison_of(
+                   line
+               ),
+               poison
+               ));
     for (int b = 0; b < LINE_BYTES; b++) begin
       if (stored[b*8+:8] == expected[b*8+:8]) continue;
       if (mask[b]) written_wrong++;
       else kept_wrong++;
     end
     if (written_wrong != 0 || kept_wrong != 0)
-      tb_error($sformatf("%s: line %h in memory has %0d written and %0d kept bytes wrong", what,
-                         line, written_wrong, kept_wrong));
+      tb_error($sformatf(
+               "%s: line %h in memory has %0d written and %0d kept bytes wrong",
+               what,
+               line,
+               written_wrong,
+               kept_wrong
+               ));
   endfunction
 
   // Read a line by the I/O port, SLVERR on the poisoned beats, and check the clean beats' bytes.
@@ -322,8 +334,8 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     io_read_poisoned(node, id, line, poison, step);
     for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
       if (poison[beat]) continue;
-      io_send(node, io_burst(IO_READ, id, byte_addr(line) + PA_BITS'(beat * BEAT_BYTES), 1, 5,
-                             AXI_INCR));
+      io_send(node, io_burst(
+              IO_READ, id, byte_addr(line) + PA_BITS'(beat * BEAT_BYTES), 1, 5, AXI_INCR));
       wait_idle();
       expect_error(node, ERR_IO_SLVERR, sp_node_regs_pkg::SP_NODE_SOURCE_IO, line);
       check_errors($sformatf("%s, clean half", step));
@@ -361,8 +373,8 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
 
       // Read it back by the I/O port and a core
       io_read_halves(io_node, index + 8, line, test_case.expected, $sformatf("%s, I/O read", step));
-      core_read_poison(reader, index % NUM_CORES, line, test_case.expected,
-                       $sformatf("%s, core read", step));
+      core_read_poison(reader, index % NUM_CORES, line, test_case.expected, $sformatf(
+                       "%s, core read", step));
       $display("[%0d] %s: line %h reads back poisoned on beats %b", cycle, step, line,
                test_case.expected);
     end
@@ -393,8 +405,9 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
     for (int in_cache = 0; in_cache < 2; in_cache++) begin
       for (int index = 0; index < PARTIAL_CASES; index++) begin
         partial_case_t test_case = partial_case(index);
-        line_addr_t line = make_line(home, index % banks, POISON_SET + 3,
-                                     4840 + 20 * in_cache + index);
+        line_addr_t line = make_line(
+            home, index % banks, POISON_SET + 3, 4840 + 20 * in_cache + index
+        );
         byte_mask_t mask = partial_mask(test_case);
         string holder = pick(in_cache == 1, "cache", "core");
         string step = $sformatf("%s owner, %s", holder, test_case.name);
@@ -421,11 +434,12 @@ class sp_top_poison_tests extends sp_top_snoop_off_tests;
         check_errors($sformatf("%s, write", step));
 
         // Read it on the owner's node, a third node and the I/O port
-        core_read_poison(owner, 6, line, test_case.expected, $sformatf("%s, owner node read", step));
-        core_read_poison(third, index % NUM_CORES, line, test_case.expected,
-                         $sformatf("%s, third node read", step));
-        io_read_halves(io_node, index + 8, line, test_case.expected,
-                       $sformatf("%s, I/O read", step));
+        core_read_poison(owner, 6, line, test_case.expected, $sformatf("%s, owner node read", step
+                         ));
+        core_read_poison(third, index % NUM_CORES, line, test_case.expected, $sformatf(
+                         "%s, third node read", step));
+        io_read_halves(io_node, index + 8, line, test_case.expected, $sformatf("%s, I/O read", step
+                       ));
         $display("[%0d] %s: line %h reads back poisoned on beats %b on two nodes", cycle, step,
                  line, test_case.expected);
       end
