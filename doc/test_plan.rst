@@ -94,8 +94,9 @@ line bursts (``AxSIZE`` of 64 bytes, INCR), returns reads after a random
 latency, out of order across IDs and in order within one, and gives write
 responses the same way. It takes the read data when it accepts the address,
 and applies a write when it offers the write response, because AXI4 orders
-nothing between the read and write channels. Poison is stored per beat from
-``WUSER`` and returned on ``RUSER``, and a read or write of an address in the
+nothing between the read and write channels. Poison is kept per half line, set
+from ``WUSER`` and ``WSTRB`` as the memory port specification gives, and
+returned on ``RUSER``, and a read or write of an address in the
 test's error list answers SLVERR. The model flags an unaligned address, a size
 other than a line, a burst other than INCR, a wrong ``WLAST`` and more than 64
 reads outstanding.
@@ -116,7 +117,9 @@ core of every node. It checks:
 - one writer or many readers over every core of every node, on every state
   change, which covers every cycle;
 - every full-line memory write against the line's versions, which must hold the
-  value and never write an older version over a newer one.
+  value and never write an older version over a newer one;
+- every masked memory write, which must carry no poison on the halves it
+  writes.
 
 A test that poisons a line behind the model's back names the beats to the
 model. The error tests do so for poison on ``RUSER``, for a memory read error
@@ -903,6 +906,20 @@ even in the standalone build.
      - A line with one poisoned half answers SLVERR on that half's beats
        only, and a line whose memory read fails answers SLVERR on every beat.
      - I2, errors table
+   * - ``top_io_poison_partial``, ``top_sa_io_poison_partial``
+     - A line poisoned in memory in one or both halves, with no cached copy,
+       takes I/O partial writes over part of a poisoned half, all of a half
+       and none of the poisoned half, seven cases on fresh lines (in the ring
+       build with the home on another node and on the I/O port's own node).
+       After each write, memory poison and bytes, a whole-line and a one-beat
+       I/O read, and a core fill are checked.
+     - R7, errors table
+   * - ``top_io_poison_partial_owned``
+     - The same partial writes to a line held poisoned in M on another node,
+       once in a core and once in the node cache after a poisoned WbDirty.
+       The SnpRsp poison, the merged memory line and reads on the owner's
+       node, a third node and the I/O port are checked.
+     - R1, R7, errors table
    * - ``top_io_random``, ``top_io_random_seed2``, ``top_sa_io_random``
      - Random bursts (INCR, WRAP, a few FIXED and outside memory, sizes 1 to
        32 bytes, random strobes, 16 IDs, one in 20 exclusive) from every

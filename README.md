@@ -219,7 +219,6 @@ Not built, run or met:
 - CI misses its ten-minute aim (2,001 s on 8 cores), and coverage, formal and mutants are not in CI, because they would take it far past its time limit.
 - A directory write rewrites its whole way group word from the corrected read, so a double-bit error in another way of the group gets valid check bits and is no longer seen. No test covers it.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
-- An I/O partial write to a line that memory holds poisoned, with no cached copy, is a masked write with `WUSER` clear, which clears the poison of the beats it touches in the testbench's memory model. No test covers it, because the memory port specification does not say how memory combines poison with `WSTRB`.
 
 Failing tests, each listed in `dv/known_issues.txt` with its reason:
 - `top_random_footprint` reaches no snoop filter eviction, so no top-level test shows one, although `home_filter` does in the home agent testbench.
