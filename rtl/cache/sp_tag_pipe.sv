@@ -220,6 +220,7 @@ module sp_tag_pipe
   data_stage_t stage_d;
   data_stage_t stage_e1;
   data_stage_t stage_e2;
+  data_stage_t stage_e3;
 
   // Scrub request
   logic        scrub_valid;
@@ -457,7 +458,9 @@ module sp_tag_pipe
       rsp_count
   ) + 1)'(stage_e1.to_rsp) + ($bits(
       rsp_count
-  ) + 1)'(stage_e2.to_rsp) < ($bits(
+  ) + 1)'(stage_e2.to_rsp) + ($bits(
+      rsp_count
+  ) + 1)'(stage_e3.to_rsp) < ($bits(
       rsp_count
   ) + 1)'(RSP_QUEUE_DEPTH);
 
@@ -614,6 +617,8 @@ module sp_tag_pipe
       snoop_rsp_count
   ) + 1)'(stage_e2.to_snoop) + ($bits(
       snoop_rsp_count
+  ) + 1)'(stage_e3.to_snoop) + ($bits(
+      snoop_rsp_count
   ) + 1)'(worker_active && !is_finish) < ($bits(
       snoop_rsp_count
   ) + 1)'(SNOOP_RSP_DEPTH);
@@ -766,8 +771,8 @@ module sp_tag_pipe
   assign pass_end_core          = is_install ? install_core[op_d.tracker] : op_d.req.core;
 
   // Held fill data leaves its input once the install pass has used it
-  assign home_consume           = stage_e2.valid && stage_e2.from_home;
-  assign done_consume           = stage_e2.valid && stage_e2.from_engine;
+  assign home_consume           = stage_e3.valid && stage_e3.from_home;
+  assign done_consume           = stage_e3.valid && stage_e3.from_engine;
   assign clean_report_valid     = (is_retire && op_d.victim_report) || flush_report_valid;
   assign clean_report_addr      = flush_report_valid ? flush_report_addr : op_d.addr;
 
@@ -921,9 +926,11 @@ module sp_tag_pipe
     if (rst) begin
       stage_e1 <= '0;
       stage_e2 <= '0;
+      stage_e3 <= '0;
     end else begin
       stage_e1 <= stage_d;
       stage_e2 <= stage_e1;
+      stage_e3 <= stage_e2;
     end
   end
 
@@ -932,43 +939,44 @@ module sp_tag_pipe
   assign take_request = op_c.valid && (op_c.kind == PASS_SNOOP);
 
   // A snoop takes its line from the writeback buffer one cycle after the
-  // decision, so a WB sent meanwhile is already ahead of the answer. The line
-  // arrives from the buffer's RAM in the cycle after the hit.
-  logic take_hit_e2;
+  // decision, so a WB sent meanwhile is already ahead of the answer. The buffer
+  // registers the take, answers the hit a cycle later and the line from its RAM
+  // in the cycle after the hit.
+  logic take_hit_e3;
 
   assign take_valid = stage_e1.valid && stage_e1.to_snoop && stage_e1.snoop.take;
   assign take_addr  = stage_e1.addr;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      take_hit_e2 <= 1'b0;
+      take_hit_e3 <= 1'b0;
     end else begin
-      take_hit_e2 <= take_valid && take_hit;
+      take_hit_e3 <= stage_e2.valid && stage_e2.to_snoop && stage_e2.snoop.take && take_hit;
     end
   end
 
   // Snoop answers
   always_comb begin
-    snoop_push_valid             = stage_e2.valid && stage_e2.to_snoop;
+    snoop_push_valid             = stage_e3.valid && stage_e3.to_snoop;
     snoop_push_hdr               = '0;
     snoop_push_hdr.msg_type      = MSG_SNP_RSP;
-    snoop_push_hdr.dst_node      = stage_e2.snoop.home;
-    snoop_push_hdr.home_txn      = stage_e2.snoop.home_txn;
-    snoop_push_hdr.addr          = stage_e2.addr;
-    snoop_push_hdr.state         = stage_e2.snoop.state;
-    snoop_push_hdr.has_data      = stage_e2.snoop.has_data;
+    snoop_push_hdr.dst_node      = stage_e3.snoop.home;
+    snoop_push_hdr.home_txn      = stage_e3.snoop.home_txn;
+    snoop_push_hdr.addr          = stage_e3.addr;
+    snoop_push_hdr.state         = stage_e3.snoop.state;
+    snoop_push_hdr.has_data      = stage_e3.snoop.has_data;
     snoop_push_data              = '0;
-    snoop_push_index             = stage_e2.snoop.index;
-    if (stage_e2.snoop.take) begin
-      snoop_push_hdr.has_data = take_hit_e2;
-      if (take_hit_e2) begin
+    snoop_push_index             = stage_e3.snoop.index;
+    if (stage_e3.snoop.take) begin
+      snoop_push_hdr.has_data = take_hit_e3;
+      if (take_hit_e3) begin
         snoop_push_hdr.poison = take_poison;
         snoop_push_data       = take_data;
       end
-    end else if (stage_e2.from_engine) begin
+    end else if (stage_e3.from_engine) begin
       snoop_push_hdr.poison = done_poison;
       snoop_push_data       = done_data;
-    end else if (stage_e2.read) begin
+    end else if (stage_e3.read) begin
       snoop_push_hdr.poison = data.read_poison;
       snoop_push_data       = data.read_data;
     end
@@ -976,26 +984,26 @@ module sp_tag_pipe
 
   // Finished lines leave for the response queue or the victim register
   always_comb begin
-    rsp_push_valid      = stage_e2.valid && stage_e2.to_rsp;
+    rsp_push_valid      = stage_e3.valid && stage_e3.to_rsp;
     rsp_push_item       = '0;
-    rsp_push_item.core  = stage_e2.core;
-    rsp_push_item.txn   = stage_e2.txn;
-    rsp_push_item.kind  = stage_e2.kind;
-    rsp_push_item.state = stage_e2.state;
-    rsp_push_item.error = stage_e2.error;
-    if (stage_e2.from_home) begin
+    rsp_push_item.core  = stage_e3.core;
+    rsp_push_item.txn   = stage_e3.txn;
+    rsp_push_item.kind  = stage_e3.kind;
+    rsp_push_item.state = stage_e3.state;
+    rsp_push_item.error = stage_e3.error;
+    if (stage_e3.from_home) begin
       rsp_push_item.poison = home_poison;
       rsp_push_item.data   = home_data;
-    end else if (stage_e2.from_engine) begin
+    end else if (stage_e3.from_engine) begin
       rsp_push_item.poison = done_poison;
       rsp_push_item.data   = done_data;
-    end else if (stage_e2.read) begin
+    end else if (stage_e3.read) begin
       rsp_push_item.poison = data.read_poison;
       rsp_push_item.data   = data.read_data;
     end
 
-    victim_load_valid  = stage_e2.valid && stage_e2.to_victim;
-    victim_load_addr   = stage_e2.addr;
+    victim_load_valid  = stage_e3.valid && stage_e3.to_victim;
+    victim_load_addr   = stage_e3.addr;
     victim_load_data   = data.read_data;
     victim_load_poison = data.read_poison;
   end
@@ -1047,11 +1055,11 @@ module sp_tag_pipe
     // A line can have corrected and uncorrected words at once
     data_ue_err = '0;
     data_ce_err = '0;
-    if (stage_e2.valid && stage_e2.read && data.read_uncorrected) begin
-      data_ue_err = err_report(ERR_DATA_UE, stage_e2.addr);
+    if (stage_e3.valid && stage_e3.read && data.read_uncorrected) begin
+      data_ue_err = err_report(ERR_DATA_UE, stage_e3.addr);
     end
-    if (stage_e2.valid && stage_e2.read && data.read_corrected) begin
-      data_ce_err = err_report(ERR_DATA_CE, stage_e2.addr);
+    if (stage_e3.valid && stage_e3.read && data.read_corrected) begin
+      data_ce_err = err_report(ERR_DATA_CE, stage_e3.addr);
     end
     data_err = err_merge(data_ue_err, data_ce_err);
   end
@@ -1077,6 +1085,7 @@ module sp_tag_pipe
   end
 
   assign busy = op_r.valid || op_c.valid || op_d.valid || stage_e1.valid || stage_e2.valid ||
+      stage_e3.valid ||
       scrub_valid;
 
 endmodule

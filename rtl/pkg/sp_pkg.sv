@@ -209,7 +209,7 @@ package sp_pkg;
   localparam int MEM_READ_IDS = 64;
 
   // Data array read latency from request to corrected data
-  localparam int DATA_READ_LATENCY = 2;
+  localparam int DATA_READ_LATENCY = 3;
 
   function automatic int cfg_banks(size_e size);
     return (size == SIZE_FULL) ? FULL_BANKS : LAYOUT_BANKS;
