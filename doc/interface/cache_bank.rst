@@ -176,12 +176,15 @@ Pipeline
        request, tracker allocation
    * - 6
      - data read
-     - Data array access
+     - Data array access in the addressed way group
    * - 7
+     - data hold
+     - Row registered in the way group that read it
+   * - 8
      - response
-     - Corrected line to ``rsp``, or to the victim register
+     - Way select and correction, line to ``rsp`` or to the victim register
 
-An unloaded hit therefore asserts ``rsp.valid`` six cycles after its ``req``
+An unloaded hit therefore asserts ``rsp.valid`` seven cycles after its ``req``
 handshake, and takes one tag array access. Directory updates use the
 directory's own write port in the decide stage.
 
@@ -199,7 +202,7 @@ replacement bits that the operation ahead of it wrote, and sees the tracker
 that it allocated. Reply passes touch only the data array and are exempt.
 
 The bank keeps four finished transfers in its response queue. The decide
-stage starts a transfer only when the queue and the two data stages hold
+stage starts a transfer only when the queue and the three data stages hold
 fewer than four. A lookup that finds no room goes to the conflict queue and
 is replayed, and a reply pass is tried again.
 
@@ -305,7 +308,9 @@ request already in the pipeline.
 The bank relies on these properties of its neighbours:
 
 - ``wb.entry_*`` shows a pushed line from the cycle after the push until the
-  cycle of its ``wb.done``.
+  cycle before its ``wb.done``.
+- ``wb.take_hit`` answers a ``wb.take_valid`` in the next cycle, and the line
+  follows on ``wb.take_data`` one cycle after the hit.
 - ``home_rsp`` holds a message until the bank takes it.
 - ``engine.done_valid`` has no backpressure, so the bank keeps at most two
   engine requests outstanding and holds a done until it is used.

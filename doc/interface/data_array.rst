@@ -50,7 +50,7 @@ Ports
      - Line to write, and a poison bit per beat
    * - ``read_valid``, ``read_data``
      - out
-     - Corrected line, exactly ``DATA_READ_LATENCY`` (2) cycles after the
+     - Corrected line, exactly ``DATA_READ_LATENCY`` (3) cycles after the
        read request
    * - ``read_poison``
      - out
@@ -71,17 +71,21 @@ Timing
 
 A request in cycle ``t`` is registered at the end of that cycle, in flops of
 the addressed way group, and the group's macros perform it at the end of cycle
-``t + 1``. A read returns ``read_valid`` with its data and flags in cycle
-``t + 2``. ``read_valid`` comes from a register, but the data, the flags and
-``read_poison`` come straight from the macros through the SECDED decode, so
-you must register them before any further logic of length. A read in the
-cycle after a write to the same row returns the new data. ``read_data``, the
-flags and ``read_poison`` are zero whenever ``read_valid`` is low.
+``t + 1``. The row read by the macros is registered at the end of cycle
+``t + 2``, again in flops of that way group. In cycle ``t + 3`` the held row of
+the group is selected and decoded, and ``read_valid`` is returned with the
+corrected data and the flags. ``read_valid`` comes from a register, but the
+data, the flags and ``read_poison`` come from the held row through the way
+select and the SECDED decode, so you must register them before any further
+logic of length. A read in the cycle after a write to the same row returns the
+new data. ``read_data``, the flags and ``read_poison`` are zero whenever
+``read_valid`` is low.
 
 Each way group registers its own copy of the enable, write enable and row
-address, so that no request net reaches all of the macros. Note that a bit
-flipped in a RAM model in cycle ``t + 1`` is overwritten by a write requested
-in cycle ``t``.
+address, and its own copy of the row that its macros return, so that no
+request net reaches all of the macros and no macro output crosses the bank
+in the cycle in which it is read. Note that a bit flipped in a RAM model in
+cycle ``t + 1`` is overwritten by a write requested in cycle ``t``.
 
 Errors and poison
 -----------------
@@ -156,7 +160,7 @@ hierarchical references, and it checks:
   copy of the code,
 - single errors in two different words are both corrected,
 - poisoned writes read back poisoned, also after a further single error,
-- ``read_valid`` arrives exactly two cycles after every read and never
+- ``read_valid`` arrives exactly three cycles after every read and never
   otherwise, and only the addressed group is enabled,
 - sleep of each group in turn, shutdown, and a reset in mid-traffic followed
   by a read in the first cycle after it.

@@ -87,8 +87,8 @@ task automatic test_hits();
   end
   $display("  hit latency from acceptance to response: min %0d, max %0d, mean %0.2f cycles",
            latency_min, latency_max, real'(latency_sum) / real'(hits_measured));
-  if (latency_max > 6) begin
-    fail($sformatf("hit latency %0d cycles over the 6-cycle bank budget", latency_max));
+  if (latency_max > 7) begin
+    fail($sformatf("hit latency %0d cycles over the 7-cycle bank budget", latency_max));
   end
 
   // Readers drop their copies, so every core keeps reading hits

@@ -150,11 +150,11 @@ module tb_bank;
     PRESENT_VALID
   } present_e;
 
-  present_e   present      [NUM_CORES];
-  core_op_e   present_op   [NUM_CORES];
-  core_txn_t  present_txn  [NUM_CORES];
-  line_addr_t present_addr [NUM_CORES];
-  line_data_t present_data [NUM_CORES];
+  present_e   present       [NUM_CORES];
+  core_op_e   present_op    [NUM_CORES];
+  core_txn_t  present_txn   [NUM_CORES];
+  line_addr_t present_addr  [NUM_CORES];
+  line_data_t present_data  [NUM_CORES];
   poison_t    present_poison[NUM_CORES];
   bit         measure_next;
 
@@ -164,7 +164,7 @@ module tb_bank;
     longint     due;
   } ack_t;
 
-  ack_t   ack_queue          [ NUM_CORES] [$];
+  ack_t   ack_queue            [ NUM_CORES] [$];
 
   // Statistics and results
   int     errors;
@@ -185,7 +185,7 @@ module tb_bank;
   int     poison_fills;
   int     poison_pushes;
   int     poison_snoop_answers;
-  int     err_seen           [err_kind_e];
+  int     err_seen             [err_kind_e];
   longint last_activity;
 
   string  test_name;
@@ -362,7 +362,7 @@ module tb_bank;
           if ((rsp.state != STATE_S) && (rsp.state != STATE_E)) begin
             fail($sformatf("fill in state %s", rsp.state.name()));
           end
-          core_data[c][line] = rsp.data;
+          core_data[c][line]   = rsp.data;
           core_poison[c][line] = rsp.poison;
         end else begin
           fail($sformatf("completion kind %s for a read", rsp.kind.name()));
@@ -449,11 +449,11 @@ module tb_bank;
           ) == CORE_M)) && !ack_wait[c].exists(
               line
           )) begin
-        golden[line]        = random_data();
-        golden_poison[line] = chance(poison_pct) ? poison_t'(between(1, 3)) : '0;
-        core_data[c][line]  = golden[line];
+        golden[line]         = random_data();
+        golden_poison[line]  = chance(poison_pct) ? poison_t'(between(1, 3)) : '0;
+        core_data[c][line]   = golden[line];
         core_poison[c][line] = golden_poison[line];
-        core_state[c][line] = CORE_M;
+        core_state[c][line]  = CORE_M;
         poison_stores += (golden_poison[line] != '0) ? 1 : 0;
       end
     end
@@ -550,11 +550,11 @@ module tb_bank;
       op = core_op_e'(3'd5 + 3'($urandom % 3));
     end
 
-    present[c]      = PRESENT_WAKE;
-    present_op[c]   = op;
-    present_txn[c]  = core_txn_t'(txn);
-    present_addr[c] = line;
-    present_data[c] = '0;
+    present[c]        = PRESENT_WAKE;
+    present_op[c]     = op;
+    present_txn[c]    = core_txn_t'(txn);
+    present_addr[c]   = line;
+    present_data[c]   = '0;
     present_poison[c] = '0;
     req.wake[c] <= 1'b1;
 
@@ -594,7 +594,7 @@ module tb_bank;
     longint                     due;
   } snoop_t;
 
-  snoop_t snoops[$];
+  snoop_t snoops        [          $];
   bit     engine_snooped[line_addr_t];
 
   task automatic engine_step();
@@ -638,8 +638,7 @@ module tb_bank;
     end
 
     foreach (snoops[i]) begin
-      if ((snoops[i].due <= cycle) &&
-          !(hold_core_snoops && snoops[i].tag[ENGINE_SNOOP_BIT])) begin
+      if ((snoops[i].due <= cycle) && !(hold_core_snoops && snoops[i].tag[ENGINE_SNOOP_BIT])) begin
         snoop_t     snoop;
         core_mask_t shared;
         logic       dirty;
@@ -690,17 +689,17 @@ module tb_bank;
     longint     due;
   } answer_t;
 
-  answer_t    answers     [    $];
-  bit         txn_active  [txn_t];
-  int         txn_retries [txn_t];
-  bit         txn_reserved[txn_t];
-  line_addr_t txn_addr    [txn_t];
-  msg_type_e  txn_type    [txn_t];
+  answer_t    answers         [    $];
+  bit         txn_active      [txn_t];
+  int         txn_retries     [txn_t];
+  bit         txn_reserved    [txn_t];
+  line_addr_t txn_addr        [txn_t];
+  msg_type_e  txn_type        [txn_t];
 
   // Cycles the presented answer has waited, and the limit while one is set
-  int home_wait;
-  int home_wait_max;
-  int home_hold_limit;
+  int         home_wait;
+  int         home_wait_max;
+  int         home_hold_limit;
 
   task automatic home_step();
     home_req.ready <= chance(home_ready_pct);
@@ -711,8 +710,12 @@ module tb_bank;
         home_wait_max = home_wait;
       end
       if ((home_hold_limit > 0) && (home_wait == home_hold_limit)) begin
-        fail($sformatf("%s for %h held %0d cycles at the bank input", home_rsp.hdr.msg_type.name(),
-                       home_rsp.hdr.addr, home_wait));
+        fail($sformatf(
+             "%s for %h held %0d cycles at the bank input",
+             home_rsp.hdr.msg_type.name(),
+             home_rsp.hdr.addr,
+             home_wait
+             ));
       end
     end else begin
       home_wait = 0;
@@ -742,7 +745,9 @@ module tb_bank;
         // Resend after a Retry
         // An Upgrade whose copy a snoop took while it backed off asks for data
         if ((txn_type[hdr.txn] == MSG_UPGRADE) && (hdr.msg_type == MSG_RD_UNIQUE) &&
-            !node_state.exists(hdr.addr)) begin
+            !node_state.exists(
+                hdr.addr
+            )) begin
           txn_type[hdr.txn] = MSG_RD_UNIQUE;
         end
         if ((hdr.addr != txn_addr[hdr.txn]) || (hdr.msg_type != txn_type[hdr.txn])) begin
@@ -879,10 +884,10 @@ module tb_bank;
 
   logic       [WB_ENTRIES-1:0] wb_valid;
   logic       [WB_ENTRIES-1:0] wb_done;
-  line_addr_t                  wb_addr  [WB_ENTRIES];
-  line_data_t                  wb_data  [WB_ENTRIES];
-  poison_t                     wb_poison[WB_ENTRIES];
-  longint                      wb_free  [WB_ENTRIES];
+  line_addr_t                  wb_addr         [ WB_ENTRIES];
+  line_data_t                  wb_data         [ WB_ENTRIES];
+  poison_t                     wb_poison       [ WB_ENTRIES];
+  longint                      wb_free         [ WB_ENTRIES];
 
   // Entries left to this bank, entries held without sending, and reservations
   int                          wb_capacity;
@@ -894,32 +899,33 @@ module tb_bank;
   logic                        sent_valid;
   line_addr_t                  sent_addr;
 
-  // Snoop takes
+  // Snoop takes, registered as in the buffer
+  logic                        held_take_valid;
+  line_addr_t                  held_take_addr;
   logic                        take_match;
   bit                          take_allowed;
   bit                          took;
   int                          take_requests;
   int                          take_hits;
   int                          take_misses;
-  line_data_t                  taken_data  [line_addr_t];
-  bit                          pushed_lines[line_addr_t];
-  int                          wb_sends    [line_addr_t];
+  line_data_t                  taken_data      [line_addr_t];
+  bit                          pushed_lines    [line_addr_t];
+  int                          wb_sends        [line_addr_t];
 
-  // Answer a take in its own cycle. The entry being sent this cycle is not
-  // takeable, because the send wins.
+  // Answer a take in the cycle after it, and the line one cycle later. The
+  // entry being sent in that cycle is not takeable, but the model sends no WB
+  // in a cycle that may carry a take hit.
   always_comb begin
     take_match = 1'b0;
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      if (wb.entry_valid[e] && (wb.entry_addr[e] == wb.take_addr) &&
-          !(sent_valid && (sent_addr == wb.take_addr))) begin
+      if (wb.entry_valid[e] && (wb.entry_addr[e] == held_take_addr) &&
+          !(sent_valid && (sent_addr == held_take_addr))) begin
         take_match = 1'b1;
       end
     end
   end
 
-  assign wb.take_hit   = wb_takes && wb.take_valid && take_match;
-  assign wb.done_valid = sent_valid || wb.take_hit;
-  assign wb.done_addr  = wb.take_hit ? wb.take_addr : sent_addr;
+  assign wb.take_hit = wb_takes && held_take_valid && take_match;
 
   task automatic wb_step();
     int room;
@@ -957,8 +963,8 @@ module tb_bank;
       end
     end
 
-    // An entry stays visible in the cycle of its done, as in the buffer.
-    // With takes on, memory sees a WB only when it is sent.
+    // An entry leaves the bank's view in the cycle of its done, as in the
+    // buffer. With takes on, memory sees a WB only when it is sent.
     sent_valid <= 1'b0;
     for (int e = 0; e < WB_ENTRIES; e++) begin
       if (wb_done[e]) begin
@@ -972,6 +978,10 @@ module tb_bank;
       end
     end
 
+    // Free an entry and wake the bank in the next cycle
+    wb.done_valid <= sent_valid || wb.take_hit;
+    wb.done_addr  <= wb.take_hit ? held_take_addr : sent_addr;
+
     // Take a line for a snoop, one cycle after the allowance
     if (wb.take_valid && !take_allowed) begin
       fail($sformatf("take of %h without an allowance in the cycle before", wb.take_addr));
@@ -979,7 +989,7 @@ module tb_bank;
     took = 1'b0;
     if (wb.take_hit) begin
       for (int e = 0; e < WB_ENTRIES; e++) begin
-        if (wb_valid[e] && (wb_addr[e] == wb.take_addr)) begin
+        if (wb_valid[e] && (wb_addr[e] == held_take_addr)) begin
           wb_valid[e] = 1'b0;
           wb.take_data   <= wb_data[e];
           wb.take_poison <= wb_poison[e];
@@ -991,11 +1001,13 @@ module tb_bank;
         end
       end
       if (!took) begin
-        fail($sformatf("take hit on %h with no entry in the model", wb.take_addr));
+        fail($sformatf("take hit on %h with no entry in the model", held_take_addr));
       end
-    end else if (wb.take_valid) begin
+    end else if (held_take_valid) begin
       take_misses++;
     end
+    held_take_valid <= wb.take_valid;
+    held_take_addr  <= wb.take_addr;
     take_requests += wb.take_request ? 1 : 0;
 
     if (wb.release_valid) begin
@@ -1012,10 +1024,10 @@ module tb_bank;
       wb_refused++;
     end
 
-    // Send no WB in a cycle that may carry a take, nor right after a take
+    // Send no WB in a cycle that may carry a take hit, nor right after a take
     for (int e = 0; e < WB_ENTRIES; e++) begin
       if (wb_valid[e] && !wb_done[e] && !wb_stall && (wb_free[e] <= cycle) &&
-          !(wb_takes && (wb.take_allow || took))) begin
+          !(wb_takes && (wb.take_allow || wb.take_valid || took))) begin
         wb_done[e] = 1'b1;
         sent_valid <= 1'b1;
         sent_addr  <= wb_addr[e];
@@ -1044,12 +1056,12 @@ module tb_bank;
     longint     when;
   } snoop_answer_t;
 
-  msg_hdr_t      snoop_queue  [$];
-  snoop_answer_t snoop_answers[$];
+  msg_hdr_t      snoop_queue         [          $];
+  snoop_answer_t snoop_answers       [          $];
   int            snoops_out;
   int            snoop_answers_taken;
-  int            snoop_answer_order[line_addr_t];
-  bit            snoop_line_out[line_addr_t];
+  int            snoop_answer_order  [line_addr_t];
+  bit            snoop_line_out      [line_addr_t];
   bit            snoop_rsp_hold;
 
   // Offer queued snoops one at a time, and apply every answer to the models
@@ -1068,13 +1080,14 @@ module tb_bank;
     if (snoop_rsp.valid && snoop_rsp.ready) begin
       msg_hdr_t   hdr;
       line_addr_t line;
-      hdr  = snoop_rsp.hdr;
+      hdr = snoop_rsp.hdr;
       line = hdr.addr;
       last_activity = cycle;
       snoops_out--;
       snoop_line_out.delete(line);
-      if ((hdr.msg_type != MSG_SNP_RSP) || (hdr.src_node != NODE) ||
-          (hdr.dst_node != home_of(line))) begin
+      if ((hdr.msg_type != MSG_SNP_RSP) || (hdr.src_node != NODE) || (hdr.dst_node != home_of(
+              line
+          ))) begin
         fail($sformatf("snoop answer header fields wrong for %h", line));
       end
       if (hdr.has_data) begin
@@ -1086,8 +1099,9 @@ module tb_bank;
         memory[line]        = snoop_rsp.data;
         memory_poison[line] = hdr.poison;
       end else if (golden_of(line) != memory[line]) begin
-        if ((hdr.state == STATE_I) || !node_state.exists(line) ||
-            (node_state[line] == STATE_M)) begin
+        if ((hdr.state == STATE_I) || !node_state.exists(
+                line
+            ) || (node_state[line] == STATE_M)) begin
           fail($sformatf("snoop answer for dirty line %h has no data", line));
         end
       end
@@ -1260,6 +1274,10 @@ module tb_bank;
     wb.entry_addr        = '0;
     sent_valid           = 1'b0;
     sent_addr            = '0;
+    held_take_valid      = 1'b0;
+    held_take_addr       = '0;
+    wb.done_valid        = 1'b0;
+    wb.done_addr         = '0;
     take_allowed         = 1'b0;
     wb.take_allow        = 1'b0;
     wb.take_data         = '0;
@@ -1420,11 +1438,11 @@ module tb_bank;
       @(posedge clk);
       txn = free_txn(c);
     end
-    present[c]      = PRESENT_WAKE;
-    present_op[c]   = op;
-    present_txn[c]  = core_txn_t'(txn);
-    present_addr[c] = line;
-    present_data[c] = (op == CORE_WB_DIRTY) ? core_data[c][line] : '0;
+    present[c]        = PRESENT_WAKE;
+    present_op[c]     = op;
+    present_txn[c]    = core_txn_t'(txn);
+    present_addr[c]   = line;
+    present_data[c]   = (op == CORE_WB_DIRTY) ? core_data[c][line] : '0;
     present_poison[c] = (op == CORE_WB_DIRTY) ? core_poison_of(c, line) : '0;
     req.wake[c] <= 1'b1;
     if (op == CORE_EVICT_CLEAN) begin
@@ -1484,25 +1502,25 @@ module tb_bank;
     reset_bank();
 
     case (test_name)
-      "bank_hits":      test_hits();
-      "bank_misses":    test_misses();
-      "bank_conflicts": test_conflicts();
-      "bank_ecc":       test_ecc();
-      "bank_lru":       test_lru();
-      "bank_gate":      test_gate();
-      "bank_snoops":    test_snoops();
-      "bank_snoop_resend": test_snoop_resend();
-      "bank_snoop_release": test_snoop_release();
-      "bank_wb_full":   test_wb_full();
-      "bank_flush":     test_flush();
-      "bank_wb_take":   test_wb_take();
-      "bank_worker_slot": test_worker_slot();
-      "bank_poison":    test_poison();
-      "bank_flush_sweep": test_flush_sweep();
-      "bank_flush_noted": test_flush_noted();
-      "bank_flush_ue_count": test_flush_ue_count();
+      "bank_hits":              test_hits();
+      "bank_misses":            test_misses();
+      "bank_conflicts":         test_conflicts();
+      "bank_ecc":               test_ecc();
+      "bank_lru":               test_lru();
+      "bank_gate":              test_gate();
+      "bank_snoops":            test_snoops();
+      "bank_snoop_resend":      test_snoop_resend();
+      "bank_snoop_release":     test_snoop_release();
+      "bank_wb_full":           test_wb_full();
+      "bank_flush":             test_flush();
+      "bank_wb_take":           test_wb_take();
+      "bank_worker_slot":       test_worker_slot();
+      "bank_poison":            test_poison();
+      "bank_flush_sweep":       test_flush_sweep();
+      "bank_flush_noted":       test_flush_noted();
+      "bank_flush_ue_count":    test_flush_ue_count();
       "bank_flush_ue_two_sets": test_flush_ue_two_sets();
-      default:          fail($sformatf("unknown test %s", test_name));
+      default:                  fail($sformatf("unknown test %s", test_name));
     endcase
 
     check_capacity();

@@ -29,13 +29,13 @@ module wb_buffer_bench
   sp_wb_buffer #(
       .SIZE(SIZE)
   ) u_dut (
-      .clk        (clk),
-      .rst        (rst),
-      .node_id    (node_id),
-      .ring_enable(ring_enable),
+      .clk         (clk),
+      .rst         (rst),
+      .node_id     (node_id),
+      .ring_enable (ring_enable),
       .ram_shutdown(rst),
-      .bank_wb    (bank_wb),
-      .wb_out     (wb_out)
+      .bank_wb     (bank_wb),
+      .wb_out      (wb_out)
   );
 
   // Bank-side stimulus and sampled outputs, as flat arrays
@@ -60,23 +60,23 @@ module wb_buffer_bench
   logic       [BANKS-1:0] reserve_allow;
 
   for (genvar b = 0; b < BANKS; b++) begin : gen_bank
-    assign bank_wb[b].push_valid  = push_valid[b];
-    assign bank_wb[b].push_addr   = push_addr[b];
-    assign bank_wb[b].push_data   = push_data[b];
-    assign bank_wb[b].push_poison = push_poison[b];
-    assign bank_wb[b].take_request = take_request[b];
-    assign bank_wb[b].take_valid  = take_valid[b];
-    assign bank_wb[b].take_addr   = take_addr[b];
+    assign bank_wb[b].push_valid    = push_valid[b];
+    assign bank_wb[b].push_addr     = push_addr[b];
+    assign bank_wb[b].push_data     = push_data[b];
+    assign bank_wb[b].push_poison   = push_poison[b];
+    assign bank_wb[b].take_request  = take_request[b];
+    assign bank_wb[b].take_valid    = take_valid[b];
+    assign bank_wb[b].take_addr     = take_addr[b];
     assign bank_wb[b].reserve_valid = reserve_valid[b];
     assign bank_wb[b].release_valid = release_valid[b];
-    assign reserve_allow[b]       = bank_wb[b].reserve_allow;
-    assign push_ready[b]          = bank_wb[b].push_ready;
-    assign take_allow[b]          = bank_wb[b].take_allow;
-    assign take_hit[b]            = bank_wb[b].take_hit;
-    assign take_data[b]           = bank_wb[b].take_data;
-    assign take_poison[b]         = bank_wb[b].take_poison;
-    assign done_valid[b]          = bank_wb[b].done_valid;
-    assign done_addr[b]           = bank_wb[b].done_addr;
+    assign reserve_allow[b]         = bank_wb[b].reserve_allow;
+    assign push_ready[b]            = bank_wb[b].push_ready;
+    assign take_allow[b]            = bank_wb[b].take_allow;
+    assign take_hit[b]              = bank_wb[b].take_hit;
+    assign take_data[b]             = bank_wb[b].take_data;
+    assign take_poison[b]           = bank_wb[b].take_poison;
+    assign done_valid[b]            = bank_wb[b].done_valid;
+    assign done_addr[b]             = bank_wb[b].done_addr;
 
     for (genvar e = 0; e < PORT_ENTRIES; e++) begin : gen_entry
       assign entry_addr_sample[b][e]  = bank_wb[b].entry_addr[e];
@@ -92,37 +92,43 @@ module wb_buffer_bench
     int         bank;
   } entry_t;
 
-  entry_t             model       [          $];
-  int                 cycle;
-  int                 pushes;
-  int                 sends;
-  int                 take_hits;
-  int                 take_misses;
-  int                 races;
-  int                 holds;
-  int                 full_cycles;
+  entry_t                 model            [          $];
+  int                     cycle;
+  int                     pushes;
+  int                     sends;
+  int                     take_hits;
+  int                     take_misses;
+  int                     races;
+  int                     holds;
+  int                     full_cycles;
 
   // Pushes accepted at the coming edge, withdrawn after it
-  logic   [BANKS-1:0] push_taken;
+  logic       [BANKS-1:0] push_taken;
 
   // The RAM output holds the oldest line, so the next cycle may offer it
-  bit                 loaded;
+  bit                     loaded;
 
   // Take port: banks that asked and were allowed last cycle, and the line that a hit reads
-  logic   [BANKS-1:0] asked;
-  logic   [BANKS-1:0] allowed;
-  int                 read_bank;
-  entry_t             read_entry;
-  int                 refusals;
+  logic       [BANKS-1:0] asked;
+  logic       [BANKS-1:0] allowed;
+  int                     read_bank;
+  entry_t                 read_entry;
+
+  // Takes act one cycle after the bank makes them, and frees wake the banks one cycle later
+  logic       [BANKS-1:0] held_take_valid;
+  line_addr_t             held_take_addr   [      BANKS];
+  logic       [BANKS-1:0] due_done_valid;
+  line_addr_t             due_done_addr    [      BANKS];
+  int                     refusals;
 
   // Lines in the buffer or waiting to enter it
-  bit                 busy_lines  [line_addr_t];
+  bit                     busy_lines       [line_addr_t];
 
   // Reservations held by each bank, and how many were taken and given back
-  int                 held        [      BANKS];
-  int                 reserves;
-  int                 releases;
-  int                 reserve_refusals;
+  int                     held             [      BANKS];
+  int                     reserves;
+  int                     releases;
+  int                     reserve_refusals;
 
   task automatic fail(string message);
     errors++;
@@ -202,7 +208,7 @@ module wb_buffer_bench
   task automatic new_takes(int percent);
     for (int b = 0; b < BANKS; b++) begin
       take_request[b] = $urandom_range(99) < percent;
-      take_valid[b] = 1'b0;
+      take_valid[b]   = 1'b0;
       if (allowed[b] && $urandom_range(99) < 75) begin
         int choice;
         choice = $urandom_range(3);
@@ -240,6 +246,8 @@ module wb_buffer_bench
           reserve_allow != '0 || take_allow != '0) begin
         fail("buffer active in reset");
       end
+      held_take_valid = '0;
+      due_done_valid  = '0;
       return;
     end
 
@@ -274,12 +282,12 @@ module wb_buffer_bench
     end
     refusals += $countones(asked) - $countones(take_allow);
 
-    // The loaded oldest entry goes out unless its bank takes another entry now
+    // The loaded oldest entry goes out unless its bank takes any entry now
     hold = 1'b0;
     if (model.size() != 0) begin
       oldest = model[0];
-      for (int i = 1; i < model.size(); i++) begin
-        if (take_valid[oldest.bank] && take_addr[oldest.bank] == model[i].addr &&
+      for (int i = 0; i < model.size(); i++) begin
+        if (held_take_valid[oldest.bank] && held_take_addr[oldest.bank] == model[i].addr &&
             model[i].bank == oldest.bank) begin
           hold = 1'b1;
         end
@@ -310,47 +318,47 @@ module wb_buffer_bench
       end
     end
 
-    // Takes hit unsent entries of their own bank, and lose to a send
+    // Takes hit unsent entries of their own bank, and win over a send of the oldest
     for (int b = 0; b < BANKS; b++) begin
       hit_index[b]  = -1;
       expect_hit[b] = 1'b0;
-      if (take_valid[b]) begin
+      if (held_take_valid[b]) begin
         int i;
-        i = model_find(take_addr[b]);
+        i = model_find(held_take_addr[b]);
         if (i >= 0 && model[i].bank == b) begin
-          if (send && i == 0) begin
+          expect_hit[b] = 1'b1;
+          hit_index[b]  = i;
+          if (i == 0 && loaded && ready) begin
             races++;
-          end else begin
-            expect_hit[b] = 1'b1;
-            hit_index[b]  = i;
           end
         end
       end
       if (take_hit[b] != expect_hit[b]) begin
         fail($sformatf(
-             "bank %0d take of %h: hit %b, expected %b", b, take_addr[b], take_hit[b], expect_hit[b]
+             "bank %0d take of %h: hit %b, expected %b",
+             b,
+             held_take_addr[b],
+             take_hit[b],
+             expect_hit[b]
              ));
       end else if (expect_hit[b]) begin
         take_hits++;
-      end else if (take_valid[b]) begin
+      end else if (held_take_valid[b]) begin
         take_misses++;
       end
     end
 
-    // Freed entries pulse done on their bank
+    // Entries freed last cycle pulse done on their bank
     for (int b = 0; b < BANKS; b++) begin
-      logic       expect_done;
-      line_addr_t expect_addr;
-      expect_done = expect_hit[b] || (send && oldest.bank == b);
-      expect_addr = expect_hit[b] ? take_addr[b] : oldest.addr;
-      if (done_valid[b] != expect_done || (expect_done && done_addr[b] != expect_addr)) begin
+      if (done_valid[b] != due_done_valid[b] ||
+          (due_done_valid[b] && done_addr[b] != due_done_addr[b])) begin
         fail($sformatf(
              "bank %0d done %b %h, expected %b %h",
              b,
              done_valid[b],
              done_addr[b],
-             expect_done,
-             expect_addr
+             due_done_valid[b],
+             due_done_addr[b]
              ));
       end
     end
@@ -365,13 +373,18 @@ module wb_buffer_bench
       if (room < 0) begin
         fail($sformatf("%0d reservations with %0d free entries", reserved_total(), free_count));
       end else if ($countones(reserve_allow) != expect_allowed) begin
-        fail($sformatf("%0d banks allowed to reserve with %0d entries to spare",
-                       $countones(reserve_allow), room));
+        fail($sformatf(
+             "%0d banks allowed to reserve with %0d entries to spare",
+             $countones(
+                 reserve_allow
+             ),
+             room
+             ));
       end
     end
 
     // One push per cycle while an entry is free
-    accepted   = $countones(push_ready);
+    accepted = $countones(push_ready);
     if ((push_ready & ~push_valid) != '0) begin
       fail("push ready to a bank that is not pushing");
     end
@@ -383,6 +396,14 @@ module wb_buffer_bench
     end
 
     // Advance the reference
+    for (int b = 0; b < BANKS; b++) begin
+      due_done_valid[b]  = expect_hit[b] || (send && oldest.bank == b);
+      due_done_addr[b]   = expect_hit[b] ? held_take_addr[b] : oldest.addr;
+      held_take_valid[b] = take_valid[b];
+      if (take_valid[b]) begin
+        held_take_addr[b] = take_addr[b];
+      end
+    end
     read_bank = -1;
     for (int b = 0; b < BANKS; b++) begin
       if (expect_hit[b]) begin
@@ -460,8 +481,8 @@ module wb_buffer_bench
       cycle++;
       rst = 1'b1;
       push_valid &= ~push_taken;
-      push_taken   = '0;
-      take_valid   = '0;
+      push_taken = '0;
+      take_valid = '0;
       take_request = '0;
       reserve_valid = '0;
       release_valid = '0;
@@ -494,6 +515,8 @@ module wb_buffer_bench
     races = 0;
     holds = 0;
     full_cycles = 0;
+    held_take_valid = '0;
+    due_done_valid = '0;
     rst = 1'b1;
     node_id = node_id_t'($urandom);
     ring_enable = 1'b1;
@@ -559,8 +582,10 @@ module wb_buffer_bench
              NAME, reserves, releases, reserve_refusals, refusals);
     if (races == 0 || holds == 0 || full_cycles == 0 || releases == 0 || refusals == 0 ||
         reserve_refusals == 0) begin
-      fail({"a race, a hold, a full buffer, a released reservation, a refused reservation or a ",
-            "refused take was never reached"});
+      fail({
+           "a race, a hold, a full buffer, a released reservation, a refused reservation or a ",
+           "refused take was never reached"
+           });
     end
     done = 1'b1;
   end

@@ -34,8 +34,7 @@ module sp_data_array
 
   // Register the request per way group
   // Each group's macros take their controls and address from flops of their own, so no net
-  // reaches every macro. The write lands one cycle later than the request, and the read data
-  // still leaves DATA_READ_LATENCY cycles after it because the decoded row is not registered.
+  // reaches every macro. The write lands one cycle later than the request.
   logic       [   GROUP_BITS-1:0] request_group;
   logic       [ROW_ADDR_BITS-1:0] request_row;
   logic       [   WAY_GROUPS-1:0] group_enable;
@@ -100,11 +99,15 @@ module sp_data_array
   end
 
   // Way group macros
-  logic [  ROW_BITS-1:0] group_rdata[WAY_GROUPS];
+  // Each group registers its own macro outputs, so the way select and the decode start from
+  // flops in the next cycle instead of from macros spread over the whole bank.
+  logic [ROW_BITS-1:0] group_held[WAY_GROUPS];
   logic [WAY_GROUPS-1:0] group_read;
+  logic [WAY_GROUPS-1:0] group_macro_read;
 
   for (genvar group = 0; group < WAY_GROUPS; group++) begin : gen_group
-    logic enable;
+    logic                enable;
+    logic [ROW_BITS-1:0] rdata;
 
     // Drop an access that meets a reset
     assign enable = group_enable[group] && !rst;
@@ -119,34 +122,49 @@ module sp_data_array
         .we      (group_write[group]),
         .addr    (group_row[group]),
         .wdata   (write_row),
-        .rdata   (group_rdata[group]),
+        .rdata   (rdata),
         .sleep   (group_asleep[group]),
         .shutdown(port.shutdown)
     );
+
+    // Hold the row read by this group
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        group_macro_read[group] <= 1'b0;
+      end else begin
+        group_macro_read[group] <= group_read[group];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (group_macro_read[group]) begin
+        group_held[group] <= rdata;
+      end
+    end
   end
 
-  // Track the read through the macro cycle
-  logic                  macro_read_valid;
-  logic [GROUP_BITS-1:0] macro_read_group;
-  logic [GROUP_BITS-1:0] read_group;
+  // Track the read through the macro and hold cycles
+  logic                  held_valid;
+  logic [GROUP_BITS-1:0] held_group;
+  logic [GROUP_BITS-1:0] macro_group;
 
   always_comb begin
-    read_group = '0;
+    macro_group = '0;
     for (int g = 0; g < WAY_GROUPS; g++) begin
-      if (group_read[g]) begin
-        read_group = GROUP_BITS'(g);
+      if (group_macro_read[g]) begin
+        macro_group = GROUP_BITS'(g);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      macro_read_valid <= 1'b0;
-      macro_read_group <= '0;
+      held_valid <= 1'b0;
+      held_group <= '0;
     end else begin
-      macro_read_valid <= |group_read;
-      if (|group_read) begin
-        macro_read_group <= read_group;
+      held_valid <= |group_macro_read;
+      if (|group_macro_read) begin
+        held_group <= macro_group;
       end
     end
   end
@@ -162,7 +180,7 @@ module sp_data_array
   logic       [BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] word_double;
   logic       [BEATS_PER_LINE-1:0][WORDS_PER_BEAT-1:0] word_marked;
 
-  assign read_row = group_rdata[macro_read_group];
+  assign read_row = group_held[held_group];
 
   for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : gen_decode_beat
     for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_decode_word
@@ -193,10 +211,10 @@ module sp_data_array
   assign decoded_uncorrected   = |(word_double & ~word_marked);
 
   // Corrected read data
-  assign port.read_valid       = macro_read_valid;
-  assign port.read_data        = macro_read_valid ? decoded_data : '0;
-  assign port.read_poison      = macro_read_valid ? decoded_poison : '0;
-  assign port.read_corrected   = macro_read_valid && decoded_corrected;
-  assign port.read_uncorrected = macro_read_valid && decoded_uncorrected;
+  assign port.read_valid       = held_valid;
+  assign port.read_data        = held_valid ? decoded_data : '0;
+  assign port.read_poison      = held_valid ? decoded_poison : '0;
+  assign port.read_corrected   = held_valid && decoded_corrected;
+  assign port.read_uncorrected = held_valid && decoded_uncorrected;
 
 endmodule

@@ -44,22 +44,24 @@ module sp_wb_buffer
 
   // Entry state, searched by the banks and kept in flops
   entry_mask_t             entry_valid;
-  line_addr_t              entry_addr     [ENTRIES];
-  bank_t                   entry_bank     [ENTRIES];
+  line_addr_t              entry_addr      [ENTRIES];
+  bank_t                   entry_bank      [ENTRIES];
 
   // Bank ports as flat arrays
   logic        [BANKS-1:0] push_valid;
-  line_addr_t              push_addr      [  BANKS];
-  line_data_t              push_data      [  BANKS];
-  poison_t                 push_poison    [  BANKS];
+  line_addr_t              push_addr       [  BANKS];
+  line_data_t              push_data       [  BANKS];
+  poison_t                 push_poison     [  BANKS];
   logic        [BANKS-1:0] take_request;
   logic        [BANKS-1:0] take_allow;
   logic        [BANKS-1:0] take_valid;
-  line_addr_t              take_addr      [  BANKS];
+  line_addr_t              take_addr       [  BANKS];
   logic        [BANKS-1:0] take_hit;
-  entry_mask_t             take_match     [  BANKS];
+  logic        [BANKS-1:0] held_take_valid;
+  line_addr_t              held_take_addr  [  BANKS];
+  entry_mask_t             take_match      [  BANKS];
   logic        [BANKS-1:0] done_valid;
-  line_addr_t              done_addr      [  BANKS];
+  line_addr_t              done_addr       [  BANKS];
   logic        [BANKS-1:0] reserve_valid;
   logic        [BANKS-1:0] release_valid;
   logic        [BANKS-1:0] reserve_allow;
@@ -144,20 +146,40 @@ module sp_wb_buffer
     end
   end
 
-  // Match snoop takes against the entries that their own bank pushed
-  for (genvar b = 0; b < BANKS; b++) begin : gen_take_match
-    for (genvar e = 0; e < ENTRIES; e++) begin : gen_entry
-      assign take_match[b][e] = take_valid[b] && entry_valid[e] &&
-          (entry_bank[e] == bank_t'(b)) && (entry_addr[e] == take_addr[b]);
+  // Register the snoop takes
+  // A take acts one cycle after the bank asks, so no path runs from one bank's take to
+  // another bank's outputs.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_take_valid <= '0;
+    end else begin
+      held_take_valid <= take_valid;
     end
   end
 
-  // Hold the WB for a cycle when its bank takes another entry, so that a bank
-  // never sees two entries freed in one cycle.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (take_valid[b]) begin
+        held_take_addr[b] <= take_addr[b];
+      end
+    end
+  end
+
+  // Match snoop takes against the entries that their own bank pushed
+  for (genvar b = 0; b < BANKS; b++) begin : gen_take_match
+    for (genvar e = 0; e < ENTRIES; e++) begin : gen_entry
+      assign take_match[b][e] = held_take_valid[b] && entry_valid[e] &&
+          (entry_bank[e] == bank_t'(b)) && (entry_addr[e] == held_take_addr[b]);
+    end
+  end
+
+  // Hold the WB for a cycle when its bank takes any entry
+  // A take of the oldest entry wins over its send, so the take result never waits for
+  // wb_out.ready, and a bank never sees two entries freed in one cycle.
   always_comb begin
     send_hold = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      if ((send_bank == bank_t'(b)) && |(take_match[b] & ~oldest_entry)) begin
+      if ((send_bank == bank_t'(b)) && |take_match[b]) begin
         send_hold = 1'b1;
       end
     end
@@ -195,7 +217,7 @@ module sp_wb_buffer
 
   assign wb_out.data = read_word.data;
 
-  // A take loses to a send of the same entry in the same cycle
+  // Free sent and taken entries
   entry_mask_t send_entry;
   entry_mask_t taken_entries;
 
@@ -204,7 +226,7 @@ module sp_wb_buffer
   always_comb begin
     taken_entries = '0;
     for (int b = 0; b < BANKS; b++) begin
-      take_hit[b] = |(take_match[b] & ~send_entry) && !rst;
+      take_hit[b] = |take_match[b] && !rst;
       if (take_hit[b]) begin
         taken_entries |= take_match[b];
       end
@@ -235,10 +257,21 @@ module sp_wb_buffer
   end
 
   // Freed entries wake the banks
-  always_comb begin
+  // The wake is registered, so it reaches a bank in the cycle in which the entry is gone from
+  // entry_valid, and wb_out.ready has no path to a bank.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      done_valid <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        done_valid[b] <= take_hit[b] || (send_fire && (send_bank == bank_t'(b)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
-      done_valid[b] = take_hit[b] || (send_fire && (send_bank == bank_t'(b)));
-      done_addr[b]  = take_hit[b] ? take_addr[b] : send_addr;
+      done_addr[b] <= take_hit[b] ? held_take_addr[b] : send_addr;
     end
   end
 
@@ -342,7 +375,7 @@ module sp_wb_buffer
 
     assign bank_wb[b].push_ready    = push_grant[b];
     assign bank_wb[b].reserve_allow = reserve_allow[b];
-    assign bank_wb[b].done_valid    = done_valid[b];
+    assign bank_wb[b].done_valid    = done_valid[b] && !rst;
     assign bank_wb[b].done_addr     = done_addr[b];
     assign bank_wb[b].take_hit      = take_hit[b];
     assign bank_wb[b].take_allow    = take_allow[b] && !rst;

@@ -31,7 +31,7 @@ module sp_data_array_checker
   assert property (@(posedge clk) disable iff (rst) request_valid |-> int'(request_set) < SETS)
   else $error("data array set %0d out of range", request_set);
 
-  // Read data exactly two cycles after the read request
+  // Read data exactly DATA_READ_LATENCY cycles after the read request
   read_latency :
   assert property (@(posedge clk) disable iff (rst)
       request_valid && !request_write |-> ##DATA_READ_LATENCY read_valid)

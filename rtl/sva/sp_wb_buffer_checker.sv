@@ -9,42 +9,48 @@ module sp_wb_buffer_checker
     localparam int ENTRIES = cfg_wb_entries(SIZE),
     localparam int COUNT_BITS = $clog2(ENTRIES + 1)
 ) (
-    input logic                       clk,
-    input logic                       rst,
-    input logic       [    BANKS-1:0] push_valid,
-    input logic       [    BANKS-1:0] push_grant,
-    input line_addr_t                 push_selected_addr,
-    input poison_t                    push_poison       [BANKS],
-    input logic       [  ENTRIES-1:0] entry_valid,
-    input line_addr_t                 entry_addr        [ENTRIES],
-    input logic       [BANK_BITS-1:0] entry_bank        [ENTRIES],
-    input logic       [  ENTRIES-1:0] oldest_entry,
-    input logic       [  ENTRIES-1:0] send_entry,
-    input logic       [  ENTRIES-1:0] taken_entries,
-    input logic                       send_hold,
-    input logic                       loaded,
-    input logic                       take_read,
-    input logic       [    BANKS-1:0] take_request,
-    input logic       [    BANKS-1:0] take_allow,
-    input logic       [    BANKS-1:0] take_valid,
-    input logic       [    BANKS-1:0] take_hit,
-    input logic       [  ENTRIES-1:0] allocate_entry,
-    input poison_t                    take_poison,
-    input logic       [    BANKS-1:0] done_valid,
-    input logic                       wb_valid,
-    input logic                       wb_ready,
-    input msg_hdr_t                   wb_hdr,
-    input line_data_t                 wb_data,
-    input logic       [    BANKS-1:0] reserve_valid,
-    input logic       [    BANKS-1:0] reserve_allow,
-    input logic       [    BANKS-1:0] release_valid,
-    input logic       [ COUNT_BITS-1:0] held_count,
-    input logic       [ COUNT_BITS-1:0] reserved_count
+    input logic                        clk,
+    input logic                        rst,
+    input logic       [     BANKS-1:0] push_valid,
+    input logic       [     BANKS-1:0] push_grant,
+    input line_addr_t                  push_selected_addr,
+    input poison_t                     push_poison       [  BANKS],
+    input logic       [   ENTRIES-1:0] entry_valid,
+    input line_addr_t                  entry_addr        [ENTRIES],
+    input logic       [ BANK_BITS-1:0] entry_bank        [ENTRIES],
+    input logic       [   ENTRIES-1:0] oldest_entry,
+    input logic       [   ENTRIES-1:0] send_entry,
+    input logic       [   ENTRIES-1:0] taken_entries,
+    input logic                        send_hold,
+    input logic                        loaded,
+    input logic                        take_read,
+    input logic       [     BANKS-1:0] take_request,
+    input logic       [     BANKS-1:0] take_allow,
+    input logic       [     BANKS-1:0] take_valid,
+    input logic       [     BANKS-1:0] held_take_valid,
+    input logic       [     BANKS-1:0] take_hit,
+    input logic       [   ENTRIES-1:0] allocate_entry,
+    input poison_t                     take_poison,
+    input logic       [     BANKS-1:0] done_valid,
+    input logic                        wb_valid,
+    input logic                        wb_ready,
+    input msg_hdr_t                    wb_hdr,
+    input line_data_t                  wb_data,
+    input logic       [     BANKS-1:0] reserve_valid,
+    input logic       [     BANKS-1:0] reserve_allow,
+    input logic       [     BANKS-1:0] release_valid,
+    input logic       [COUNT_BITS-1:0] held_count,
+    input logic       [COUNT_BITS-1:0] reserved_count
 );
 
   logic push_duplicate;
   logic entry_duplicate;
   int   freed_per_bank  [BANKS];
+  int   freed_last      [BANKS];
+
+  always_ff @(posedge clk) begin
+    freed_last <= freed_per_bank;
+  end
 
   always_comb begin
     push_duplicate  = 1'b0;
@@ -89,8 +95,9 @@ module sp_wb_buffer_checker
   // Reservations. A bank asks from a register, and a request made while not allowed is refused.
   reserve_taken_fit :
   assert property (@(posedge clk) disable iff (rst)
-      int'(held_count) + int'(reserved_count) + $countones(reserve_valid & reserve_allow) <=
-      ENTRIES)
+      int'(held_count) + int'(reserved_count) + $countones(
+      reserve_valid & reserve_allow
+  ) <= ENTRIES)
   else $error("writeback buffer took more reservations than it has free entries");
 
   push_reserved :
@@ -98,8 +105,9 @@ module sp_wb_buffer_checker
   else $error("writeback buffer push without a reservation");
 
   release_reserved :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones(release_valid) <= int'(reserved_count) - ((|push_grant) ? 1 : 0))
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      release_valid
+  ) <= int'(reserved_count) - ((|push_grant) ? 1 : 0))
   else $error("writeback buffer released more reservations than it holds");
 
   reserved_fit :
@@ -113,8 +121,7 @@ module sp_wb_buffer_checker
   else $error("writeback buffer allowed two banks to take in one cycle");
 
   allow_requested :
-  assert property (@(posedge clk) disable iff (rst)
-      (take_allow & ~$past(take_request)) == '0)
+  assert property (@(posedge clk) disable iff (rst) (take_allow & ~$past(take_request)) == '0)
   else $error("writeback buffer allowed a take that no bank asked for");
 
   take_allowed :
@@ -123,7 +130,7 @@ module sp_wb_buffer_checker
 
   // Frees
   hit_with_take :
-  assert property (@(posedge clk) disable iff (rst) (take_hit & ~take_valid) == '0)
+  assert property (@(posedge clk) disable iff (rst) (take_hit & ~held_take_valid) == '0)
   else $error("writeback buffer take hit without a take");
 
   take_not_sent :
@@ -132,8 +139,8 @@ module sp_wb_buffer_checker
 
   for (genvar b = 0; b < BANKS; b++) begin : gen_bank
     done_per_free :
-    assert property (@(posedge clk) disable iff (rst) freed_per_bank[b] == (done_valid[b] ? 1 : 0))
-    else $error("bank %0d saw %0d entries freed", b, freed_per_bank[b]);
+    assert property (@(posedge clk) disable iff (rst) freed_last[b] == (done_valid[b] ? 1 : 0))
+    else $error("bank %0d saw %0d entries freed", b, freed_last[b]);
   end
 
   // WB message
@@ -155,8 +162,7 @@ module sp_wb_buffer_checker
   else $error("writeback buffer did not read its oldest line");
 
   loaded_is_oldest :
-  assert property (@(posedge clk) disable iff (rst)
-      loaded |-> oldest_entry == $past(oldest_entry))
+  assert property (@(posedge clk) disable iff (rst) loaded |-> oldest_entry == $past(oldest_entry))
   else $error("writeback buffer offered a line that is not the oldest");
 
   wb_header :
@@ -175,11 +181,11 @@ module sp_wb_buffer_checker
   else $error("writeback buffer WB changed while waiting");
 
   // A held line leaves in its WB or its take with the poison it was pushed with
-  poison_t              entry_poison [ENTRIES];
-  logic                 take_check;
-  logic   [ENTRIES-1:0] take_check_entry;
-  poison_t              sent_expected;
-  poison_t              take_expected;
+  poison_t               entry_poison     [ENTRIES];
+  logic                  take_check;
+  logic    [ENTRIES-1:0] take_check_entry;
+  poison_t               sent_expected;
+  poison_t               take_expected;
 
   always_comb begin
     sent_expected = '0;
@@ -209,8 +215,10 @@ module sp_wb_buffer_checker
   wb_poison_kept :
   assert property (@(posedge clk) disable iff (rst)
       wb_valid && wb_ready |-> wb_hdr.poison == sent_expected)
-  else $error("WB of %h left with poison %b, pushed with %b", wb_hdr.addr, wb_hdr.poison,
-              sent_expected);
+  else
+    $error(
+        "WB of %h left with poison %b, pushed with %b", wb_hdr.addr, wb_hdr.poison, sent_expected
+    );
 
   take_poison_kept :
   assert property (@(posedge clk) disable iff (rst) take_check |-> take_poison == take_expected)
@@ -221,17 +229,17 @@ module sp_wb_buffer_checker
 
   always_ff @(posedge clk) begin
     if (rst) unsent_takes <= '0;
-    else unsent_takes <= unsent_takes + $unsigned($countones(take_valid & take_hit));
+    else unsent_takes <= unsent_takes + $unsigned($countones(held_take_valid & take_hit));
   end
 
   unsent_taken :
-  cover property (@(posedge clk) disable iff (rst) (take_valid & take_hit) != '0);
+  cover property (@(posedge clk) disable iff (rst) (held_take_valid & take_hit) != '0);
 
 `ifdef SP_COVER
   covergroup wb_buffer_events_cg @(posedge clk iff !rst);
     entries_full: coverpoint &entry_valid {bins hit = {1'b1};}
     reservation_refused: coverpoint (reserve_valid & ~reserve_allow) != '0 {bins hit = {1'b1};}
-    snoop_takes_entry: coverpoint (take_valid & take_hit) != '0 {bins hit = {1'b1};}
+    snoop_takes_entry: coverpoint (held_take_valid & take_hit) != '0 {bins hit = {1'b1};}
   endgroup
 
   wb_buffer_events_cg wb_buffer_events = new();
@@ -261,6 +269,7 @@ bind sp_wb_buffer sp_wb_buffer_checker #(
     .take_request      (take_request),
     .take_allow        (take_allow),
     .take_valid        (take_valid),
+    .held_take_valid   (held_take_valid),
     .take_hit          (take_hit),
     .allocate_entry    (allocate_entry),
     .take_poison       (read_word.poison),
