@@ -741,9 +741,10 @@ Bank tests of two snoop paths
 Two snoop paths of a bank are hard to reach from the node's ports, so they
 also run in the bank testbench (``dv/bank``), one full-size bank with models
 of its neighbours. Its writeback buffer model answers takes as the writeback
-interface specifies: ``take_hit`` and ``done_valid`` in the cycle of
-``take_valid``, the line on ``take_data`` one cycle later, and no WB offered
-in a cycle that may carry a take or in the cycle after one. With takes on,
+interface specifies: ``take_hit`` in the cycle after ``take_valid``, the line
+on ``take_data`` one cycle after the hit, ``done_valid`` in the cycle after
+the entry is freed, and no WB offered in a cycle that may carry a take hit or
+in the cycle after one. With takes on,
 the model's memory takes a WB's data only when the WB leaves, and the home
 model answers reads from that memory.
 

@@ -151,17 +151,16 @@ WB counters and this arbiter are always-on logic, reset by ``rst_always_on``
 only, and they take nothing in the first cycle after that reset.
 
 ``wb_in.ready`` depends only on the queue's room, the window below and
-``snoop_rsp_in.valid``, never on the WB offered. The writeback buffer settles
-its snoop takes against a send in the same cycle, so this keeps that decision
-short and free of a loop through the agent.
+``snoop_rsp_in.valid``, never on the WB offered, and it does not reach the
+writeback buffer's take decision.
 
 The agent counts, per home, the WBs taken on ``wb_in`` in an 8-bit counter
 (``WB_COUNT_BITS``). Taking a WB increments its home's counter, and the WB
 leaves with the new value in ``wb_count``, so the n-th WB to a home carries
 ``n`` modulo 256. A request carries the counter's value in its stamp cycle.
 The number is given when the WB joins the queue, not when it leaves
-``rsp_out``. The writeback buffer frees the entry and wakes requests waiting
-on that line at the same moment, and a request for the line must then count
+``rsp_out``. The writeback buffer frees the entry at that moment and wakes
+requests waiting on that line in the next cycle, and a request for the line must then count
 this WB.
 
 The home compares counts modulo 256 and treats a difference of 128 or more as
@@ -224,7 +223,7 @@ snoop takes first and the WB offer otherwise.
        ``cfg_wb_entries(SIZE)`` to 15 are always invalid
    * - ``done_valid``, ``done_addr``
      - out
-     - An entry pushed by this bank is freed this cycle
+     - An entry pushed by this bank was freed in the previous cycle
    * - ``take_request``
      - in
      - A snoop of this bank is in its compare stage and may take in the next
@@ -239,7 +238,7 @@ snoop takes first and the WB offer otherwise.
        ``take_allow`` was high
    * - ``take_hit``
      - out
-     - In the same cycle, the line was held and unsent
+     - In the cycle after ``take_valid``, the line was held and unsent
    * - ``take_data``, ``take_poison``
      - out
      - In the cycle after ``take_hit``, the taken line and its poison bits
@@ -264,7 +263,8 @@ The oldest entry is offered on ``wb_out`` as a WB with ``msg_type`` =
 ``node_id`` when ``ring_enable`` is 0), ``addr``, ``poison``, ``has_data`` = 1,
 the line as data and every other field zero. The entry is freed when
 ``wb_out`` transfers, and the bank that pushed it sees ``done_valid`` with the
-address in that cycle.
+address in the next cycle, the first in which the entry is gone from
+``entry_valid``.
 
 The offer is made from the RAM output. In a cycle in which the buffer holds
 a line, makes no take read and has no line loaded, it reads the oldest entry,
@@ -281,20 +281,23 @@ snoop that finds an unsent entry of its line while its bank is not allowed is
 looked up again. The round-robin order lets a bank that was refused win
 within ``banks - 1`` refusals.
 
-A take from bank ``b`` matches only entries that bank ``b`` pushed. A take that
-matches an entry answers ``take_hit`` in the same cycle, cancels its WB, frees
-the entry with ``done_valid`` on bank ``b``, and reads the line, which appears
-on ``take_data`` and ``take_poison`` in the next cycle. If the matched entry is
-the one transferring on ``wb_out`` in that cycle, the send wins. The take
-misses, and the snoop response that follows enters the response stream after
-the WB.
+A take from bank ``b`` matches only entries that bank ``b`` pushed. The buffer
+registers each take and matches it against its entries in the next cycle, so
+no path runs from one bank's take to another bank's outputs. A take that
+matches an entry answers ``take_hit`` in that cycle, cancels its WB, frees the
+entry (``done_valid`` on bank ``b`` in the cycle after), and reads the line,
+which appears on ``take_data`` and ``take_poison`` in the cycle after the hit.
+A take of the offered entry wins over its send, because the offer is held in
+any cycle in which its bank's take matches, so ``take_hit`` never depends on
+``wb_out.ready``. A WB that left before the match makes the take miss, and
+the snoop response that follows enters the response stream after the WB.
 
 Three rules make ``wb_out`` differ from a plain source:
 
-- If a take hits the entry that ``wb_out`` is offering and the transfer does
-  not happen in that cycle, the offer is withdrawn. The next oldest entry is
+- If a take hits the entry that ``wb_out`` is offering, the offer is
+  withdrawn. The next oldest entry is
   read in the next cycle and offered in the cycle after.
-- If the bank of the offered entry takes another of its entries, ``valid`` is
+- If the bank of the offered entry takes any of its entries, ``valid`` is
   low for that cycle, so a bank never sees two entries freed in one cycle.
 - If any take hits, ``valid`` is low in the next cycle, because the take read
   replaced the offered line at the RAM output. The same entry is read again

@@ -1,28 +1,28 @@
-# The mutant changes the reset value of macro_read_group, which is read only while
-# macro_read_valid is set. Both registers are left unmatched so that one partition holds them and
+# The mutant changes the reset value of held_group, which is read only while
+# held_valid is set. Both registers are left unmatched so that one partition holds them and
 # the read path behind them, and that partition is proved sequentially with PDR.
-# Both designs start with macro_read_valid clear, its reset value, so the proof starts from reset.
+# Both designs start with held_valid clear, its reset value, so the proof starts from reset.
 # The RAM macros are black boxes whose read data is shared by the two designs.
 
 [gold]
 read_slang -D SYNTHESIS --ignore-assertions -f gold.f --top sp_data_array_flat --blackboxed-module sp_ram_sp
 prep -flatten -top sp_data_array_flat
-setattr -set init 1'b0 w:u_data_array.macro_read_valid
+setattr -set init 1'b0 w:u_data_array.held_valid
 
 [gate]
 read_slang -D SYNTHESIS --ignore-assertions -f gate.f --top sp_data_array_flat --blackboxed-module sp_ram_sp
 prep -flatten -top sp_data_array_flat
-setattr -set init 1'b0 w:u_data_array.macro_read_valid
+setattr -set init 1'b0 w:u_data_array.held_valid
 
 [match sp_data_array_flat]
-gold-nomatch /u_data_array\.(macro_read_.*|read_row|decoded_.*|word_.*|gen_decode_beat.*)/
+gold-nomatch /u_data_array\.(held_.*|read_row|decoded_.*|word_.*|gen_decode_beat.*)/
 
 [collect *]
 join *
 
 # Prove read_valid and the four read outputs in one partition. Each output holds the whole read
 # path, and read_valid gates them, so apart the proofs repeat the slowest step and see
-# macro_read_valid as a free input
+# held_valid as a free input
 [partition sp_data_array_flat]
 merge /(port\.)?read_(valid|data|poison|corrected|uncorrected)/
 
