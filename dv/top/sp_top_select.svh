@@ -367,6 +367,26 @@ initial begin
     test_matched = 1'b1;
     all_tests::test_dirty_victim_burst();
   end
+  if (test_name == "top_home_race_wb_reread" || test_name == "top_sa_home_race_wb_reread") begin
+    test_matched = 1'b1;
+    sp_top_home_race_tests::test_home_race_wb_reread();
+  end
+  if (test_name == "top_home_race_wb_snoop" || test_name == "top_sa_home_race_wb_snoop") begin
+    test_matched = 1'b1;
+    sp_top_home_race_tests::test_home_race_wb_snoop();
+  end
+  if (test_name == "top_home_race_rsp_burst" || test_name == "top_sa_home_race_rsp_burst") begin
+    test_matched = 1'b1;
+    sp_top_home_race_tests::test_home_race_rsp_burst();
+  end
+  if (test_name == "top_home_race_io_merge" || test_name == "top_sa_home_race_io_merge") begin
+    test_matched = 1'b1;
+    sp_top_home_race_tests::test_home_race_io_merge();
+  end
+  if (test_name == "top_home_race_filter_set") begin
+    test_matched = 1'b1;
+    sp_top_home_race_tests::test_home_race_filter_set();
+  end
   if (!test_matched) begin
     tb_error($sformatf("unknown test %s", test_name));
   end

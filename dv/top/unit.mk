@@ -278,3 +278,18 @@ $(foreach t,$(COVER_SA_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+
 $(foreach t,$(COVER_SA_TESTS),$(eval $(call top_test,$(t))))
 TOP_SA_TESTS += $(COVER_SA_TESTS)
 TEST_TARGETS += $(COVER_SA_TESTS)
+
+# Races at the home agent: WBs against rereads and snoops, response bursts, partial I/O merges and
+# one filter set under load
+HOME_RACE_TESTS := wb_reread wb_snoop rsp_burst io_merge
+HOME_RACE_RING_TESTS := $(addprefix top_home_race_,$(HOME_RACE_TESTS) filter_set)
+HOME_RACE_SA_TESTS := $(addprefix top_sa_home_race_,$(HOME_RACE_TESTS))
+$(foreach t,$(HOME_RACE_RING_TESTS),$(eval $(t)_BUILD := top_ring))
+$(foreach t,$(HOME_RACE_SA_TESTS),$(eval $(t)_BUILD := top_sa))
+$(foreach t,$(HOME_RACE_RING_TESTS) $(HOME_RACE_SA_TESTS),\
+	$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+$(foreach t,$(HOME_RACE_RING_TESTS),$(eval $(t)_TIMEOUT := 2400))
+$(foreach t,$(HOME_RACE_RING_TESTS) $(HOME_RACE_SA_TESTS),$(eval $(call top_test,$(t))))
+TOP_RING_TESTS += $(HOME_RACE_RING_TESTS)
+TOP_SA_TESTS += $(HOME_RACE_SA_TESTS)
+TEST_TARGETS += $(HOME_RACE_RING_TESTS) $(HOME_RACE_SA_TESTS)

@@ -1,0 +1,709 @@
+// Home agent race tests
+
+localparam int HOME_RACE_WATCH = 600;
+localparam int HOME_RACE_WB_WAIT = 400;
+localparam int HOME_RACE_NEAR = 4;
+localparam int HOME_RACE_SET = 44;
+localparam int HOME_RACE_TAG = 20000;
+
+// Tags handed out so far, so every line of these tests starts untouched
+int home_race_tags;
+
+// Lines of one set per node, and the lines each node took in the last filter round
+line_addr_t race_sets[MAX_NODES][$];
+line_addr_t race_held[MAX_NODES][$];
+line_addr_t race_fresh[MAX_NODES][$];
+
+class sp_top_home_race_tests extends sp_top_cover_tests;
+  static function automatic line_addr_t race_line(int home, int bank, int set_free);
+    home_race_tags++;
+    return make_line(home, bank % banks, set_free, HOME_RACE_TAG + home_race_tags);
+  endfunction
+
+  static function automatic string delays_name(int cw[$], int ccw[$]);
+    string name = "clockwise";
+    foreach (cw[n]) name = {name, $sformatf(" %0d", cw[n])};
+    name = {name, ", counter-clockwise"};
+    foreach (ccw[n]) name = {name, $sformatf(" %0d", ccw[n])};
+    return name;
+  endfunction
+
+  // Change the link delays only while every node is in reset, so no flit or credit is on a link
+  // when its delay moves
+  static task automatic restart_with_delays(int cw[$], int ccw[$]);
+    watchdog_on = 0;
+    node_rst = '1;
+    tick(MAX_LINK_DELAY + 12);
+    for (int n = 0; n < NODES; n++) begin
+      delay_cw[n]  = cw[n%cw.size()];
+      delay_ccw[n] = ccw[n%ccw.size()];
+    end
+    if (ring_on()) $display("[%0d] link delays: %s", cycle, delays_name(cw, ccw));
+    start_complex();
+    snoop_setup();
+  endtask
+
+  // Whether a home read or wrote a line since a mark in its memory log
+  static function automatic bit read_since(int home, line_addr_t line, int mark);
+    for (int i = mark; i < mem_read_log[home].size(); i++) if (mem_read_log[home][i] == line) return 1;
+    return 0;
+  endfunction
+
+  static function automatic bit written_since(int home, line_addr_t line, int mark);
+    for (int i = mark; i < mem_write_log[home].size(); i++)
+    if (mem_write_log[home][i] == line) return 1;
+    return 0;
+  endfunction
+
+  // Lines taken unique and stored by a node's cores, written back into the array unless in_core
+  static task automatic make_dirty(int node, line_addr_t lines[$], int cores, bit in_core);
+    foreach (lines[k]) begin
+      int core = k % cores;
+      issue(node, core, CMD_RD_UNIQUE, lines[k]);
+      issue(node, core, CMD_STORE, lines[k]);
+      if (!in_core) issue(node, core, CMD_WB_DIRTY, lines[k]);
+    end
+    wait_idle();
+  endtask
+
+  // Read every line once through an I/O port, which takes any dirty copy to memory, then compare
+  // memory with the newest value that the reference model holds
+  static task automatic check_memory(int io_node, line_addr_t lines[$]);
+    int wrong = 0;
+    bit seen[line_addr_t];
+    foreach (lines[k]) begin
+      if (seen.exists(lines[k])) continue;
+      seen[lines[k]] = 1;
+      io_issue(io_node, IO_READ, k % 4, lines[k], '0);
+    end
+    wait_idle();
+    foreach (seen[line]) begin
+      if (sp_top_tb_pkg::memory_line(line) != ref_model.value(line)) begin
+        wrong++;
+        ref_model.fail(line, $sformatf(
+                       "memory of node %0d holds %s after an I/O read, expected %s",
+                       home_node(
+                           line
+                       ),
+                       ref_model.version_name(
+                           line, sp_top_tb_pkg::memory_line(line)
+                       ),
+                       ref_model.version_name(
+                           line, ref_model.value(line)
+                       )
+                       ));
+      end
+    end
+    $display("[%0d] memory of %0d lines checked after I/O reads from node %0d, %0d wrong", cycle,
+             seen.size(), io_node, wrong);
+  endtask
+
+  // Sort a gap between two arrivals at a home, in cycles, into a few named bands
+  static function automatic string gap_band(longint gap);
+    if (gap <= 2) return "1 to 2 cycles";
+    if (gap <= 5) return "3 to 5 cycles";
+    if (gap <= 10) return "6 to 10 cycles";
+    return "more than 10 cycles";
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // A node evicts dirty lines and reads each victim again (design review R4)
+
+  // Fresh misses into a set full of dirty lines push out victims. The spare cores read every
+  // victim again a fixed delay after its WB leaves the node, or, with no ring view, read every
+  // line that the set held. Memory writes at the home are held until release_after (never when it
+  // is negative), so WBs queue in front of the home while the rereads go by.
+  static task automatic reread_trial(int node, int home, int set_free, int delay,
+                                     int release_after, bit in_core, ref line_addr_t used[$]);
+    line_addr_t fresh[$];
+    line_addr_t reread[$];
+    longint unsigned due[$];
+    bit taken[line_addr_t];
+    longint unsigned start = cycle;
+    int scan = ring_log.size();
+    int read_mark = mem_read_log[home].size();
+    int write_mark = mem_write_log[home].size();
+    bit watch_ring = ring_on() && node != home;
+    int spare = NUM_CORES - 2;
+    int issued = 0;
+    int watch = HOME_RACE_WATCH;
+    int merged = 0;
+    int from_memory = 0;
+    if (release_after + 400 > watch) watch = release_after + 400;
+
+    // Take the lines that the set held before this trial as the candidates to read back
+    if (!watch_ring) begin
+      for (int k = (used.size() > WAYS) ? used.size() - WAYS : 0; k < used.size(); k++) begin
+        reread.push_back(used[k]);
+        due.push_back(start + longint'(delay) + longint'(2 * reread.size()));
+      end
+    end
+
+    for (int k = 0; k < WAYS / 2; k++) fresh.push_back(race_line(home, 1, set_free));
+    if (release_after >= 0) mem_write_hold[home] = 1;
+    foreach (fresh[k]) begin
+      int core = k % spare;
+      issue(node, core, CMD_RD_UNIQUE, fresh[k]);
+      issue(node, core, CMD_STORE, fresh[k]);
+      if (!in_core) issue(node, core, CMD_WB_DIRTY, fresh[k]);
+    end
+
+    for (int t = 0; t < watch; t++) begin
+      if (mem_write_hold[home] && cycle >= start + longint'(release_after)) begin
+        mem_write_hold[home] = 0;
+        progress_cycle = cycle;
+      end
+
+      // Queue a reread for every WB that leaves the node
+      if (watch_ring) begin
+        for (; scan < ring_log.size(); scan++) begin
+          ring_event_t seen = ring_log[scan];
+          if (seen.at_input || seen.node != node || seen.header.msg_type != MSG_WB) continue;
+          if (taken.exists(seen.header.addr)) continue;
+          taken[seen.header.addr] = 1;
+          reread.push_back(seen.header.addr);
+          due.push_back(seen.cycle + longint'(delay));
+        end
+      end
+
+      // Send the rereads that are due
+      while (issued < reread.size() && cycle >= due[issued]) begin
+        issue(node, spare + issued % 2, CMD_READ, reread[issued]);
+        issued++;
+      end
+      tick();
+    end
+    mem_write_hold[home] = 0;
+    progress_cycle = cycle;
+    for (; issued < reread.size(); issued++) issue(node, spare + issued % 2, CMD_READ, reread[issued]);
+    wait_idle();
+
+    // Sort the rereads of victims by what the home did with them. Without the ring view a victim
+    // is a line written to memory, and a read that found it still in the cache also reads nothing.
+    foreach (reread[k]) begin
+      line_addr_t line = reread[k];
+      if (!written_since(home, line, write_mark) && !taken.exists(line)) continue;
+      if (read_since(home, line, read_mark)) begin
+        from_memory++;
+        hit("R4 reread served from memory after its WB");
+      end else if (watch_ring) begin
+        merged++;
+        hit("R4 reread served with its own merged WB");
+      end else begin
+        merged++;
+        hit("R4 victim read again with no memory read");
+      end
+      if (watch_ring) begin
+        int request = find_event(line, MSG_RD_SHARED, home, 1, start);
+        int writeback = find_event(line, MSG_WB, home, 1, start);
+        if (find_event(line, MSG_RETRY, node, 1, start) >= 0)
+          hit("R4 reread retried while its line was busy");
+        if (request >= 0 && writeback >= 0) begin
+          longint gap = longint'(ring_log[request].cycle) - longint'(ring_log[writeback].cycle);
+          if (gap < 0) hit("R4 reread reached the home link ahead of its WB");
+          else if (gap <= longint'(HOME_RACE_NEAR)) hit("R4 reread reached the home link right behind its WB");
+          else hit("R4 reread reached the home link well behind its WB");
+        end
+      end
+    end
+    foreach (fresh[k]) used.push_back(fresh[k]);
+    foreach (reread[k]) if (taken.exists(reread[k])) used.push_back(reread[k]);
+    $display(
+        "[%0d] node %0d home %0d, reread %0d cycles after the WB, release at %0d: %0d victims read again, %0d merged, %0d from memory",
+        cycle, node, home, delay, release_after, merged + from_memory, merged, from_memory);
+  endtask
+
+  static task automatic test_home_race_wb_reread();
+    int fast[$] = '{1};
+    int slow[$] = '{12};
+    int mixed_cw[$] = '{12, 1, 12, 1};
+    int mixed_ccw[$] = '{1, 12, 1, 12};
+    int delays[$] = '{0, 1, 2, 4, 0, 1, 3, 0};
+    int releases[$] = '{-1, -1, -1, -1, 40, 90, 160, 300};
+    int requesters[$];
+    int homes[$];
+    if (ring_on()) begin
+      requesters = '{0, 3, 2};
+      homes = '{2, 2, 2};
+    end else begin
+      requesters = '{0, 0};
+      homes = '{0, 0};
+    end
+    for (int config_index = 0; config_index < (ring_on() ? 3 : 1); config_index++) begin
+      line_addr_t checked[$];
+      case (config_index)
+        0: restart_with_delays(fast, fast);
+        1: restart_with_delays(slow, slow);
+        default: restart_with_delays(mixed_cw, mixed_ccw);
+      endcase
+      foreach (requesters[p]) begin
+        line_addr_t used[$];
+        int set_free = HOME_RACE_SET + p;
+        for (int k = 0; k < WAYS; k++) used.push_back(race_line(homes[p], 1, set_free));
+        make_dirty(requesters[p], used, NUM_CORES - 2, bit'(p % 2));
+        foreach (delays[t])
+        reread_trial(requesters[p], homes[p], set_free, delays[t], releases[t], bit'((p + t) % 2),
+                     used);
+        foreach (used[k]) checked.push_back(used[k]);
+      end
+      check_memory(ring_on() ? 1 : 0, checked);
+    end
+    report_rows();
+    if (ring_on())
+      require_rows('{"R4 reread served with its own merged WB",
+                   "R4 reread served from memory after its WB",
+                   "R4 reread reached the home link ahead of its WB",
+                   "R4 reread reached the home link right behind its WB"});
+    else
+      require_rows('{"R4 victim read again with no memory read",
+                   "R4 reread served from memory after its WB"});
+  endtask
+
+  // ---------------------------------------------------------------------
+  // A WB of the owner meets a transaction that snoops it (rule 5)
+
+  // The owner misses into a set full of dirty lines, and the requester reads or takes the victim a
+  // fixed delay after the victim's WB leaves the owner. The owner's path to the home is the long
+  // one, so the request can reach the home first.
+  static task automatic wb_snoop_trial(int owner, int home, int requester, int set_free,
+                                       int delay, bit unique_request, ref line_addr_t used[$]);
+    line_addr_t fresh = race_line(home, 1, set_free);
+    longint unsigned start = cycle;
+    int read_mark = mem_read_log[home].size();
+    int core = delay % NUM_CORES;
+    msg_type_e kind = unique_request ? MSG_RD_UNIQUE : MSG_RD_SHARED;
+    line_addr_t victim;
+    int left = -1;
+    int request;
+    int writeback;
+    int response;
+
+    used.push_back(fresh);
+    issue(owner, delay % (NUM_CORES - 2), CMD_RD_UNIQUE, fresh);
+    issue(owner, delay % (NUM_CORES - 2), CMD_STORE, fresh);
+    issue(owner, delay % (NUM_CORES - 2), CMD_WB_DIRTY, fresh);
+    for (int t = 0; t < HOME_RACE_WB_WAIT && left < 0; t++) begin
+      tick();
+      for (int i = first_at(start); i < ring_log.size(); i++) begin
+        if (!ring_log[i].at_input && ring_log[i].node == owner &&
+            ring_log[i].header.msg_type == MSG_WB) begin
+          left = i;
+          break;
+        end
+      end
+    end
+    if (left < 0) begin
+      wait_idle();
+      hit("owner miss sent no WB");
+      return;
+    end
+    victim = ring_log[left].header.addr;
+    while (cycle < ring_log[left].cycle + longint'(delay)) tick();
+    if (unique_request) begin
+      issue(requester, core, CMD_RD_UNIQUE, victim);
+      issue(requester, core, CMD_STORE, victim);
+    end else begin
+      issue(requester, core, CMD_READ, victim);
+    end
+    wait_idle();
+
+    // Order of the request, the WB and the owner's snoop response at the home's links
+    request   = find_event(victim, kind, home, 1, start);
+    writeback = find_event(victim, MSG_WB, home, 1, start);
+    response  = find_event(victim, MSG_SNP_RSP, home, 1, start);
+    if (request >= 0 && writeback >= 0) begin
+      longint gap = longint'(ring_log[writeback].cycle) - longint'(ring_log[request].cycle);
+      if (gap > 0) begin
+        hit("rule 5 request reached the home ahead of the owner's WB");
+        hit($sformatf("rule 5 owner's WB %s behind the request", gap_band(gap)));
+        if (response >= 0) begin
+          msg_hdr_t answer = ring_log[response].header;
+          if (ring_log[response].cycle < ring_log[writeback].cycle)
+            tb_error($sformatf(
+                     "line %h: SnpRsp of node %0d reached home %0d ahead of its earlier WB",
+                     victim,
+                     owner,
+                     home
+                     ));
+          else if (answer.state == STATE_I && !answer.has_data)
+            hit("rule 5 owner's RspI followed its merged WB");
+        end
+      end else begin
+        hit("rule 5 owner's WB reached the home ahead of the request");
+      end
+    end
+    if (!read_since(home, victim, read_mark)) hit("rule 5 request served with the owner's WB data");
+    else hit("rule 5 request served from memory");
+    used.push_back(victim);
+  endtask
+
+  // The owner is the local cache and the transactions that snoop it are I/O reads of every line
+  // that its set held, a fixed delay after the miss that pushes a victim out
+  static task automatic wb_snoop_io_trial(int set_free, int delay, ref line_addr_t used[$]);
+    line_addr_t lines[$];
+    line_addr_t fresh;
+    for (int k = 0; k < WAYS; k++) lines.push_back(race_line(0, 1, set_free));
+    make_dirty(0, lines, NUM_CORES - 2, bit'(delay % 2));
+    fresh = race_line(0, 1, set_free);
+    issue(0, 6, CMD_RD_UNIQUE, fresh);
+    issue(0, 6, CMD_STORE, fresh);
+    issue(0, 6, CMD_WB_DIRTY, fresh);
+    tick(delay);
+    foreach (lines[k]) io_issue(0, IO_READ, k % 4, lines[k], '0);
+    wait_idle();
+    hit("rule 5 I/O reads of a set while its victim leaves");
+    foreach (lines[k]) used.push_back(lines[k]);
+    used.push_back(fresh);
+  endtask
+
+  static task automatic test_home_race_wb_snoop();
+    line_addr_t checked[$];
+    if (ring_on()) begin
+      int owners[$] = '{0, 1, 0};
+      int long_cw[$] = '{12, 12, 1, 1};
+      int one_cw[$] = '{1, 12, 1, 1};
+      int even[$] = '{6};
+      int fast[$] = '{1};
+      for (int config_index = 0; config_index < 3; config_index++) begin
+        line_addr_t used[$];
+        int owner = owners[config_index];
+        int set_free = HOME_RACE_SET + 4 + config_index;
+        checked.delete();
+        case (config_index)
+          0: restart_with_delays(long_cw, fast);
+          1: restart_with_delays(one_cw, fast);
+          default: restart_with_delays(even, even);
+        endcase
+        for (int k = 0; k < WAYS; k++) used.push_back(race_line(2, 1, set_free));
+        make_dirty(owner, used, NUM_CORES - 2, bit'(config_index % 2));
+        for (int delay = 0; delay < 32; delay += 2)
+        wb_snoop_trial(owner, 2, 3, set_free, delay, bit'((delay / 2) % 2), used);
+        foreach (used[k]) checked.push_back(used[k]);
+        check_memory(1, checked);
+      end
+      report_rows();
+      require_rows('{"rule 5 request reached the home ahead of the owner's WB",
+                   "rule 5 owner's RspI followed its merged WB",
+                   "rule 5 owner's WB reached the home ahead of the request",
+                   "rule 5 request served with the owner's WB data"});
+    end else begin
+      line_addr_t used[$];
+      restart_with_delays('{1}, '{1});
+      for (int delay = 0; delay < 24; delay += 3)
+      wb_snoop_io_trial(HOME_RACE_SET + 4 + delay / 3, delay, used);
+      check_memory(0, used);
+      report_rows();
+      require_rows('{"rule 5 I/O reads of a set while its victim leaves"});
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Back-to-back WBs and snoop responses at one home, its response input held and released
+
+  // Count response-class arrivals at a home since a cycle: WBs, snoop responses, pairs of them from
+  // different nodes one cycle apart or less, and WBs that arrived before the release
+  static function automatic void count_responses(int home, longint unsigned since,
+                                                 longint unsigned released);
+    longint unsigned last_cycle = 0;
+    int last_node = -1;
+    int wbs = 0;
+    int answers = 0;
+    int close_pairs = 0;
+    int held = 0;
+    for (int i = first_at(since); i < ring_log.size(); i++) begin
+      msg_hdr_t header = ring_log[i].header;
+      if (!ring_log[i].at_input || ring_log[i].node != home) continue;
+      if (header.msg_type != MSG_WB && header.msg_type != MSG_SNP_RSP) continue;
+      if (header.msg_type == MSG_WB) wbs++;
+      else answers++;
+      if (header.msg_type == MSG_WB && ring_log[i].cycle < released) held++;
+      if (last_node >= 0 && int'(header.src_node) != last_node &&
+          ring_log[i].cycle <= last_cycle + 1) begin
+        close_pairs++;
+        hit("responses of two nodes reached the home one cycle apart or less");
+      end
+      last_cycle = ring_log[i].cycle;
+      last_node  = int'(header.src_node);
+    end
+    repeat (wbs) hit("WB reached the home");
+    repeat (answers) hit("SnpRsp reached the home");
+    repeat (held) hit("WB reached the home while its memory writes were held");
+    $display("[%0d] home %0d: %0d WBs (%0d while writes were held), %0d snoop responses, %0d close pairs",
+             cycle, home, wbs, held, answers, close_pairs);
+  endfunction
+
+  static task automatic rsp_burst_round(int release_after, ref line_addr_t checked[$]);
+    int home = 0;
+    int writers = ring_on() ? 3 : 1;
+    line_addr_t shared[$];
+    longint unsigned start;
+    longint unsigned released;
+
+    // Lines held shared by every writer, or by the cores of the one node
+    for (int k = 0; k < 6; k++) shared.push_back(race_line(home, k, HOME_RACE_SET + 12));
+    foreach (shared[k]) checked.push_back(shared[k]);
+    if (ring_on()) begin
+      foreach (shared[k]) issue(1, 6, CMD_READ, shared[k]);
+      wait_idle();
+      foreach (shared[k]) begin
+        issue(2, 6, CMD_READ, shared[k]);
+        issue(3, 6, CMD_READ, shared[k]);
+      end
+    end else begin
+      foreach (shared[k]) begin
+        issue(0, 4 + k % 2, CMD_RD_UNIQUE, shared[k]);
+        issue(0, 4 + k % 2, CMD_STORE, shared[k]);
+      end
+    end
+    wait_idle();
+
+    // Misses of every writer into its set of dirty lines, with unique requests and I/O writes to
+    // the shared lines beside them
+    start = cycle;
+    if (release_after >= 0) mem_write_hold[home] = 1;
+    for (int w = 0; w < writers; w++) begin
+      int node = ring_on() ? w + 1 : 0;
+      for (int k = 0; k < 4; k++) begin
+        line_addr_t fresh = race_line(home, 1, HOME_RACE_SET + 8 + w);
+        race_sets[w].push_back(fresh);
+        checked.push_back(fresh);
+        issue(node, k, CMD_RD_UNIQUE, fresh);
+        issue(node, k, CMD_STORE, fresh);
+        issue(node, k, CMD_WB_DIRTY, fresh);
+      end
+    end
+    if (ring_on()) begin
+      for (int k = 0; k < 4; k++) begin
+        issue(0, k, CMD_RD_UNIQUE, shared[k]);
+        issue(0, k, CMD_STORE, shared[k]);
+      end
+    end else begin
+      io_issue(0, IO_READ, 3, shared[0], '0);
+      io_issue(0, IO_READ, 4, shared[1], '0);
+      io_issue(0, IO_READ, 5, shared[2], '0);
+      io_issue(0, IO_WRITE, 6, shared[3], '1);
+    end
+    io_issue(0, IO_WRITE, 1, shared[4], 64'h0000_0000_ffff_ffff);
+    io_issue(0, IO_WRITE, 2, shared[5], '1);
+
+    released = start + longint'(release_after);
+    while (mem_write_hold[home]) begin
+      if (cycle >= released) begin
+        mem_write_hold[home] = 0;
+        progress_cycle = cycle;
+      end
+      tick();
+    end
+    if (release_after < 0) released = start;
+    wait_idle();
+    if (ring_on()) count_responses(home, start, released);
+    else hit("WBs and snoop responses of one node with the response input held");
+    $display("[%0d] round with release at %0d done", cycle, release_after);
+  endtask
+
+  static task automatic test_home_race_rsp_burst();
+    line_addr_t checked[$];
+    int releases[$] = '{-1, 0, 40, 120, 300, 600};
+    int writers = ring_on() ? 3 : 1;
+    restart_with_delays('{1, 3, 5, 2}, '{2, 1, 4, 6});
+    for (int w = 0; w < writers; w++) begin
+      race_sets[w].delete();
+      for (int k = 0; k < WAYS; k++) race_sets[w].push_back(race_line(0, 1, HOME_RACE_SET + 8 + w));
+      make_dirty(ring_on() ? w + 1 : 0, race_sets[w], NUM_CORES - 2, bit'(w % 2));
+      for (int k = 0; k < race_sets[w].size(); k++) checked.push_back(race_sets[w][k]);
+    end
+    foreach (releases[r]) rsp_burst_round(releases[r], checked);
+
+    // Read everything back on two nodes, then check memory
+    foreach (checked[k]) begin
+      issue(ring_on() ? 1 : 0, 6, CMD_READ, checked[k]);
+      issue(ring_on() ? 2 : 0, 7, CMD_READ, checked[k]);
+    end
+    wait_idle();
+    check_memory(ring_on() ? 3 : 0, checked);
+    report_rows();
+    if (ring_on())
+      require_rows('{"responses of two nodes reached the home one cycle apart or less",
+                   "WB reached the home while its memory writes were held"});
+    else
+      require_rows('{"WBs and snoop responses of one node with the response input held"});
+  endtask
+
+  // ---------------------------------------------------------------------
+  // I/O partial writes merged with an owner's dirty data
+
+  static task automatic io_merge_case(string mask_name, byte_mask_t mask, bit in_core,
+                                      bit followers, int trial, ref line_addr_t checked[$]);
+    int home = ring_on() ? 1 : 0;
+    int owner = ring_on() ? 2 : 0;
+    int writer = ring_on() ? 3 : 0;
+    int reader = 0;
+    int owner_core = 1 + trial % 3;
+    line_addr_t line = race_line(home, trial, HOME_RACE_SET + 13);
+    longint unsigned start;
+    int request;
+    int response;
+    checked.push_back(line);
+
+    issue(owner, owner_core, CMD_RD_UNIQUE, line);
+    issue(owner, owner_core, CMD_STORE, line);
+    issue(owner, owner_core, CMD_STORE, line);
+    if (!in_core) issue(owner, owner_core, CMD_WB_DIRTY, line);
+    wait_idle();
+
+    // Partial write, then a full write and reads right behind it from other IDs
+    start = cycle;
+    io_issue(writer, IO_WRITE, 1, line, mask);
+    if (followers) begin
+      io_issue(writer, IO_WRITE, 2, line, '1);
+      io_issue(writer, IO_READ, 3, line, '0);
+      if (ring_on()) io_issue(reader, IO_READ, 4, line, '0);
+    end
+    wait_idle();
+
+    // Bytes seen by core reads on two nodes, or two cores of the one node
+    issue(reader, 5, CMD_READ, line);
+    issue(ring_on() ? writer : 0, 6, CMD_READ, line);
+    wait_idle();
+
+    if (ring_on()) begin
+      request  = find_event(line, MSG_WR_PTL, home, 1, start);
+      response = find_event(line, MSG_SNP_RSP, home, 1, start);
+      if (request >= 0 && response >= 0 && ring_log[response].header.has_data)
+        hit($sformatf("WrPtl merged with the owner's dirty data, mask %s", mask_name));
+      else if (mask != '0 && mask != '1)
+        hit($sformatf("WrPtl without the owner's data at the home link, mask %s", mask_name));
+    end else if (mask != '0 && mask != '1) begin
+      hit($sformatf("WrPtl on a line the cache holds dirty, mask %s", mask_name));
+    end
+    if (mask == '1) hit("WrFull over the owner's dirty data");
+    if (mask == '0) hit("write with no byte strobed");
+    $display("[%0d] line %h: mask %s, owner dirty in %s, %s", cycle, line, mask_name, pick(
+             in_core, "a core", "the array"), pick(
+             followers, "WrFull and RdOnce behind it", "alone"));
+  endtask
+
+  static task automatic test_home_race_io_merge();
+    string names[$] = '{"none", "one byte", "part", "low half", "high half", "all but one byte",
+                        "all"};
+    byte_mask_t masks[$] = '{64'h0, 64'h0000_0000_0000_0100, 64'h00ff_0f00_3c00_00f1,
+                             64'h0000_0000_ffff_ffff, 64'hffff_ffff_0000_0000,
+                             64'hffff_ffff_ffff_fffe, '1};
+    line_addr_t checked[$];
+    int trial = 0;
+    restart_with_delays('{3, 1, 7, 2}, '{5, 2, 1, 9});
+    foreach (masks[m]) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        io_merge_case(names[m], masks[m], bit'(variant % 2), bit'(variant / 2), trial, checked);
+        trial++;
+      end
+    end
+    check_memory(ring_on() ? 2 : 0, checked);
+    report_rows();
+    if (ring_on())
+      require_rows('{"WrPtl merged with the owner's dirty data, mask part",
+                   "WrPtl merged with the owner's dirty data, mask low half",
+                   "WrPtl merged with the owner's dirty data, mask one byte",
+                   "WrFull over the owner's dirty data", "write with no byte strobed"});
+    else
+      require_rows('{"WrPtl on a line the cache holds dirty, mask part",
+                   "WrFull over the owner's dirty data", "write with no byte strobed"});
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Requests of every node for lines of one filter set, mixed with WBs of those lines
+
+  static task automatic filter_set_round(int home, int set_free, int release_after,
+                                         ref line_addr_t checked[$]);
+    bit requested[line_addr_t];
+    longint unsigned start = cycle;
+    int evictions = 0;
+    int retries = 0;
+    int wbs = 0;
+    for (int n = 0; n < NODES; n++) race_fresh[n].delete();
+
+    // Hold memory writes so that the WBs of the victims queue and their entries stay
+    mem_write_hold[home] = 1;
+    for (int n = 0; n < NODES; n++) begin
+      for (int k = 0; k < 12; k++) begin
+        line_addr_t line = race_line(home, 1, set_free);
+        int core = k % (NUM_CORES - 2);
+        race_fresh[n].push_back(line);
+        checked.push_back(line);
+        requested[line] = 1;
+        if (k % 3 == 2) begin
+          issue(n, core, CMD_READ, line);
+        end else begin
+          issue(n, core, CMD_RD_UNIQUE, line);
+          issue(n, core, CMD_STORE, line);
+          issue(n, core, CMD_WB_DIRTY, line);
+        end
+      end
+
+      // Read two lines that the next node held
+      for (int k = 0; k < 2 && k < race_held[(n+1)%NODES].size(); k++) begin
+        line_addr_t line = race_held[(n+1)%NODES][k];
+        requested[line] = 1;
+        issue(n, 6 + k, CMD_READ, line);
+      end
+    end
+    while (cycle < start + longint'(release_after)) tick();
+    mem_write_hold[home] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+
+    // Snoops for lines that no agent asked for are filter evictions
+    for (int i = first_at(start); i < ring_log.size(); i++) begin
+      msg_hdr_t header = ring_log[i].header;
+      if (ring_log[i].at_input && header.msg_type == MSG_SNP_INV && int'(header.src_node) == home &&
+          !requested.exists(header.addr)) begin
+        evictions++;
+        hit("filter eviction snoop");
+      end
+      if (!ring_log[i].at_input && ring_log[i].node == home && header.msg_type == MSG_RETRY) begin
+        retries++;
+        hit("Retry from the home");
+      end
+      if (ring_log[i].at_input && ring_log[i].node == home && header.msg_type == MSG_WB) wbs++;
+    end
+    $display("[%0d] filter set round, release at %0d: %0d eviction snoops, %0d Retries, %0d WBs",
+             cycle, release_after, evictions, retries, wbs);
+    for (int n = 0; n < NODES; n++) race_held[n] = race_fresh[n];
+  endtask
+
+  static task automatic test_home_race_filter_set();
+    int home = 1;
+    int set_free = HOME_RACE_SET + 14;
+    line_addr_t checked[$];
+    int releases[$] = '{200, 500, 900};
+    if (!ring_on()) fatal("needs the four-node ring, the standalone build has no filter");
+    restart_with_delays('{2, 6, 1, 11}, '{7, 1, 4, 3});
+    for (int n = 0; n < NODES; n++) begin
+      race_held[n].delete();
+      for (int k = 0; k < WAYS; k++) race_held[n].push_back(race_line(home, 1, set_free));
+      for (int k = 0; k < race_held[n].size(); k++) checked.push_back(race_held[n][k]);
+    end
+    for (int n = 0; n < NODES; n++) begin
+      for (int k = 0; k < race_held[n].size(); k++) begin
+        issue(n, k % (NUM_CORES - 2), CMD_RD_UNIQUE, race_held[n][k]);
+        issue(n, k % (NUM_CORES - 2), CMD_STORE, race_held[n][k]);
+        issue(n, k % (NUM_CORES - 2), CMD_WB_DIRTY, race_held[n][k]);
+      end
+    end
+    wait_idle();
+    $display("[%0d] %0d dirty lines of one filter set at each node", cycle, WAYS);
+    foreach (releases[r]) filter_set_round(home, set_free, releases[r], checked);
+
+    // Read the last round's lines on two nodes, then check memory
+    for (int n = 0; n < NODES; n++) begin
+      for (int k = 0; k < race_held[n].size(); k++) begin
+        issue((n + 1) % NODES, 6, CMD_READ, race_held[n][k]);
+        issue((n + 2) % NODES, 7, CMD_READ, race_held[n][k]);
+      end
+    end
+    wait_idle();
+    check_memory(0, checked);
+    report_rows();
+    require_rows('{"filter eviction snoop", "Retry from the home"});
+  endtask
+endclass
