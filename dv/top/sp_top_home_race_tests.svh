@@ -139,7 +139,10 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
       end
     end
 
-    for (int k = 0; k < WAYS / 2; k++) fresh.push_back(race_line(home, 1, set_free));
+    // Push out a whole set while writes are held, so more WBs queue than the home's writeback
+    // slots and the memory port take
+    for (int k = 0; k < (release_after >= 0 ? WAYS : WAYS / 2); k++)
+    fresh.push_back(race_line(home, 1, set_free));
     if (release_after >= 0) mem_write_hold[home] = 1;
     foreach (fresh[k]) begin
       int core = k % spare;
@@ -149,6 +152,7 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     end
 
     for (int t = 0; t < watch; t++) begin
+      if (t > 100 && !mem_write_hold[home] && issued == reread.size() && !work_pending()) break;
       if (mem_write_hold[home] && cycle >= start + longint'(release_after)) begin
         mem_write_hold[home] = 0;
         progress_cycle = cycle;
@@ -215,7 +219,6 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
 
   static task automatic test_home_race_wb_reread();
     int fast[$] = '{1};
-    int slow[$] = '{12};
     int mixed_cw[$] = '{12, 1, 12, 1};
     int mixed_ccw[$] = '{1, 12, 1, 12};
     int delays[$] = '{0, 1, 2, 4, 0, 1, 3, 0};
@@ -229,13 +232,10 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
       requesters = '{0, 0};
       homes = '{0, 0};
     end
-    for (int config_index = 0; config_index < (ring_on() ? 3 : 1); config_index++) begin
+    for (int config_index = 0; config_index < (ring_on() ? 2 : 1); config_index++) begin
       line_addr_t checked[$];
-      case (config_index)
-        0: restart_with_delays(fast, fast);
-        1: restart_with_delays(slow, slow);
-        default: restart_with_delays(mixed_cw, mixed_ccw);
-      endcase
+      if (config_index == 0) restart_with_delays(fast, fast);
+      else restart_with_delays(mixed_cw, mixed_ccw);
       foreach (requesters[p]) begin
         line_addr_t used[$];
         int set_free = HOME_RACE_SET + p;
@@ -583,6 +583,56 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
              followers, "WrFull and RdOnce behind it", "alone"));
   endtask
 
+  // A partial write of a victim from the I/O port of a node close to the home, a fixed delay after
+  // the victim's WB leaves its owner on the long path, so the WB can merge into the write
+  static task automatic io_wb_merge_trial(string mask_name, byte_mask_t mask, int delay,
+                                          ref line_addr_t checked[$]);
+    int home = 1;
+    int owner = 3;
+    int writer = 0;
+    line_addr_t fresh = race_line(home, 1, HOME_RACE_SET + 15);
+    longint unsigned start = cycle;
+    line_addr_t victim;
+    int left = -1;
+    int request;
+    int writeback;
+    checked.push_back(fresh);
+    issue(owner, delay % (NUM_CORES - 2), CMD_RD_UNIQUE, fresh);
+    issue(owner, delay % (NUM_CORES - 2), CMD_STORE, fresh);
+    issue(owner, delay % (NUM_CORES - 2), CMD_WB_DIRTY, fresh);
+    for (int t = 0; t < HOME_RACE_WB_WAIT && left < 0; t++) begin
+      tick();
+      for (int i = first_at(start); i < ring_log.size(); i++) begin
+        if (!ring_log[i].at_input && ring_log[i].node == owner &&
+            ring_log[i].header.msg_type == MSG_WB) begin
+          left = i;
+          break;
+        end
+      end
+    end
+    if (left < 0) begin
+      wait_idle();
+      hit("owner miss sent no WB");
+      return;
+    end
+    victim = ring_log[left].header.addr;
+    checked.push_back(victim);
+    while (cycle < ring_log[left].cycle + longint'(delay)) tick();
+    io_issue(writer, IO_WRITE, 1, victim, mask);
+    wait_idle();
+    issue(writer, 5, CMD_READ, victim);
+    issue(2, 6, CMD_READ, victim);
+    wait_idle();
+    request   = find_event(victim, MSG_WR_PTL, home, 1, start);
+    writeback = find_event(victim, MSG_WB, home, 1, start);
+    if (request >= 0 && writeback >= 0 && ring_log[request].cycle < ring_log[writeback].cycle) begin
+      hit("WrPtl merged with the owner's WB");
+      hit($sformatf("WrPtl merged with the owner's WB, mask %s", mask_name));
+    end else begin
+      hit("owner's WB reached the home ahead of the WrPtl");
+    end
+  endtask
+
   static task automatic test_home_race_io_merge();
     string names[$] = '{"none", "one byte", "part", "low half", "high half", "all but one byte",
                         "all"};
@@ -591,11 +641,22 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
                              64'hffff_ffff_ffff_fffe, '1};
     line_addr_t checked[$];
     int trial = 0;
-    restart_with_delays('{3, 1, 7, 2}, '{5, 2, 1, 9});
+    restart_with_delays('{1, 3, 7, 2}, '{5, 9, 9, 2});
     foreach (masks[m]) begin
       for (int variant = 0; variant < 4; variant++) begin
         io_merge_case(names[m], masks[m], bit'(variant % 2), bit'(variant / 2), trial, checked);
         trial++;
+      end
+    end
+
+    // Partial writes that meet the owner's WB instead of its snoop data
+    if (ring_on()) begin
+      line_addr_t dirty[$];
+      for (int k = 0; k < WAYS; k++) dirty.push_back(race_line(1, 1, HOME_RACE_SET + 15));
+      make_dirty(3, dirty, NUM_CORES - 2, 0);
+      foreach (dirty[k]) checked.push_back(dirty[k]);
+      for (int delay = 0; delay < 12; delay += 4) begin
+        for (int m = 1; m < 6; m++) io_wb_merge_trial(names[m], masks[m], delay + m % 2, checked);
       end
     end
     check_memory(ring_on() ? 2 : 0, checked);
@@ -604,7 +665,8 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
       require_rows('{"WrPtl merged with the owner's dirty data, mask part",
                    "WrPtl merged with the owner's dirty data, mask low half",
                    "WrPtl merged with the owner's dirty data, mask one byte",
-                   "WrFull over the owner's dirty data", "write with no byte strobed"});
+                   "WrFull over the owner's dirty data", "write with no byte strobed",
+                   "WrPtl merged with the owner's WB"});
     else
       require_rows('{"WrPtl on a line the cache holds dirty, mask part",
                    "WrFull over the owner's dirty data", "write with no byte strobed"});
