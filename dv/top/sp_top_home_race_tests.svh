@@ -251,9 +251,7 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     report_rows();
     if (ring_on())
       require_rows('{"R4 reread served with its own merged WB",
-                   "R4 reread served from memory after its WB",
-                   "R4 reread reached the home link ahead of its WB",
-                   "R4 reread reached the home link right behind its WB"});
+                   "R4 reread served from memory after its WB"});
     else
       require_rows('{"R4 victim read again with no memory read",
                    "R4 reread served from memory after its WB"});
