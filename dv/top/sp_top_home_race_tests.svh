@@ -119,6 +119,7 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     line_addr_t reread[$];
     longint unsigned due[$];
     bit taken[line_addr_t];
+    bit sorted[line_addr_t];
     longint unsigned start = cycle;
     int scan = ring_log.size();
     int read_mark = mem_read_log[home].size();
@@ -131,11 +132,17 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     int from_memory = 0;
     if (release_after + 400 > watch) watch = release_after + 400;
 
-    // Take the lines that the set held before this trial as the candidates to read back
+    // Take the lines that the set held before this trial as the candidates to read back, once
+    // right away and again late in the trial, when the victims have left and their WBs may still
+    // wait in front of the home
     if (!watch_ring) begin
-      for (int k = (used.size() > WAYS) ? used.size() - WAYS : 0; k < used.size(); k++) begin
-        reread.push_back(used[k]);
-        due.push_back(start + longint'(delay) + longint'(2 * reread.size()));
+      int late = (release_after >= 0) ? release_after - 2 * WAYS : 150;
+      if (late < 40) late = 40;
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int k = (used.size() > WAYS) ? used.size() - WAYS : 0; k < used.size(); k++) begin
+          reread.push_back(used[k]);
+          due.push_back(start + longint'(pass * late + delay) + longint'(2 * (reread.size() % WAYS)));
+        end
       end
     end
 
@@ -186,6 +193,8 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     // is a line written to memory, and a read that found it still in the cache also reads nothing.
     foreach (reread[k]) begin
       line_addr_t line = reread[k];
+      if (sorted.exists(line)) continue;
+      sorted[line] = 1;
       if (!written_since(home, line, write_mark) && !taken.exists(line)) continue;
       if (read_since(home, line, read_mark)) begin
         from_memory++;
