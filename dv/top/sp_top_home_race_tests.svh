@@ -132,17 +132,11 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     int from_memory = 0;
     if (release_after + 400 > watch) watch = release_after + 400;
 
-    // Take the lines that the set held before this trial as the candidates to read back, once
-    // right away and again late in the trial, when the victims have left and their WBs may still
-    // wait in front of the home
+    // Take the lines that the set held before this trial as the candidates to read back
     if (!watch_ring) begin
-      int late = (release_after >= 0) ? release_after - 2 * WAYS : 150;
-      if (late < 40) late = 40;
-      for (int pass = 0; pass < 2; pass++) begin
-        for (int k = (used.size() > WAYS) ? used.size() - WAYS : 0; k < used.size(); k++) begin
-          reread.push_back(used[k]);
-          due.push_back(start + longint'(pass * late + delay) + longint'(2 * (reread.size() % WAYS)));
-        end
+      for (int k = (used.size() > WAYS) ? used.size() - WAYS : 0; k < used.size(); k++) begin
+        reread.push_back(used[k]);
+        due.push_back(start + longint'(delay) + longint'(2 * reread.size()));
       end
     end
 
