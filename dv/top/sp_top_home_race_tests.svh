@@ -45,7 +45,8 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
 
   // Whether a home read or wrote a line since a mark in its memory log
   static function automatic bit read_since(int home, line_addr_t line, int mark);
-    for (int i = mark; i < mem_read_log[home].size(); i++) if (mem_read_log[home][i] == line) return 1;
+    for (int i = mark; i < mem_read_log[home].size(); i++)
+    if (mem_read_log[home][i] == line) return 1;
     return 0;
   endfunction
 
@@ -113,8 +114,8 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
   // victim again a fixed delay after its WB leaves the node, or, with no ring view, read every
   // line that the set held. Memory writes at the home are held until release_after (never when it
   // is negative), so WBs queue in front of the home while the rereads go by.
-  static task automatic reread_trial(int node, int home, int set_free, int delay,
-                                     int release_after, bit in_core, ref line_addr_t used[$]);
+  static task automatic reread_trial(int node, int home, int set_free, int delay, int release_after,
+                                     bit in_core, ref line_addr_t used[$]);
     line_addr_t fresh[$];
     line_addr_t reread[$];
     longint unsigned due[$];
@@ -143,7 +144,7 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     // Push out a whole set while writes are held, so more WBs queue than the home's writeback
     // slots and the memory port take
     for (int k = 0; k < (release_after >= 0 ? WAYS : WAYS / 2); k++)
-    fresh.push_back(race_line(home, 1, set_free));
+      fresh.push_back(race_line(home, 1, set_free));
     if (release_after >= 0) mem_write_hold[home] = 1;
     foreach (fresh[k]) begin
       int core = k % spare;
@@ -180,7 +181,8 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     end
     mem_write_hold[home] = 0;
     progress_cycle = cycle;
-    for (; issued < reread.size(); issued++) issue(node, spare + issued % 2, CMD_READ, reread[issued]);
+    for (; issued < reread.size(); issued++)
+      issue(node, spare + issued % 2, CMD_READ, reread[issued]);
     wait_idle();
 
     // Sort the rereads of victims by what the home did with them. Without the ring view a victim
@@ -208,7 +210,8 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
         if (request >= 0 && writeback >= 0) begin
           longint gap = longint'(ring_log[request].cycle) - longint'(ring_log[writeback].cycle);
           if (gap < 0) hit("R4 reread reached the home link ahead of its WB");
-          else if (gap <= longint'(HOME_RACE_NEAR)) hit("R4 reread reached the home link right behind its WB");
+          else if (gap <= longint'(HOME_RACE_NEAR))
+            hit("R4 reread reached the home link right behind its WB");
           else hit("R4 reread reached the home link well behind its WB");
         end
       end
@@ -266,8 +269,8 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
   // The owner misses into a set full of dirty lines, and the requester reads or takes the victim a
   // fixed delay after the victim's WB leaves the owner. The owner's path to the home is the long
   // one, so the request can reach the home first.
-  static task automatic wb_snoop_trial(int owner, int home, int requester, int set_free,
-                                       int delay, bit unique_request, ref line_addr_t used[$]);
+  static task automatic wb_snoop_trial(int owner, int home, int requester, int set_free, int delay,
+                                       bit unique_request, ref line_addr_t used[$]);
     line_addr_t fresh = race_line(home, 1, set_free);
     longint unsigned start = cycle;
     int read_mark = mem_read_log[home].size();
@@ -341,7 +344,7 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
   // The owner is the local cache and the transactions that snoop it are I/O reads of every line
   // that its set held, a fixed delay after the miss that pushes a victim out
   static task automatic wb_snoop_io_trial(int set_free, int delay, ref line_addr_t used[$]);
-    line_addr_t lines[$];
+    line_addr_t lines [$];
     line_addr_t fresh;
     for (int k = 0; k < WAYS; k++) lines.push_back(race_line(0, 1, set_free));
     make_dirty(0, lines, NUM_CORES - 2, bit'(delay % 2));
@@ -429,8 +432,9 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     repeat (wbs) hit("WB reached the home");
     repeat (answers) hit("SnpRsp reached the home");
     repeat (held) hit("WB reached the home while its memory writes were held");
-    $display("[%0d] home %0d: %0d WBs (%0d while writes were held), %0d snoop responses, %0d close pairs",
-             cycle, home, wbs, held, answers, close_pairs);
+    $display(
+        "[%0d] home %0d: %0d WBs (%0d while writes were held), %0d snoop responses, %0d close pairs",
+        cycle, home, wbs, held, answers, close_pairs);
   endfunction
 
   static task automatic rsp_burst_round(int release_after, ref line_addr_t checked[$]);
@@ -526,8 +530,7 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     if (ring_on())
       require_rows('{"responses of two nodes reached the home one cycle apart or less",
                    "WB reached the home while its memory writes were held"});
-    else
-      require_rows('{"WBs and snoop responses of one node with the response input held"});
+    else require_rows('{"WBs and snoop responses of one node with the response input held"});
   endtask
 
   // ---------------------------------------------------------------------
@@ -635,11 +638,24 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
   endtask
 
   static task automatic test_home_race_io_merge();
-    string names[$] = '{"none", "one byte", "part", "low half", "high half", "all but one byte",
-                        "all"};
-    byte_mask_t masks[$] = '{64'h0, 64'h0000_0000_0000_0100, 64'h00ff_0f00_3c00_00f1,
-                             64'h0000_0000_ffff_ffff, 64'hffff_ffff_0000_0000,
-                             64'hffff_ffff_ffff_fffe, '1};
+    string names[$] = '{
+        "none",
+        "one byte",
+        "part",
+        "low half",
+        "high half",
+        "all but one byte",
+        "all"
+    };
+    byte_mask_t masks[$] = '{
+        64'h0,
+        64'h0000_0000_0000_0100,
+        64'h00ff_0f00_3c00_00f1,
+        64'h0000_0000_ffff_ffff,
+        64'hffff_ffff_0000_0000,
+        64'hffff_ffff_ffff_fffe,
+        '1
+    };
     line_addr_t checked[$];
     int trial = 0;
     restart_with_delays('{1, 3, 7, 2}, '{5, 9, 9, 2});
@@ -719,7 +735,9 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     for (int i = first_at(start); i < ring_log.size(); i++) begin
       msg_hdr_t header = ring_log[i].header;
       if (ring_log[i].at_input && header.msg_type == MSG_SNP_INV && int'(header.src_node) == home &&
-          !requested.exists(header.addr)) begin
+          !requested.exists(
+              header.addr
+          )) begin
         evictions++;
         hit("filter eviction snoop");
       end
