@@ -12,8 +12,8 @@ in the protocol.
 Design
 ------
 
-Requests pass through an ingress register into a four-stage pipeline, which
-takes one operation per cycle:
+Requests pass through a two-entry ingress queue into a four-stage pipeline,
+which takes one operation per cycle:
 
 .. list-table::
    :header-rows: 1
@@ -21,13 +21,14 @@ takes one operation per cycle:
    * - Stage
      - Work
    * - Ingress
-     - Holds one accepted request and issues its operations: each clean-victim
-       address first, then the request
+     - Holds up to two accepted requests and issues the operations of the
+       oldest: each clean-victim address first, then the request
    * - Read
      - Reads the filter row of the operation's set (single-port bank by set)
    * - Match
      - Corrects the row (SECDED per entry), matches the line against the home
-       trackers and writeback slots
+       trackers and writeback slots, and matches the eviction candidates
+       against the home trackers
    * - Decide
      - Compares the tags and searches the overflow buffer, checks the
        reservations and the free trackers, allocates trackers, builds the new
@@ -98,9 +99,6 @@ Ports
    * - ``err``
      - out
      - At most one report per cycle
-   * - ``gate_enable``
-     - out
-     - Any tracker entry clock enabled this cycle
    * - ``pipe_gate_enable``
      - out
      - The pipeline clock is enabled this cycle
@@ -157,14 +155,17 @@ the unknown-set bits are cleared by ``rst``.
 Taking requests
 ---------------
 
-``req_in`` takes at most one request per cycle. A request carrying victim
-addresses holds the ingress for one pipeline slot per address and one for
-itself, and the next request is taken in the cycle its last operation enters
+``req_in`` takes at most one request per cycle, and its ``ready`` is a
+register. The ingress queue holds two requests. A request carrying victim
+addresses holds the head of the queue for one pipeline slot per address and
+one for itself, and it leaves the queue in the cycle its last operation enters
 the read stage.
 
 A request is taken only when the answer queue has room for a Retry for it and
-for every request still in the pipeline: the number of queued answers plus the
-requests in the ingress, read, match and decide stages must be below 8.
+for every request still in the pipeline. ``ready`` is set for the next cycle
+when the number of queued answers plus the requests in the ingress queue, the
+read, match and decide stages and the one taken in this cycle is below 8.
+Requests that leave the pipeline in this cycle count only from the next one.
 Otherwise the request stays on ``req_in`` until room appears. A request is
 decided four cycles after it is taken when nothing stalls, and its Retry, snoops
 or memory read appear on the outputs two cycles later at the earliest.
@@ -229,12 +230,21 @@ or WrPtl) sent it, merged per beat for WrPtl as the protocol section gives.
 Writebacks and snoop responses
 ------------------------------
 
-``rsp_in`` takes a SnpRsp in any cycle. It holds a WB (``ready`` low) while an
-operation for the same line is in the read, match or decide stage, while a
-writeback slot holds its line, or while it needs a slot and every slot is full.
-A WB for a line held by a tracker is merged into it. Otherwise it takes a slot,
-whose filter update goes through the pipeline. A slot is freed when its memory
-write is taken, or at its decision when it writes nothing.
+``rsp_in`` takes messages into a two-entry queue, and its ``ready`` is a
+register that is low only while the queue is full. The head of the queue moves
+to the response stage, where the line is matched against the home trackers,
+and the message takes effect in the next cycle, two cycles after ``rsp_in``
+took it when the stage is free. Messages take effect in the order taken, so a
+SnpRsp never passes a WB of the same node.
+
+A SnpRsp takes effect in any cycle. A WB waits in the response stage, holding
+the messages behind it, while an operation for the same line is in the read,
+match or decide stage, while its line is the eviction candidate of a request in
+the decide stage, while a writeback slot holds its line, or while it needs a
+slot and every slot is full. A WB for a line held by a tracker is merged into
+it. Otherwise it takes a slot, whose filter update goes through the pipeline.
+A slot is freed when its memory write is taken, or at its decision when it
+writes nothing.
 
 Filter placement
 ----------------
@@ -300,7 +310,8 @@ Clock gating
 The home agent has two kinds of clock gate, both ``sp_idle_gate``: one for
 its pipeline and one for each tracker entry.
 
-The pipeline gate clocks the ingress register, the four pipeline stages, the
+The pipeline gate clocks the ingress queue, the response queue and stage, the
+four pipeline stages, the
 snoop filter RAMs with their reset walker, the overflow entries, the
 unknown-set bits, the eviction pointers, the reservation table, the writeback
 slots, the answer queue and the output registers of ``snp_out``, ``rsp_out``
@@ -310,8 +321,8 @@ them:
 
 - ``rst`` is high or the filter walk is running
 - ``wake`` is high, or ``req_in`` or ``rsp_in`` is valid
-- the ingress holds a request, or a pipeline stage or the filter write stage
-  holds an operation
+- the ingress holds a request, the response queue or stage holds a message,
+  or a pipeline stage or the filter write stage holds an operation
 - a writeback slot is in use
 - a tracker offers a completion write, snoop, memory read, memory write or
   answer
@@ -337,7 +348,6 @@ Each tracker entry has its own ``sp_idle_gate``, enabled in the cycles in which
 the entry changes (allocation, a snoop sent, a response or writeback for it,
 its writeback count reached, its memory read, completion write, memory write or
 answer, and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them.
-``gate_enable`` is the OR of the entry gate enables.
 
 At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
 file keeps 576 more flops on the free-running clock. The pipeline gate clocks

@@ -18,7 +18,6 @@ module tb_home;
   cfg_t        cfg;
   err_report_t home_err;
   err_report_t mem_err;
-  logic        gate_enable;
   logic        pipe_gate_enable;
 
   initial begin
@@ -81,7 +80,6 @@ module tb_home;
       .rsp_out    (rsp_out),
       .mem        (mem),
       .err             (home_err),
-      .gate_enable     (gate_enable),
       .pipe_gate_enable(pipe_gate_enable)
   );
 

@@ -21,7 +21,6 @@ module sp_home_agent
            sp_msg_if.source rsp_out,
            sp_mem_if.home   mem,
     output err_report_t     err,
-    output logic            gate_enable,
     output logic            pipe_gate_enable
 );
 
@@ -40,6 +39,7 @@ module sp_home_agent
   line_data_t                              s2_data;
   line_data_t                              s3_data;
   logic                                    ready;
+  logic                                    ready_next;
 
   // Stage two results
   logic                                    s2_busy;
@@ -85,6 +85,9 @@ module sp_home_agent
   logic                                    filter_ue;
   logic                                    request_error;
   line_addr_t                              candidate_addr;
+  line_addr_t                              first_candidate;
+  line_addr_t                              second_candidate;
+  filter_way_t                             first_candidate_way;
 
   // Overflow lookup
   logic                                    ovf_hit;
@@ -109,10 +112,13 @@ module sp_home_agent
   logic            [       TRACKER_BITS:0] free_trackers;
   tracker_index_t                          free_first;
   tracker_index_t                          free_second;
+  logic            [         TRACKERS-1:0] trk_valid;
   logic                                    trk_match_busy;
+  logic            [         TRACKERS-1:0] trk_first_match;
+  logic            [         TRACKERS-1:0] trk_second_match;
   logic                                    trk_candidate_busy;
+  logic            [         TRACKERS-1:0] trk_wb_match;
   logic                                    trk_wb_hit;
-  tracker_index_t                          trk_wb_index;
   tracker_t                                complete_view;
   logic                                    tracker_expects;
   logic                                    snoop_expected;
@@ -170,6 +176,7 @@ module sp_home_agent
       .rst           (rst),
       .node_id       (node_id),
       .ready         (ready),
+      .ready_next    (ready_next),
       .req_valid     (req_in.valid),
       .req_hdr       (req_in.hdr),
       .req_data      (req_in.data),
@@ -223,6 +230,8 @@ module sp_home_agent
   // Snoop filter, overflow entries and unknown sets
   if (RING_EN) begin : gen_filter
     logic                           filter_ready;
+    logic                           filter_ready_next;
+    filter_set_t                    s2_set;
     logic        [ FILTER_SETS-1:0] unknown;
     filter_way_t [FILTER_BANKS-1:0] evict_pointer;
     filter_set_t                    s3_set;
@@ -240,7 +249,8 @@ module sp_home_agent
         .write_valid(s4_write),
         .write_set  (s4_set),
         .write_row  (s4_row),
-        .ready      (filter_ready)
+        .ready      (filter_ready),
+        .ready_next (filter_ready_next)
     );
 
     assign s3_set = filter_set(s3.addr, SIZE);
@@ -286,6 +296,16 @@ module sp_home_agent
 
     assign evict_way = evict_pointer[filter_bank(s3_set)];
     assign ready = filter_ready && !rst;
+    assign ready_next = filter_ready_next;
+
+    // Take the candidates at the pointer and the way after it, because the op in the decide
+    // stage may move the pointer of this bank before this op gets there
+    assign s2_set = filter_set(s2.addr, SIZE);
+    assign first_candidate_way = evict_pointer[filter_bank(s2_set)];
+    assign first_candidate = filter_line(s2_row[first_candidate_way].tag, s2_set, node_id, SIZE);
+    assign second_candidate = filter_line(
+        s2_row[filter_way_t'(first_candidate_way+1'b1)].tag, s2_set, node_id, SIZE
+    );
   end else begin : gen_no_filter
     assign s2_row = '0;
     assign s2_single = '0;
@@ -300,6 +320,10 @@ module sp_home_agent
     assign ovf_free_index = '0;
     assign unknown_set = 1'b0;
     assign evict_way = '0;
+    assign first_candidate_way = '0;
+    assign first_candidate = '0;
+    assign second_candidate = '0;
+    assign ready_next = 1'b1;
 
     // Hold the ports closed for the cycle after reset, as the filter build does
     logic started;
@@ -333,6 +357,44 @@ module sp_home_agent
       s3_double <= s2_double;
     end
   end
+
+  // Stage two: tracker match of both eviction candidates. Trackers that the decide stage
+  // allocates in this cycle are added here, and trackers freed before the decision are masked
+  // there.
+  logic        [TRACKERS-1:0] first_candidate_busy;
+  logic        [TRACKERS-1:0] second_candidate_busy;
+  logic        [TRACKERS-1:0] s3_first_busy;
+  logic        [TRACKERS-1:0] s3_second_busy;
+  line_addr_t                 s3_first_candidate;
+  line_addr_t                 s3_second_candidate;
+  filter_way_t                s3_candidate_way;
+  logic                       use_second;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      first_candidate_busy[i] = trk_first_match[i] ||
+          (alloc_valid && alloc_index == TRACKER_BITS'(i) && alloc.addr == first_candidate) ||
+          (evict_valid && evict_index == TRACKER_BITS'(i) && evict.addr == first_candidate);
+      second_candidate_busy[i] = trk_second_match[i] ||
+          (alloc_valid && alloc_index == TRACKER_BITS'(i) && alloc.addr == second_candidate) ||
+          (evict_valid && evict_index == TRACKER_BITS'(i) && evict.addr == second_candidate);
+    end
+  end
+
+  always_ff @(posedge pipe_clk) begin
+    if (s2.valid) begin
+      s3_first_busy <= first_candidate_busy;
+      s3_second_busy <= second_candidate_busy;
+      s3_first_candidate <= first_candidate;
+      s3_second_candidate <= second_candidate;
+      s3_candidate_way <= first_candidate_way;
+    end
+  end
+
+  // Stage three: the candidate at the pointer as it is now
+  assign use_second = evict_way != s3_candidate_way;
+  assign candidate_addr = use_second ? s3_second_candidate : s3_first_candidate;
+  assign trk_candidate_busy = |((use_second ? s3_second_busy : s3_first_busy) & trk_valid);
 
   // Stage three: decision
   sp_home_decide #(
@@ -427,33 +489,125 @@ module sp_home_agent
       .release_valid     (resv_release)
   );
 
-  // Response input: snoop responses and writebacks
-  /* verilator lint_off UNUSEDSIGNAL */
-  msg_hdr_t rsp_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     rsp_is_snoop;
-  logic     rsp_is_wb;
-  logic     wb_in_flight;
-  logic     wb_take_slot;
-  logic     wb_merge;
-  logic     rsp_accept;
-  logic     rsp_protocol_error;
-  logic     wb_count_error;
+  // Response input queue, with a registered ready
+  typedef struct packed {
+    msg_hdr_t   hdr;
+    line_data_t data;
+  } response_t;
 
-  assign rsp_hdr = rsp_in.hdr;
+  response_t       rsp_in_message;
+  response_t       rsp_head;
+  logic            rsp_head_valid;
+  logic            rsp_head_take;
+  logic            rsp_push;
+  logic      [1:0] rsp_queue_count;
+  logic      [1:0] rsp_queue_count_next;
+  logic            rsp_ready_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            rsp_queue_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rsp_in_message.hdr = rsp_in.hdr;
+  assign rsp_in_message.data = rsp_in.data;
+  assign rsp_in.ready = rsp_ready_q && !rst;
+  assign rsp_push = rsp_in.valid && rsp_in.ready;
+
+  sp_fifo #(
+      .DEPTH (2),
+      .data_t(response_t)
+  ) u_rsp_queue (
+      .clk      (pipe_clk),
+      .rst      (rst),
+      .in_valid (rsp_push),
+      .in_ready (rsp_queue_in_ready),
+      .in_data  (rsp_in_message),
+      .out_valid(rsp_head_valid),
+      .out_ready(rsp_head_take),
+      .out_data (rsp_head),
+      .count    (rsp_queue_count)
+  );
+
+  assign rsp_queue_count_next = rsp_queue_count + 2'(rsp_push) - 2'(rsp_head_take);
+
+  always_ff @(posedge pipe_clk) begin
+    if (rst) begin
+      rsp_ready_q <= 1'b0;
+    end else begin
+      rsp_ready_q <= ready_next && (rsp_queue_count_next < 2'd2);
+    end
+  end
+
+  // Response stage, entered with the tracker match of its line
+  /* verilator lint_off UNUSEDSIGNAL */
+  msg_hdr_t                  rsp_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  response_t                 rsp_message;
+  logic                      rsp_valid;
+  line_addr_t                rsp_match_addr;
+  logic       [TRACKERS-1:0] rsp_match;
+  logic       [TRACKERS-1:0] rsp_match_q;
+  logic       [TRACKERS-1:0] rsp_wb_select;
+  logic                      rsp_is_snoop;
+  logic                      rsp_is_wb;
+  logic                      wb_in_flight;
+  logic                      wb_take_slot;
+  logic                      wb_merge;
+  logic                      rsp_accept;
+  logic                      rsp_protocol_error;
+  logic                      wb_count_error;
+
+  assign rsp_head_take = rsp_head_valid && (!rsp_valid || rsp_accept);
+
+  always_ff @(posedge pipe_clk) begin
+    if (rst) begin
+      rsp_valid <= 1'b0;
+    end else if (rsp_head_take) begin
+      rsp_valid <= 1'b1;
+    end else if (rsp_accept) begin
+      rsp_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge pipe_clk) begin
+    if (rsp_head_take) begin
+      rsp_message <= rsp_head;
+    end
+  end
+
+  // Match the line the stage holds next cycle, adding the trackers allocated in this one
+  assign rsp_match_addr = rsp_head_take ? rsp_head.hdr.addr : rsp_message.hdr.addr;
+
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      rsp_match[i] = trk_wb_match[i] ||
+          (alloc_valid && alloc_index == TRACKER_BITS'(i) && alloc.addr == rsp_match_addr) ||
+          (evict_valid && evict_index == TRACKER_BITS'(i) && evict.addr == rsp_match_addr);
+    end
+  end
+
+  always_ff @(posedge pipe_clk) begin
+    rsp_match_q <= rsp_match;
+  end
+
+  assign rsp_wb_select = rsp_match_q & trk_valid;
+  assign trk_wb_hit = |rsp_wb_select;
+
+  assign rsp_hdr = rsp_message.hdr;
   assign rsp_is_snoop = rsp_hdr.msg_type == MSG_SNP_RSP;
   assign rsp_is_wb = rsp_hdr.msg_type == MSG_WB;
 
-  // A writeback waits while an op for its line is between the read and the decision
+  // A writeback waits while an op for its line is between the read and the decision. It also
+  // waits while its line is the eviction candidate of the decision, because a slot taken in the
+  // cycle of that eviction would find no entry and drop the data.
   assign wb_in_flight = (s1.valid && s1.addr == rsp_hdr.addr) ||
-      (s2.valid && s2.addr == rsp_hdr.addr) || (s3.valid && s3.addr == rsp_hdr.addr);
+      (s2.valid && s2.addr == rsp_hdr.addr) || (s3.valid && s3.addr == rsp_hdr.addr) ||
+      (RING_EN && s3.valid && s3.kind == OP_REQUEST && candidate_addr == rsp_hdr.addr);
   assign wb_merge = rsp_is_wb && !wb_in_flight && trk_wb_hit;
   assign wb_take_slot = rsp_is_wb && !wb_in_flight && !trk_wb_hit && !slot_wb_hit &&
       slot_free_valid;
-  assign wb_waiting = rsp_in.valid && rsp_is_wb && wb_in_flight;
+  assign wb_waiting = rsp_valid && rsp_is_wb && wb_in_flight;
 
-  assign rsp_in.ready = ready && (!rsp_is_wb || wb_merge || wb_take_slot);
-  assign rsp_accept = rsp_in.valid && rsp_in.ready;
+  assign rsp_accept = rsp_valid && ready && (!rsp_is_wb || wb_merge || wb_take_slot);
 
   assign snoop_expected = tracker_expects && (int'(rsp_hdr.home_txn) < TRACKERS);
   assign rsp_protocol_error = rsp_accept &&
@@ -499,73 +653,75 @@ module sp_home_agent
   sp_home_trackers #(
       .TRACKERS(TRACKERS)
   ) u_trackers (
-      .clk                (clk),
-      .rst                (rst),
-      .test_enable        (test_enable),
-      .idle_limit         (cfg.entry_idle),
-      .node_id            (node_id),
-      .alloc_valid        (alloc_valid),
-      .alloc_index        (alloc_index),
-      .alloc              (alloc),
-      .alloc_data         (s3_data),
-      .evict_valid        (evict_valid),
-      .evict_index        (evict_index),
-      .evict              (evict),
-      .free_count         (free_trackers),
-      .free_first         (free_first),
-      .free_second        (free_second),
-      .match_addr         (s2.addr),
-      .match_busy         (trk_match_busy),
-      .candidate_addr     (candidate_addr),
-      .candidate_busy     (trk_candidate_busy),
-      .wb_addr            (rsp_hdr.addr),
-      .wb_hit             (trk_wb_hit),
-      .wb_index           (trk_wb_index),
-      .rsp_valid          (rsp_accept && ((rsp_is_snoop && snoop_expected) || wb_merge)),
-      .rsp_index          (rsp_is_wb ? trk_wb_index : tracker_index_t'(rsp_hdr.home_txn)),
-      .rsp_wb             (rsp_is_wb),
-      .rsp_node           (rsp_hdr.src_node),
-      .rsp_shared         (rsp_hdr.state == STATE_S),
-      .rsp_has_data       (rsp_hdr.has_data),
-      .rsp_data           (rsp_in.data),
-      .rsp_poison         (rsp_hdr.poison),
-      .wb_received        (wb_received),
-      .snoop_valid        (snoop_valid),
-      .snoop_hdr          (snoop_hdr),
-      .snoop_take         (snoop_take),
-      .read_valid         (read_valid),
-      .read_addr          (read_addr),
-      .read_index         (read_index),
-      .read_take          (read_take),
-      .read_data_valid    (mem.read_data_valid),
-      .read_data_index    (tracker_index_t'(mem.read_data_id)),
-      .read_data          (mem.read_data),
-      .read_poison        (mem.read_data_poison),
-      .read_error         (mem.read_data_error),
-      .complete_valid     (complete_valid),
-      .complete_index     (complete_index),
-      .complete_addr      (complete_addr),
-      .complete_take      (complete_take),
-      .complete_done      (complete_done),
-      .complete_done_index(s3.tracker),
-      .complete_grant     (complete_grant),
-      .complete_view_index(s3.tracker),
-      .complete_view      (complete_view),
-      .rsp_expected       (tracker_expects),
-      .write_valid        (trk_write_valid),
-      .write_addr         (trk_write_addr),
-      .write_data         (trk_write_data),
-      .write_mask         (trk_write_mask),
-      .write_poison       (trk_write_poison),
-      .write_index        (trk_write_index),
-      .write_take         (trk_write_take),
-      .write_done         (write_accepted && !write_from_slot),
-      .write_done_index   (write_tracker),
-      .answer_valid       (trk_answer_valid),
-      .answer_hdr         (trk_answer_hdr),
-      .answer_data        (trk_answer_data),
-      .answer_take        (trk_answer_take),
-      .gate_enable        (gate_enable)
+      .clk                   (clk),
+      .rst                   (rst),
+      .test_enable           (test_enable),
+      .idle_limit            (cfg.entry_idle),
+      .node_id               (node_id),
+      .alloc_valid           (alloc_valid),
+      .alloc_index           (alloc_index),
+      .alloc                 (alloc),
+      .alloc_data            (s3_data),
+      .evict_valid           (evict_valid),
+      .evict_index           (evict_index),
+      .evict                 (evict),
+      .free_count            (free_trackers),
+      .free_first            (free_first),
+      .free_second           (free_second),
+      .valid                 (trk_valid),
+      .match_addr            (s2.addr),
+      .match_busy            (trk_match_busy),
+      .first_candidate_addr  (first_candidate),
+      .first_candidate_match (trk_first_match),
+      .second_candidate_addr (second_candidate),
+      .second_candidate_match(trk_second_match),
+      .wb_addr               (rsp_match_addr),
+      .wb_match              (trk_wb_match),
+      .rsp_valid             (rsp_accept && ((rsp_is_snoop && snoop_expected) || wb_merge)),
+      .rsp_index             (tracker_index_t'(rsp_hdr.home_txn)),
+      .rsp_wb_select         (rsp_wb_select),
+      .rsp_wb                (rsp_is_wb),
+      .rsp_node              (rsp_hdr.src_node),
+      .rsp_shared            (rsp_hdr.state == STATE_S),
+      .rsp_has_data          (rsp_hdr.has_data),
+      .rsp_data              (rsp_message.data),
+      .rsp_poison            (rsp_hdr.poison),
+      .wb_received           (wb_received),
+      .snoop_valid           (snoop_valid),
+      .snoop_hdr             (snoop_hdr),
+      .snoop_take            (snoop_take),
+      .read_valid            (read_valid),
+      .read_addr             (read_addr),
+      .read_index            (read_index),
+      .read_take             (read_take),
+      .read_data_valid       (mem.read_data_valid),
+      .read_data_index       (tracker_index_t'(mem.read_data_id)),
+      .read_data             (mem.read_data),
+      .read_poison           (mem.read_data_poison),
+      .read_error            (mem.read_data_error),
+      .complete_valid        (complete_valid),
+      .complete_index        (complete_index),
+      .complete_addr         (complete_addr),
+      .complete_take         (complete_take),
+      .complete_done         (complete_done),
+      .complete_done_index   (s3.tracker),
+      .complete_grant        (complete_grant),
+      .complete_view_index   (s3.tracker),
+      .complete_view         (complete_view),
+      .rsp_expected          (tracker_expects),
+      .write_valid           (trk_write_valid),
+      .write_addr            (trk_write_addr),
+      .write_data            (trk_write_data),
+      .write_mask            (trk_write_mask),
+      .write_poison          (trk_write_poison),
+      .write_index           (trk_write_index),
+      .write_take            (trk_write_take),
+      .write_done            (write_accepted && !write_from_slot),
+      .write_done_index      (write_tracker),
+      .answer_valid          (trk_answer_valid),
+      .answer_hdr            (trk_answer_hdr),
+      .answer_data           (trk_answer_data),
+      .answer_take           (trk_answer_take)
   );
 
   // Writeback slots
@@ -585,7 +741,7 @@ module sp_home_agent
       .alloc_valid     (rsp_accept && wb_take_slot),
       .alloc_addr      (rsp_hdr.addr),
       .alloc_node      (rsp_hdr.src_node),
-      .alloc_data      (rsp_in.data),
+      .alloc_data      (rsp_message.data),
       .alloc_poison    (rsp_hdr.poison),
       .free_valid      (slot_free_valid),
       .match_addr      (s2.addr),
@@ -737,7 +893,8 @@ module sp_home_agent
   // Open the pipeline gate ahead of arriving messages and while any stage, slot, tracker output
   // or output register holds work. The walker of the filter runs on this clock, so the gate
   // also stays open until the filter is ready.
-  assign pipe_busy = rst || !ready || wake || req_in.valid || rsp_in.valid || ingress_busy ||
+  assign pipe_busy = rst || !ready || wake || req_in.valid || rsp_in.valid || rsp_head_valid ||
+      rsp_valid || ingress_busy ||
       s1.valid || s2.valid || s3.valid || s4_write || slots_busy || complete_valid ||
       snoop_valid || read_valid || trk_write_valid || trk_answer_valid || answer_out_valid ||
       snp_out.valid || rsp_out.valid || mem.read_valid || mem.write_valid;

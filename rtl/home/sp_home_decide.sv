@@ -17,21 +17,21 @@ module sp_home_decide
     input logic     busy,
 
     // Filter row and overflow lookup
-    input  filter_row_t                       row,
-    input  logic          [  FILTER_WAYS-1:0] row_single,
-    input  logic          [  FILTER_WAYS-1:0] row_double,
-    input  logic                              unknown_set,
-    input  logic                              ovf_hit,
-    input  logic          [OVERFLOW_BITS-1:0] ovf_hit_index,
-    input  filter_entry_t                     ovf_hit_entry,
-    input  logic                              ovf_oldest_valid,
-    input  logic          [OVERFLOW_BITS-1:0] ovf_oldest_index,
-    input  filter_entry_t                     ovf_oldest_entry,
-    input  logic                              ovf_free_valid,
-    input  logic          [OVERFLOW_BITS-1:0] ovf_free_index,
-    input  filter_way_t                       evict_way,
-    output line_addr_t                        candidate_addr,
-    input  logic                              candidate_busy,
+    input filter_row_t                       row,
+    input logic          [  FILTER_WAYS-1:0] row_single,
+    input logic          [  FILTER_WAYS-1:0] row_double,
+    input logic                              unknown_set,
+    input logic                              ovf_hit,
+    input logic          [OVERFLOW_BITS-1:0] ovf_hit_index,
+    input filter_entry_t                     ovf_hit_entry,
+    input logic                              ovf_oldest_valid,
+    input logic          [OVERFLOW_BITS-1:0] ovf_oldest_index,
+    input filter_entry_t                     ovf_oldest_entry,
+    input logic                              ovf_free_valid,
+    input logic          [OVERFLOW_BITS-1:0] ovf_free_index,
+    input filter_way_t                       evict_way,
+    input line_addr_t                        candidate_addr,
+    input logic                              candidate_busy,
 
     // Reservations
     input logic                        resv_mine,
@@ -153,9 +153,6 @@ module sp_home_decide
   end
 
   assign others = entry.present & ~requester_bit;
-
-  // Candidate for a fallback eviction
-  assign candidate_addr = filter_line(row[evict_way].tag, op_set, node_id, SIZE);
 
   // Request decision
   entry_action_e  action;

@@ -11,6 +11,7 @@ module sp_home_ingress
     input logic     rst,
     input node_id_t node_id,
     input logic     ready,
+    input logic     ready_next,
 
     // Requests from the router, whose header holds fields of other messages too
     input  logic       req_valid,
@@ -54,7 +55,6 @@ module sp_home_ingress
 );
 
   typedef struct packed {
-    logic       valid;
     line_addr_t addr;
     node_id_t   node;
     home_req_t  req;
@@ -62,11 +62,25 @@ module sp_home_ingress
     victim_t    victim1;
   } ingress_t;
 
-  ingress_t   held;
-  line_data_t held_data;
-  logic       legal;
-  logic       accept;
-  logic       is_request;
+  typedef struct packed {
+    ingress_t   request;
+    line_data_t data;
+  } queued_t;
+
+  ingress_t         held;
+  line_data_t       held_data;
+  logic             held_valid;
+  logic             legal;
+  logic             accept;
+  logic             is_request;
+  logic             push;
+  logic             pop;
+  logic             victim0_done;
+  logic             victim1_done;
+  queued_t          queue_in;
+  logic       [1:0] queue_count;
+  logic       [1:0] queue_count_next;
+  logic             ready_q;
 
   // Requests each agent may send
   always_comb begin
@@ -107,14 +121,14 @@ module sp_home_ingress
 
   always_comb begin
     held_op = '0;
-    held_op.valid = held.valid;
+    held_op.valid = held_valid;
     held_op.node = held.node;
     held_op.req = held.req;
     held_is_request = 1'b0;
-    if (held.victim0.valid) begin
+    if (held.victim0.valid && !victim0_done) begin
       held_op.kind = OP_VICTIM;
       held_op.addr = held.victim0.addr;
-    end else if (held.victim1.valid) begin
+    end else if (held.victim1.valid && !victim1_done) begin
       held_op.kind = OP_VICTIM;
       held_op.addr = held.victim1.addr;
     end else begin
@@ -146,7 +160,7 @@ module sp_home_ingress
         issue.kind = OP_COMPLETE;
         issue.addr = complete_addr;
         issue.tracker = complete_index;
-      end else if (held.valid && !wb_waiting && !stalled(held_op.addr)) begin
+      end else if (held_valid && !wb_waiting && !stalled(held_op.addr)) begin
         held_take = 1'b1;
         issue = held_op;
       end
@@ -154,66 +168,100 @@ module sp_home_ingress
   end
 
   assign issue_data = held_data;
-  assign busy = held.valid;
+  assign busy = held_valid;
 
   // Requests in flight that may still need a Retry slot
   logic [$clog2(RETRY_SLOTS):0] in_flight;
 
   always_comb begin
-    in_flight = answer_count;
-    if (held.valid) in_flight = in_flight + 1'b1;
+    in_flight = answer_count + ($clog2(RETRY_SLOTS) + 1)'(queue_count);
     if (s1.valid && s1.kind == OP_REQUEST) in_flight = in_flight + 1'b1;
     if (s2.valid && s2.kind == OP_REQUEST) in_flight = in_flight + 1'b1;
     if (s3.valid && s3.kind == OP_REQUEST) in_flight = in_flight + 1'b1;
+    if (push) in_flight = in_flight + 1'b1;
   end
 
-  assign req_ready = ready && (!held.valid || (held_take && held_is_request)) &&
-      (in_flight < ($clog2(
-      RETRY_SLOTS
-  ) + 1)'(RETRY_SLOTS));
+  // Decide ready a cycle ahead from the queue and Retry room. Requests leaving the pipeline
+  // count only from the next cycle, which leaves the bound safe.
+  assign pop = held_take && held_is_request;
+  assign queue_count_next = queue_count + 2'(push) - 2'(pop);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_next && (queue_count_next < 2'd2) &&
+          (in_flight < ($clog2(RETRY_SLOTS) + 1)'(RETRY_SLOTS));
+    end
+  end
+
+  assign req_ready = ready_q && !rst;
   assign accept = req_valid && req_ready;
+  assign push = accept && is_request;
 
   // Messages of another class are dropped and logged
   assign drop_valid = accept && !is_request;
   assign drop_addr = req_hdr.addr;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      held <= '0;
-    end else begin
-      if (held_take) begin
-        if (held.victim0.valid) begin
-          held.victim0.valid <= 1'b0;
-        end else if (held.victim1.valid) begin
-          held.victim1.valid <= 1'b0;
-        end else begin
-          held.valid <= 1'b0;
-        end
-      end
-      if (accept && is_request) begin
-        held.valid <= 1'b1;
-        held.addr <= req_hdr.addr;
-        held.node <= req_hdr.src_node;
-        held.req.msg_type <= req_hdr.msg_type;
-        held.req.requester <= req_hdr.requester;
-        held.req.txn <= req_hdr.txn;
-        held.req.wb_count <= req_hdr.wb_count;
-        held.req.retry_count <= req_hdr.retry_count;
-        held.req.byte_mask <= req_hdr.byte_mask;
-        held.req.poison <= req_hdr.poison;
-        held.req.legal <= legal;
-        held.victim0.valid <= !req_hdr.requester.io && own_victim(req_hdr.victim0, node_id);
-        held.victim0.addr <= req_hdr.victim0.addr;
-        held.victim1.valid <= !req_hdr.requester.io && own_victim(req_hdr.victim1, node_id);
-        held.victim1.addr <= req_hdr.victim1.addr;
-      end
-    end
+  // Decode the request into the queue
+  always_comb begin
+    queue_in = '0;
+    queue_in.request.addr = req_hdr.addr;
+    queue_in.request.node = req_hdr.src_node;
+    queue_in.request.req.msg_type = req_hdr.msg_type;
+    queue_in.request.req.requester = req_hdr.requester;
+    queue_in.request.req.txn = req_hdr.txn;
+    queue_in.request.req.wb_count = req_hdr.wb_count;
+    queue_in.request.req.retry_count = req_hdr.retry_count;
+    queue_in.request.req.byte_mask = req_hdr.byte_mask;
+    queue_in.request.req.poison = req_hdr.poison;
+    queue_in.request.req.legal = legal;
+    queue_in.request.victim0.valid = !req_hdr.requester.io && own_victim(req_hdr.victim0, node_id);
+    queue_in.request.victim0.addr = req_hdr.victim0.addr;
+    queue_in.request.victim1.valid = !req_hdr.requester.io && own_victim(req_hdr.victim1, node_id);
+    queue_in.request.victim1.addr = req_hdr.victim1.addr;
+    queue_in.data = req_data;
   end
 
-  // Write data rides with the request
+  // Accepted requests, whose head issues its ops. The queue's own ready is never lower than the
+  // registered one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    queue_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  queued_t queue_out;
+
+  sp_fifo #(
+      .DEPTH (2),
+      .data_t(queued_t)
+  ) u_queue (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (push),
+      .in_ready (queue_in_ready),
+      .in_data  (queue_in),
+      .out_valid(held_valid),
+      .out_ready(pop),
+      .out_data (queue_out),
+      .count    (queue_count)
+  );
+
+  assign held = queue_out.request;
+  assign held_data = queue_out.data;
+
+  // Victim operations of the head request
   always_ff @(posedge clk) begin
-    if (accept && is_request && req_hdr.has_data) begin
-      held_data <= req_data;
+    if (rst) begin
+      victim0_done <= 1'b0;
+      victim1_done <= 1'b0;
+    end else if (pop) begin
+      victim0_done <= 1'b0;
+      victim1_done <= 1'b0;
+    end else if (held_take) begin
+      if (held.victim0.valid && !victim0_done) begin
+        victim0_done <= 1'b1;
+      end else begin
+        victim1_done <= 1'b1;
+      end
     end
   end
 

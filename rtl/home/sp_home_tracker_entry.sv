@@ -53,8 +53,7 @@ module sp_home_tracker_entry
     output logic       want_read,
     output logic       want_complete,
     output logic       want_write,
-    output logic       want_answer,
-    output logic       gate_enable
+    output logic       want_answer
 );
 
   tracker_t   next;
@@ -215,6 +214,7 @@ module sp_home_tracker_entry
       complete_sent || complete_done || write_loaded || write_done || answer_taken ||
       (tracker.kind == TRK_EVICT && finished);
 
+  /* verilator lint_off PINCONNECTEMPTY */
   sp_idle_gate #(
       .IDLE_BITS(IDLE_COUNT_BITS)
   ) u_gate (
@@ -223,9 +223,10 @@ module sp_home_tracker_entry
       .test_enable(test_enable),
       .active     (write),
       .idle_limit (idle_limit),
-      .gate_enable(gate_enable),
+      .gate_enable(),
       .gated_clk  (entry_clk)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge entry_clk) begin
     if (rst) begin

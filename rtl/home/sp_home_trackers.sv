@@ -25,24 +25,27 @@ module sp_home_trackers
     output tracker_index_t                  free_first,
     output tracker_index_t                  free_second,
 
-    // Line matches
-    input  line_addr_t     match_addr,
-    output logic           match_busy,
-    input  line_addr_t     candidate_addr,
-    output logic           candidate_busy,
-    input  line_addr_t     wb_addr,
-    output logic           wb_hit,
-    output tracker_index_t wb_index,
+    // Line matches, registered by the pipeline for use in the next cycle
+    output logic       [TRACKERS-1:0] valid,
+    input  line_addr_t                match_addr,
+    output logic                      match_busy,
+    input  line_addr_t                first_candidate_addr,
+    output logic       [TRACKERS-1:0] first_candidate_match,
+    input  line_addr_t                second_candidate_addr,
+    output logic       [TRACKERS-1:0] second_candidate_match,
+    input  line_addr_t                wb_addr,
+    output logic       [TRACKERS-1:0] wb_match,
 
     // Snoop response or merged writeback
-    input logic           rsp_valid,
-    input tracker_index_t rsp_index,
-    input logic           rsp_wb,
-    input node_id_t       rsp_node,
-    input logic           rsp_shared,
-    input logic           rsp_has_data,
-    input line_data_t     rsp_data,
-    input poison_t        rsp_poison,
+    input logic                          rsp_valid,
+    input tracker_index_t                rsp_index,
+    input logic           [TRACKERS-1:0] rsp_wb_select,
+    input logic                          rsp_wb,
+    input node_id_t                      rsp_node,
+    input logic                          rsp_shared,
+    input logic                          rsp_has_data,
+    input line_data_t                    rsp_data,
+    input poison_t                       rsp_poison,
 
     input wb_count_t [NUM_NODES-1:0] wb_received,
 
@@ -89,20 +92,16 @@ module sp_home_trackers
     output logic       answer_valid,
     output msg_hdr_t   answer_hdr,
     output line_data_t answer_data,
-    input  logic       answer_take,
-
-    output logic gate_enable
+    input  logic       answer_take
 );
 
   tracker_t   [TRACKERS-1:0] trackers;
   line_data_t [TRACKERS-1:0] lines;
-  logic       [TRACKERS-1:0] valid;
   logic       [TRACKERS-1:0] want_snoop;
   logic       [TRACKERS-1:0] want_read;
   logic       [TRACKERS-1:0] want_complete;
   logic       [TRACKERS-1:0] want_write;
   logic       [TRACKERS-1:0] want_answer;
-  logic       [TRACKERS-1:0] entry_gate;
   logic       [TRACKERS-1:0] snoop_grant;
   logic       [TRACKERS-1:0] read_grant;
   logic       [TRACKERS-1:0] complete_grant_mask;
@@ -122,7 +121,7 @@ module sp_home_trackers
         .alloc_data(alloc_data),
         .snoop_sent(snoop_take && snoop_grant[i]),
         .snoop_node(snoop_node),
-        .rsp_valid(rsp_valid && rsp_index == TRACKER_BITS'(i)),
+        .rsp_valid(rsp_valid && (rsp_wb ? rsp_wb_select[i] : rsp_index == TRACKER_BITS'(i))),
         .rsp_wb(rsp_wb),
         .rsp_node(rsp_node),
         .rsp_shared(rsp_shared),
@@ -147,14 +146,11 @@ module sp_home_trackers
         .want_read(want_read[i]),
         .want_complete(want_complete[i]),
         .want_write(want_write[i]),
-        .want_answer(want_answer[i]),
-        .gate_enable(entry_gate[i])
+        .want_answer(want_answer[i])
     );
 
     assign valid[i] = trackers[i].valid;
   end
-
-  assign gate_enable = |entry_gate;
 
   // Free trackers
   always_comb begin
@@ -179,20 +175,13 @@ module sp_home_trackers
   // Line matches
   always_comb begin
     match_busy = 1'b0;
-    candidate_busy = 1'b0;
-    wb_hit = 1'b0;
-    wb_index = '0;
     for (int i = 0; i < TRACKERS; i++) begin
       if (valid[i] && trackers[i].addr == match_addr) begin
         match_busy = 1'b1;
       end
-      if (valid[i] && trackers[i].addr == candidate_addr) begin
-        candidate_busy = 1'b1;
-      end
-      if (valid[i] && trackers[i].addr == wb_addr) begin
-        wb_hit   = 1'b1;
-        wb_index = TRACKER_BITS'(i);
-      end
+      first_candidate_match[i] = valid[i] && (trackers[i].addr == first_candidate_addr);
+      second_candidate_match[i] = valid[i] && (trackers[i].addr == second_candidate_addr);
+      wb_match[i] = valid[i] && (trackers[i].addr == wb_addr);
     end
   end
 

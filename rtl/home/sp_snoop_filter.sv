@@ -22,8 +22,9 @@ module sp_snoop_filter
     input filter_set_t write_set,
     input filter_row_t write_row,
 
-    // Every row written empty after reset
-    output logic ready
+    // Every row written empty after reset, and the same a cycle ahead
+    output logic ready,
+    output logic ready_next
 );
 
   localparam int TAG_BITS = filter_tag_bits(SIZE);
@@ -55,6 +56,7 @@ module sp_snoop_filter
   end
 
   assign ready = !init_active;
+  assign ready_next = !init_active || (init_row == row_index_t'(ROWS - 1));
 
   // Encode the row to write
   logic [WIDTH-1:0] write_code;

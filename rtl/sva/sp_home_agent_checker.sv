@@ -17,6 +17,8 @@ module sp_home_agent_checker
     input logic                         req_valid,
     input logic                         req_ready,
     input msg_hdr_t                     req_hdr,
+    input logic                         rsp_port_valid,
+    input logic                         rsp_port_ready,
     input logic                         rsp_valid,
     input logic                         rsp_ready,
     input msg_hdr_t                     rsp_hdr,
@@ -82,7 +84,7 @@ module sp_home_agent_checker
 
   // Ports stay closed until the filter is initialized
   closed_until_ready :
-  assert property (@(posedge clk) rst || !ready |-> !req_ready && !rsp_ready)
+  assert property (@(posedge clk) rst || !ready |-> !req_ready && !rsp_port_ready)
   else $error("home takes a message before it is ready");
 
   // Outputs hold until taken
@@ -305,13 +307,15 @@ module sp_home_agent_checker
   // Gate open for every input the pipeline may take
   gate_open_for_inputs :
   assert property (@(posedge clk) disable iff (rst)
-      req_valid || rsp_valid || wake || (tracker_out_valid != '0) |-> gate_enable)
+      req_valid || rsp_port_valid || rsp_valid || wake || (tracker_out_valid != '0) |->
+      gate_enable)
   else $error("home pipeline gate closed with an input valid");
 
   // Gate open wherever a gated register takes or holds a message
   gate_open_for_accept :
   assert property (@(posedge clk) disable iff (rst)
-      (req_valid && req_ready) || (rsp_valid && rsp_ready) || issue_valid || s1_valid ||
+      (req_valid && req_ready) || (rsp_port_valid && rsp_port_ready) || (rsp_valid && rsp_ready) ||
+      issue_valid || s1_valid ||
       s2_valid || decide_op.valid || answer_valid || snp_valid || out_valid || read_valid ||
       write_valid |-> gate_enable)
   else $error("home pipeline stage takes a message behind a closed gate");
@@ -487,9 +491,11 @@ bind sp_home_agent sp_home_agent_checker #(
     .req_valid(req_in.valid),
     .req_ready(req_in.ready),
     .req_hdr(req_in.hdr),
-    .rsp_valid(rsp_in.valid),
-    .rsp_ready(rsp_in.ready),
-    .rsp_hdr(rsp_in.hdr),
+    .rsp_port_valid(rsp_in.valid),
+    .rsp_port_ready(rsp_in.ready),
+    .rsp_valid(rsp_valid),
+    .rsp_ready(rsp_accept),
+    .rsp_hdr(rsp_hdr),
     .snp_valid(snp_out.valid),
     .snp_ready(snp_out.ready),
     .snp_hdr(snp_out.hdr),

@@ -621,7 +621,6 @@ module sp_node
   sp_mem_if mem ();
   err_report_t home_err;
   err_report_t mem_err;
-  logic home_gate_enable;
   logic home_pipe_gate_enable;
 
   sp_home_agent #(
@@ -640,7 +639,6 @@ module sp_node
       .rsp_out         (home_rsp_out),
       .mem             (mem),
       .err             (home_err),
-      .gate_enable     (home_gate_enable),
       .pipe_gate_enable(home_pipe_gate_enable)
   );
 
@@ -766,7 +764,7 @@ module sp_node
 
   // Collect what the missing units will read
   logic unused_inputs;
-  assign unused_inputs = ^{bank_gate_enable, home_gate_enable, home_pipe_gate_enable, ring_gate_enable,
+  assign unused_inputs = ^{bank_gate_enable, home_pipe_gate_enable, ring_gate_enable,
       engine_gate_enable};
 
 endmodule
