@@ -27,131 +27,130 @@ module sp_home_agent
   localparam int TRACKERS = cfg_home_trackers(SIZE);
   localparam int SLOTS = cfg_home_wb_slots(SIZE);
   localparam int FILTER_SETS = cfg_filter_sets(SIZE);
-  localparam int ANSWER_COUNT_BITS = $clog2(RETRY_SLOTS) + 1;
 
   // Pipeline: read, decode and match, decide, write
-  home_op_t                                s1;
-  home_op_t                                s2;
-  home_op_t                                s3;
-  home_op_t                                issue;
-  line_data_t                              issue_data;
-  line_data_t                              s1_data;
-  line_data_t                              s2_data;
-  line_data_t                              s3_data;
-  logic                                    ready;
-  logic                                    ready_next;
+  home_op_t                               s1;
+  home_op_t                               s2;
+  home_op_t                               s3;
+  home_op_t                               issue;
+  line_data_t                             issue_data;
+  line_data_t                             s1_data;
+  line_data_t                             s2_data;
+  line_data_t                             s3_data;
+  logic                                   ready;
+  logic                                   ready_next;
 
   // Stage two results
-  logic                                    s2_busy;
-  logic                                    s3_busy;
-  filter_row_t                             s2_row;
-  logic            [      FILTER_WAYS-1:0] s2_single;
-  logic            [      FILTER_WAYS-1:0] s2_double;
-  filter_row_t                             s3_row;
-  logic            [      FILTER_WAYS-1:0] s3_single;
-  logic            [      FILTER_WAYS-1:0] s3_double;
+  logic                                   s2_busy;
+  logic                                   s3_busy;
+  filter_row_t                            s2_row;
+  logic            [     FILTER_WAYS-1:0] s2_single;
+  logic            [     FILTER_WAYS-1:0] s2_double;
+  filter_row_t                            s3_row;
+  logic            [     FILTER_WAYS-1:0] s3_single;
+  logic            [     FILTER_WAYS-1:0] s3_double;
 
   // Filter writes, which the standalone build leaves unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    s4_write;
-  filter_set_t                             s4_set;
-  filter_row_t                             s4_row;
-  logic                                    row_write;
-  filter_row_t                             new_row;
-  logic                                    ovf_write;
-  logic            [    OVERFLOW_BITS-1:0] ovf_write_index;
-  logic                                    ovf_write_new;
-  overflow_entry_t                         ovf_write_entry;
-  logic                                    set_unknown;
-  logic                                    evict_advance;
+  logic                                   s4_write;
+  filter_set_t                            s4_set;
+  filter_row_t                            s4_row;
+  logic                                   row_write;
+  filter_row_t                            new_row;
+  logic                                   ovf_write;
+  logic            [   OVERFLOW_BITS-1:0] ovf_write_index;
+  logic                                   ovf_write_new;
+  overflow_entry_t                        ovf_write_entry;
+  logic                                   set_unknown;
+  logic                                   evict_advance;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decision outputs
-  logic                                    alloc_valid;
-  tracker_index_t                          alloc_index;
-  tracker_alloc_t                          alloc;
-  logic                                    evict_valid;
-  tracker_index_t                          evict_index;
-  tracker_alloc_t                          evict;
-  logic                                    answer_push;
-  msg_hdr_t                                answer_hdr;
-  logic                                    resv_take;
-  logic                                    resv_release;
-  logic                                    slot_done;
-  logic                                    slot_write;
-  logic                                    complete_done;
-  state_e                                  complete_grant;
-  logic                                    filter_ce;
-  logic                                    filter_ue;
-  logic                                    request_error;
-  line_addr_t                              candidate_addr;
-  line_addr_t                              first_candidate;
-  line_addr_t                              second_candidate;
-  filter_way_t                             first_candidate_way;
+  logic                                   alloc_valid;
+  tracker_index_t                         alloc_index;
+  tracker_alloc_t                         alloc;
+  logic                                   evict_valid;
+  tracker_index_t                         evict_index;
+  tracker_alloc_t                         evict;
+  logic                                   answer_push;
+  msg_hdr_t                               answer_hdr;
+  logic                                   resv_take;
+  logic                                   resv_release;
+  logic                                   slot_done;
+  logic                                   slot_write;
+  logic                                   complete_done;
+  state_e                                 complete_grant;
+  logic                                   filter_ce;
+  logic                                   filter_ue;
+  logic                                   request_error;
+  line_addr_t                             candidate_addr;
+  line_addr_t                             first_candidate;
+  line_addr_t                             second_candidate;
+  filter_way_t                            first_candidate_way;
 
   // Overflow lookup
-  logic                                    ovf_hit;
-  logic            [    OVERFLOW_BITS-1:0] ovf_hit_index;
-  filter_entry_t                           ovf_hit_entry;
-  logic                                    ovf_oldest_valid;
-  logic            [    OVERFLOW_BITS-1:0] ovf_oldest_index;
-  filter_entry_t                           ovf_oldest_entry;
-  logic                                    ovf_free_valid;
-  logic            [    OVERFLOW_BITS-1:0] ovf_free_index;
-  logic                                    unknown_set;
-  filter_way_t                             evict_way;
+  logic                                   ovf_hit;
+  logic            [   OVERFLOW_BITS-1:0] ovf_hit_index;
+  filter_entry_t                          ovf_hit_entry;
+  logic                                   ovf_oldest_valid;
+  logic            [   OVERFLOW_BITS-1:0] ovf_oldest_index;
+  filter_entry_t                          ovf_oldest_entry;
+  logic                                   ovf_free_valid;
+  logic            [   OVERFLOW_BITS-1:0] ovf_free_index;
+  logic                                   unknown_set;
+  filter_way_t                            evict_way;
 
   // Reservations
-  logic                                    resv_mine;
-  logic                                    resv_blocked;
-  logic                                    resv_agent_valid;
-  logic            [ $clog2(NUM_AGENTS):0] resv_count;
-  logic                                    resv_candidate;
+  logic                                   resv_mine;
+  logic                                   resv_blocked;
+  logic                                   resv_agent_valid;
+  logic            [$clog2(NUM_AGENTS):0] resv_count;
+  logic                                   resv_candidate;
 
   // Trackers
-  logic            [       TRACKER_BITS:0] free_trackers;
-  tracker_index_t                          free_first;
-  tracker_index_t                          free_second;
-  logic            [         TRACKERS-1:0] trk_valid;
-  logic                                    trk_match_busy;
-  logic            [         TRACKERS-1:0] trk_first_match;
-  logic            [         TRACKERS-1:0] trk_second_match;
-  logic                                    trk_candidate_busy;
-  logic            [         TRACKERS-1:0] trk_wb_match;
-  logic                                    trk_wb_hit;
-  tracker_t                                complete_view;
-  logic                                    tracker_expects;
-  logic                                    snoop_expected;
+  logic            [      TRACKER_BITS:0] free_trackers;
+  tracker_index_t                         free_first;
+  tracker_index_t                         free_second;
+  logic            [        TRACKERS-1:0] trk_valid;
+  logic                                   trk_match_busy;
+  logic            [        TRACKERS-1:0] trk_first_match;
+  logic            [        TRACKERS-1:0] trk_second_match;
+  logic                                   trk_candidate_busy;
+  logic            [        TRACKERS-1:0] trk_wb_match;
+  logic                                   trk_wb_hit;
+  tracker_t                               complete_view;
+  logic                                   tracker_expects;
+  logic                                   snoop_expected;
 
   // Writeback slots
-  logic                                    slot_free_valid;
-  logic                                    slot_match_busy;
-  logic                                    slot_candidate_busy;
-  logic                                    slot_wb_hit;
-  logic                                    slot_op_valid;
-  slot_index_t                             slot_op_index;
-  line_addr_t                              slot_op_addr;
-  node_id_t                                slot_op_node;
-  logic                                    slot_op_take;
+  logic                                   slot_free_valid;
+  logic                                   slot_match_busy;
+  logic                                   slot_candidate_busy;
+  logic                                   slot_wb_hit;
+  logic                                   slot_op_valid;
+  slot_index_t                            slot_op_index;
+  line_addr_t                             slot_op_addr;
+  node_id_t                               slot_op_node;
+  logic                                   slot_op_take;
 
   // Completion ops
-  logic                                    complete_valid;
-  tracker_index_t                          complete_index;
-  line_addr_t                              complete_addr;
-  logic                                    complete_take;
+  logic                                   complete_valid;
+  tracker_index_t                         complete_index;
+  line_addr_t                             complete_addr;
+  logic                                   complete_take;
 
   // Writebacks counted per node
-  wb_count_t       [        NUM_NODES-1:0] wb_received;
+  wb_count_t       [       NUM_NODES-1:0] wb_received;
 
   // Ingress
-  logic            [ANSWER_COUNT_BITS-1:0] answer_count;
-  logic                                    wb_waiting;
-  logic                                    drop_valid;
-  line_addr_t                              drop_addr;
+  answer_count_t                          answer_count;
+  logic                                   wb_waiting;
+  logic                                   drop_valid;
+  line_addr_t                             drop_addr;
 
   // Pipeline clock gate
-  logic                                    pipe_clk;
-  logic                                    pipe_busy;
+  logic                                   pipe_clk;
+  logic                                   pipe_busy;
 
   sp_idle_gate #(
       .IDLE_BITS(IDLE_COUNT_BITS)

@@ -22,7 +22,7 @@ module sp_home_ingress
     output logic       req_ready,
 
     // Room for every Retry the pipeline may still send
-    input logic [$clog2(RETRY_SLOTS):0] answer_count,
+    input answer_count_t answer_count,
 
     // Ops ahead in the pipeline, seen by kind and line
     /* verilator lint_off UNUSEDSIGNAL */
@@ -171,10 +171,10 @@ module sp_home_ingress
   assign busy = held_valid;
 
   // Requests in flight that may still need a Retry slot
-  logic [$clog2(RETRY_SLOTS):0] in_flight;
+  answer_count_t in_flight;
 
   always_comb begin
-    in_flight = answer_count + ($clog2(RETRY_SLOTS) + 1)'(queue_count);
+    in_flight = answer_count + answer_count_t'(queue_count);
     if (s1.valid && s1.kind == OP_REQUEST) in_flight = in_flight + 1'b1;
     if (s2.valid && s2.kind == OP_REQUEST) in_flight = in_flight + 1'b1;
     if (s3.valid && s3.kind == OP_REQUEST) in_flight = in_flight + 1'b1;
@@ -191,7 +191,7 @@ module sp_home_ingress
       ready_q <= 1'b0;
     end else begin
       ready_q <= ready_next && (queue_count_next < 2'd2) &&
-          (in_flight < ($clog2(RETRY_SLOTS) + 1)'(RETRY_SLOTS));
+          (in_flight < answer_count_t'(RETRY_SLOTS));
     end
   end
 

@@ -13,6 +13,7 @@ package sp_home_pkg;
   localparam int OVERFLOW_ENTRIES = 16;
   localparam int OVERFLOW_BITS = 4;
   localparam int RETRY_SLOTS = 8;
+  localparam int ANSWER_COUNT_BITS = $clog2(RETRY_SLOTS) + 1;
 
   typedef logic [TRACKER_BITS-1:0] tracker_index_t;
   typedef logic [SLOT_BITS-1:0] slot_index_t;
@@ -20,6 +21,7 @@ package sp_home_pkg;
   typedef logic [FILTER_WAY_BITS-1:0] filter_way_t;
   typedef logic [FILTER_TAG_BITS-1:0] filter_tag_t;
   typedef logic [NUM_NODES-1:0] node_mask_t;
+  typedef logic [ANSWER_COUNT_BITS-1:0] answer_count_t;
 
   // Filter entry with the widest tag, stored with the tag of its size
   typedef struct packed {
