@@ -231,6 +231,7 @@ module sp_home_agent
     logic                           filter_ready;
     logic                           filter_ready_next;
     filter_set_t                    s2_set;
+    filter_way_t                    second_candidate_way;
     logic        [ FILTER_SETS-1:0] unknown;
     filter_way_t [FILTER_BANKS-1:0] evict_pointer;
     filter_set_t                    s3_set;
@@ -302,9 +303,8 @@ module sp_home_agent
     assign s2_set = filter_set(s2.addr, SIZE);
     assign first_candidate_way = evict_pointer[filter_bank(s2_set)];
     assign first_candidate = filter_line(s2_row[first_candidate_way].tag, s2_set, node_id, SIZE);
-    assign second_candidate = filter_line(
-        s2_row[filter_way_t'(first_candidate_way+1'b1)].tag, s2_set, node_id, SIZE
-    );
+    assign second_candidate_way = first_candidate_way + 1'b1;
+    assign second_candidate = filter_line(s2_row[second_candidate_way].tag, s2_set, node_id, SIZE);
   end else begin : gen_no_filter
     assign s2_row = '0;
     assign s2_single = '0;

@@ -154,6 +154,13 @@ module sp_home_agent_checker
   assert property (@(posedge clk) disable iff (rst) slot_alloc |-> !line_busy(slot_addr))
   else $error("writeback slot for busy line %h", slot_addr);
 
+  // A slot and a tracker never take one line in the same cycle
+  slot_beside_tracker :
+  assert property (@(posedge clk) disable iff (rst)
+      slot_alloc |-> !(alloc_valid && alloc.addr == slot_addr) &&
+      !(evict_valid && evict.addr == slot_addr))
+  else $error("writeback slot and tracker both take line %h", slot_addr);
+
   // Memory read IDs are unique while outstanding
   logic [MEM_READ_IDS-1:0] reading;
 
@@ -544,7 +551,7 @@ bind sp_home_agent sp_home_agent_checker #(
     .resv_release   (resv_release),
     .free_trackers  (free_trackers),
     .slot_free_valid(slot_free_valid),
-    .answer_full    (answer_count >= ANSWER_COUNT_BITS'(RETRY_SLOTS)),
+    .answer_full    (answer_count >= sp_home_pkg::answer_count_t'(sp_home_pkg::RETRY_SLOTS)),
     .rsp_accept     (rsp_accept),
     .wb_merge       (wb_merge),
     .wb_slot_busy   (slot_wb_hit),
