@@ -259,6 +259,30 @@ always @(posedge clk) begin
   end
 end
 
+// How a footprint phase has a node hold a line of the set that it fills past the filter's ways
+typedef enum int {
+  PLACE_CORE_CLEAN,
+  PLACE_NODE_CLEAN,
+  PLACE_CORE_DIRTY,
+  PLACE_NODE_DIRTY
+} place_e;
+
+// Layout of each home's filter as the specification gives it
+localparam int FILTER_OVERFLOW_ENTRIES = 16;
+localparam int VICTIM_QUEUE_DEPTH = 4;
+localparam int EVICT_SETTLE = 1000;
+localparam int HELD_WRITES_LIMIT = 4000;
+
+// Lines of the overfilled set, with the nodes given each line and the lines that a flush left
+// stale at their home
+logic [MAX_NODES-1:0] overfill_placed[line_addr_t];
+bit overfill_stale[line_addr_t];
+
+// SnpInv for those lines during a refill: nodes snooped, nodes that answered I, answers with data
+logic [MAX_NODES-1:0] overfill_snooped[line_addr_t];
+logic [MAX_NODES-1:0] overfill_answered[line_addr_t];
+logic [MAX_NODES-1:0] overfill_dirty[line_addr_t];
+
 class sp_top_snoop_tests extends sp_top_io_tests;
   static function automatic void hit(string row);
     if (!row_hits.exists(row)) row_hits[row] = 0;
@@ -2007,60 +2031,472 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     return total;
   endfunction
 
-  // Count one phase of random traffic and print messages, snoops and evictions per remote miss
-  static task automatic footprint_phase(string name, int span, ref int evictions);
-    int evictions_before = evictions_total();
-    longint unsigned misses;
+  // Start counting the ring traffic of one phase
+  static function automatic void footprint_start(string name);
+    $display("[%0d] %s: phase starts", cycle, name);
     clear_stats();
     clear_ring_counts();
     ring_count_on = 1;
-    for (int step = 0; step < span / 1000; step++) begin
-      tick(1000);
-      $display("[%0d] %s: %0d remote misses, %0d snoops, %0d filter evictions so far", cycle, name,
-               ring_kind_count[RING_REQUEST], ring_kind_count[RING_SNOOP],
-               evictions_total() - evictions_before);
-    end
+    responder_log.delete();
+  endfunction
+
+  // Print messages, snoops and evictions per remote miss and the link load of one phase
+  static function automatic void footprint_report(string name, int evictions);
+    longint unsigned misses = ring_kind_count[RING_REQUEST];
+    longint unsigned span = cycle - stats_start;
     ring_count_on = 0;
-    misses = ring_kind_count[RING_REQUEST];
-    evictions = evictions_total() - evictions_before;
     $display("[%0d] %s: %0d remote misses, %0.2f ring messages, %0.3f snoops and %0.3f filter evictions per remote miss",
              cycle, name, misses, per_miss(ring_messages_counted(), misses),
              per_miss(ring_kind_count[RING_SNOOP], misses), per_miss(longint'(evictions), misses));
     for (int n = 0; n < NODES; n++)
     $display("  node %0d out: clockwise %0d%%, counter-clockwise %0d%% of %0d cycles", n,
-             int'(ring_flits[2*n] * 100 / longint'(span)),
-             int'(ring_flits[2*n+1] * 100 / longint'(span)), span);
+             int'(ring_flits[2*n] * 100 / span), int'(ring_flits[2*n+1] * 100 / span), span);
     if (misses == 0) tb_error($sformatf("%s: no remote miss", name));
+  endfunction
+
+  static function automatic void footprint_traffic();
+    for (int slot = 0; slot < slots(); slot++) footprint_mix(slot, 30);
+  endfunction
+
+  static function automatic bit directed_done();
+    for (int slot = 0; slot < slots(); slot++) if (cmd_q[slot].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  // Wait until every directed command has left its queue. A load, store, hint or writeback waits
+  // there for the fill of its line, so those fills are done too.
+  static task automatic wait_directed();
+    longint unsigned start = cycle;
+    while (!directed_done()) begin
+      if (cycle - start > longint'(IDLE_TIMEOUT)) begin
+        show_pending();
+        fatal("directed commands still queued");
+      end
+      tick();
+    end
   endtask
 
-  // Random traffic on four times as many lines as the sets in use hold, first with the usual
-  // memory, then with slow memory, then with memory writes held at node 0, which keeps the filter
-  // entries of dirty victims homed there waiting on their WBs
+  static function automatic bit io_done();
+    for (int n = 0; n < NODES; n++)
+    if (io_burst_q[n].size() != 0 || io_cmd_q[n].size() != 0 || io_open[n] != 0) return 0;
+    return 1;
+  endfunction
+
+  static task automatic wait_io();
+    longint unsigned start = cycle;
+    while (!io_done()) begin
+      if (cycle - start > longint'(IDLE_TIMEOUT)) begin
+        show_pending();
+        fatal("I/O bursts still open");
+      end
+      tick();
+    end
+  endtask
+
+  // Poll POWER_STATUS until no power sequence runs, then check the state that it left
+  static task automatic wait_power(int node, logic [31:0] expected, string what);
+    import sp_node_regs_pkg::*;
+    logic [31:0] status;
+    bit error;
+    longint unsigned start = cycle;
+    forever begin
+      apb_transfer(node, 1'b0, SP_NODE_POWER_STATUS_OFFSET, '0, status, error);
+      if (error) tb_error($sformatf("node %0d: PSLVERR on a read of POWER_STATUS", node));
+      else if ((status & 32'(SP_NODE_POWER_STATUS_BUSY_MASK)) == 0) break;
+      if (cycle - start > longint'(IDLE_TIMEOUT))
+        fatal($sformatf("node %0d: %s still running after %0d cycles", node, what, IDLE_TIMEOUT));
+      tick(8);
+    end
+    $display("[%0d] node %0d: %s done, POWER_STATUS %h", cycle, node, what, status);
+    if (status != expected)
+      tb_error($sformatf("node %0d: POWER_STATUS %h after %s, expected %h", node, status, what,
+                         expected));
+  endtask
+
+  static task automatic wait_cores_active(int node);
+    for (int i = 0; i < ACTIVE_TIMEOUT; i++) begin
+      bit active = 1;
+      for (int core = 0; core < NUM_CORES; core++)
+      if (!core_active_seen[slot_of(node, core)]) active = 0;
+      if (active) return;
+      tick();
+    end
+    fatal($sformatf("node %0d: core_active still low %0d cycles after cache on", node,
+                    ACTIVE_TIMEOUT));
+  endtask
+
+  // Turn the caches of two nodes off and on again. The flush drops their clean lines without a
+  // message, so their home keeps the filter entries of those lines.
+  static task automatic cache_off_on(int first, int second);
+    import sp_node_regs_pkg::*;
+    logic [31:0] off_status = 32'(2) << SP_NODE_POWER_STATUS_CACHE_STATE_SHIFT;
+    apb_write(first, SP_NODE_POWER_CTRL_OFFSET, SP_NODE_POWER_CTRL_CACHE_OFF_MASK);
+    apb_write(second, SP_NODE_POWER_CTRL_OFFSET, SP_NODE_POWER_CTRL_CACHE_OFF_MASK);
+    wait_power(first, off_status, "cache off");
+    wait_power(second, off_status, "cache off");
+    apb_write(first, SP_NODE_POWER_CTRL_OFFSET, 0);
+    apb_write(second, SP_NODE_POWER_CTRL_OFFSET, 0);
+    wait_power(first, 32'(SP_NODE_POWER_STATUS_GROUP_ACTIVE_MASK), "cache on");
+    wait_power(second, 32'(SP_NODE_POWER_STATUS_GROUP_ACTIVE_MASK), "cache on");
+    wait_cores_active(first);
+    wait_cores_active(second);
+  endtask
+
+  // Write WAY_ENABLE on every node and wait for the sequences
+  static task automatic set_groups(int groups, string what);
+    import sp_node_regs_pkg::*;
+    for (int n = 0; n < NODES; n++) apb_write(n, SP_NODE_WAY_ENABLE_OFFSET, 32'(groups));
+    for (int n = 0; n < NODES; n++)
+    wait_power(n, 32'(groups) << SP_NODE_POWER_STATUS_GROUP_ACTIVE_SHIFT, what);
+  endtask
+
+  // Fresh line of the overfilled set. It sits in one cache set of bank 1 at every node, so it
+  // shares no cache set and no filter bank with the random pools of bank 0.
+  static function automatic line_addr_t overfill_line(int home, int set_free, ref int tag,
+                                                      ref line_addr_t lines[$]);
+    line_addr_t line = make_line(home, 1, set_free, tag);
+    tag++;
+    lines.push_back(line);
+    return line;
+  endfunction
+
+  static function automatic place_e clean_kind(int k);
+    if (k % 2 == 0) return PLACE_CORE_CLEAN;
+    return PLACE_NODE_CLEAN;
+  endfunction
+
+  static function automatic place_e dirty_kind(int k);
+    if (k % 2 == 0) return PLACE_CORE_DIRTY;
+    return PLACE_NODE_DIRTY;
+  endfunction
+
+  // Have a node hold a line, clean or dirty, in a core or in the array alone, and record the node
+  // as a holder
+  static function automatic void place_line(int node, line_addr_t line, place_e kind);
+    int core = $urandom_range(NUM_CORES - 1, 0);
+    logic [MAX_NODES-1:0] holders = '0;
+    if (overfill_placed.exists(line)) holders = overfill_placed[line];
+    if (kind == PLACE_CORE_CLEAN || kind == PLACE_NODE_CLEAN) begin
+      issue(node, core, CMD_RD_SHARED, line);
+      issue(node, core, CMD_LOAD, line);
+      if (kind == PLACE_NODE_CLEAN) issue(node, core, CMD_EVICT_CLEAN, line);
+    end else begin
+      issue(node, core, CMD_RD_UNIQUE, line);
+      issue(node, core, CMD_STORE, line);
+      if (kind == PLACE_NODE_DIRTY) issue(node, core, CMD_WB_DIRTY, line);
+    end
+    holders[node] = 1'b1;
+    overfill_placed[line] = holders;
+  endfunction
+
+  // Sort every snoop for a line of the set that reached a node after a cycle, with its answer.
+  // The refill asks only for lines that nobody holds, so none of its requests snoops a line of
+  // the set, and every SnpInv for one comes from a filter eviction.
+  static function automatic void collect_evictions(string name, longint unsigned since,
+                                                   ref line_addr_t evicted[$]);
+    logic [MAX_NODES-1:0] open[line_addr_t];
+    evicted.delete();
+    overfill_snooped.delete();
+    overfill_answered.delete();
+    overfill_dirty.delete();
+    foreach (responder_log[i]) begin
+      responder_event_t event_now = responder_log[i];
+      msg_hdr_t header = event_now.header;
+      line_addr_t line = header.addr;
+      int node = event_now.answer ? int'(header.src_node) : int'(header.dst_node);
+      logic [MAX_NODES-1:0] holders;
+      if (event_now.cycle < since || !overfill_placed.exists(line)) continue;
+      if (!event_now.answer) begin
+        if (header.msg_type != MSG_SNP_INV) begin
+          tb_error($sformatf("%s: %s for line %h reached node %0d during the refill", name,
+                             header.msg_type.name(), line, node));
+          continue;
+        end
+        if (!overfill_snooped.exists(line)) begin
+          evicted.push_back(line);
+          overfill_snooped[line] = '0;
+          overfill_answered[line] = '0;
+          overfill_dirty[line] = '0;
+          open[line] = '0;
+        end
+        holders = overfill_snooped[line];
+        holders[node] = 1'b1;
+        overfill_snooped[line] = holders;
+        holders = open[line];
+        holders[node] = 1'b1;
+        open[line] = holders;
+      end else if (open.exists(line) && open[line][node]) begin
+        holders = open[line];
+        holders[node] = 1'b0;
+        open[line] = holders;
+        if (header.state != STATE_I) begin
+          tb_error($sformatf("%s: node %0d answered the SnpInv of the eviction of line %h with %s",
+                             name, node, line, state_name(header.state)));
+        end else begin
+          holders = overfill_answered[line];
+          holders[node] = 1'b1;
+          overfill_answered[line] = holders;
+        end
+        if (header.has_data) begin
+          holders = overfill_dirty[line];
+          holders[node] = 1'b1;
+          overfill_dirty[line] = holders;
+        end
+      end
+    end
+  endfunction
+
+  // Check every line that the evictions invalidated: each node given the line got SnpInv and
+  // answered I, and the reference model finds it in none of that node's cores
+  static function automatic void check_evictions(string name, line_addr_t evicted[$], ref int live,
+                                                 ref int stale, ref int dirty);
+    live  = 0;
+    stale = 0;
+    dirty = 0;
+    foreach (evicted[k]) begin
+      line_addr_t line = evicted[k];
+      logic [MAX_NODES-1:0] missed = overfill_placed[line] & ~overfill_snooped[line];
+      logic [MAX_NODES-1:0] silent = overfill_snooped[line] & ~overfill_answered[line];
+      if (overfill_stale.exists(line)) stale++;
+      else live++;
+      if (overfill_dirty[line] != '0) dirty++;
+      if (missed != '0)
+        tb_error($sformatf("%s: the eviction of line %h sent no SnpInv to nodes %b, which were given the line",
+                           name, line, missed));
+      if (silent != '0)
+        tb_error($sformatf("%s: nodes %b never answered the SnpInv of the eviction of line %h with I",
+                           name, silent, line));
+      for (int n = 0; n < NODES; n++)
+      if (overfill_answered[line][n])
+        ref_model.node_invalidated(n, line, $sformatf("%s eviction", name));
+    end
+  endfunction
+
+  // Read every evicted line through the I/O ports, which must return what the eviction left in
+  // memory. Then overwrite every line of the set with I/O writes, which empties the set, and read
+  // each evicted line at the nodes it was taken from, which must miss and see the new data.
+  static task automatic recheck_set(string name, line_addr_t lines[$], line_addr_t evicted[$]);
+    int reads = 0;
+    foreach (evicted[k]) io_read_line(k % NODES, k % 16, evicted[k]);
+    wait_io();
+    foreach (lines[k]) io_write_line((k + 1) % NODES, k % 16, lines[k], '1);
+    wait_io();
+    foreach (evicted[k]) begin
+      for (int n = 0; n < NODES; n++) begin
+        if (overfill_snooped[evicted[k]][n]) begin
+          issue(n, $urandom_range(NUM_CORES - 1, 0), CMD_READ, evicted[k]);
+          reads++;
+        end
+      end
+    end
+    wait_directed();
+    $display("[%0d] %s: %0d evicted lines read through I/O, %0d lines of the set written, %0d reads at the nodes the evictions invalidated",
+             cycle, name, evicted.size(), lines.size(), reads);
+  endtask
+
+  // Compare the evictions with what the specification's filter layout gives for the entries built
+  static function automatic void check_eviction_count(string name, int home, int found, int least,
+                                                      int most, int strobes);
+    $display("[%0d] %s: %0d filter evictions at home %0d seen as SnpInv for lines of the set, %0d to %0d by the specification's 64 ways and 16 overflow entries, %0d counted by the home's eviction strobe",
+             cycle, name, found, home, least, most, strobes);
+    if (found == 0) tb_error($sformatf("%s: no filter eviction at home %0d", name, home));
+    else if (found < least || found > most)
+      tb_error($sformatf("%s: %0d filter evictions at home %0d, the specification's layout gives %0d to %0d",
+                         name, found, home, least, most));
+    if (strobes < found)
+      tb_error($sformatf("%s: SnpInv for %0d evicted lines, but the home's eviction strobe counted %0d",
+                         name, found, strobes));
+  endfunction
+
+  // Collect, check and count the evictions of a refill, then check the set's data
+  static task automatic finish_overfill(string name, int home, line_addr_t lines[$],
+                                        longint unsigned since, int strobes, int least, int most,
+                                        output int evictions);
+    line_addr_t evicted[$];
+    int live;
+    int stale;
+    int dirty;
+    collect_evictions(name, since, evicted);
+    check_evictions(name, evicted, live, stale, dirty);
+    evictions = evicted.size();
+    $display("[%0d] %s: %0d lines evicted, %0d of them held by nodes (%0d answered with dirty data) and %0d stale entries",
+             cycle, name, evictions, live, dirty, stale);
+    check_eviction_count(name, home, evictions, least, most, strobes);
+    recheck_set(name, lines, evicted);
+  endtask
+
+  // Four nodes fill one filter set, two of them drop their lines with cache off, and those two
+  // fill it again past its ways and overflow entries. The entries of the dropped lines stay, so
+  // every entry that the refill needs beyond the set's room is a filter eviction.
+  static task automatic overfill_cache_off(string name, int home, int set_free, int live_first,
+                                           int live_second, int stale_first, int stale_second,
+                                           bit dirty, int shared_lines, bit hold_writes,
+                                           int tag_base, output int evictions);
+    line_addr_t lines[$];
+    line_addr_t first_lines[$];
+    int tag = tag_base;
+    int strobes;
+    int expected;
+    longint unsigned since;
+    overfill_placed.delete();
+    overfill_stale.delete();
+
+    // Fill one line per node at a time, so live and stale entries alternate in the ways
+    for (int k = 0; k < WAYS; k++) begin
+      place_e live_kind = dirty ? dirty_kind(k) : clean_kind(k);
+      line_addr_t line = overfill_line(home, set_free, tag, lines);
+      first_lines.push_back(line);
+      place_line(live_first, line, live_kind);
+      if (k < WAYS - shared_lines)
+        place_line(live_second, overfill_line(home, set_free, tag, lines), live_kind);
+      else place_line(live_second, first_lines[k-(WAYS-shared_lines)], PLACE_CORE_CLEAN);
+      line = overfill_line(home, set_free, tag, lines);
+      overfill_stale[line] = 1;
+      place_line(stale_first, line, clean_kind(k));
+      line = overfill_line(home, set_free, tag, lines);
+      overfill_stale[line] = 1;
+      place_line(stale_second, line, clean_kind(k + 1));
+      wait_directed();
+    end
+    $display("[%0d] %s: nodes %0d and %0d hold %0d lines %s of one set of home %0d, %0d of them shared, nodes %0d and %0d %0d clean lines",
+             cycle, name, live_first, live_second, 2 * WAYS - shared_lines, pick(dirty, "dirty",
+             "clean"), home, shared_lines, stale_first, stale_second, 2 * WAYS);
+
+    // Drop the stale nodes' lines without a message
+    cache_off_on(stale_first, stale_second);
+
+    // Refill past the ways and overflow entries, with memory writes held at the home if asked
+    since = cycle;
+    strobes = filter_evictions[home];
+    if (hold_writes) mem_write_hold[home] = 1;
+    for (int k = 0; k < WAYS; k++) begin
+      place_line(stale_first, overfill_line(home, set_free, tag, lines),
+                 dirty ? dirty_kind(k) : clean_kind(k));
+      place_line(stale_second, overfill_line(home, set_free, tag, lines), clean_kind(k));
+    end
+    if (hold_writes) begin
+      for (int i = 0; i < HELD_WRITES_LIMIT && !directed_done(); i++) tick();
+      $display("[%0d] %s: refill %s with memory writes held at node %0d", cycle, name, pick(
+               directed_done(), "done", "still running"), home);
+      mem_write_hold[home] = 0;
+      progress_cycle = cycle;
+    end
+    wait_directed();
+    tick(EVICT_SETTLE);
+    strobes = filter_evictions[home] - strobes;
+    expected = lines.size() - (FILTER_WAYS + FILTER_OVERFLOW_ENTRIES);
+    $display("[%0d] %s: %0d lines of the set placed, %0d of them stale at their home", cycle, name,
+             lines.size(), overfill_stale.size());
+    finish_overfill(name, home, lines, since, strobes, expected, expected, evictions);
+  endtask
+
+  // Every node fills one filter set and then shuts down three of its four way groups. The walk
+  // reports the clean lines that it drops, but each node's victim queue for a home keeps only
+  // four addresses, so at least eight entries per node stay stale, and the refill of the woken
+  // groups overflows the set.
+  static task automatic overfill_way_shutdown(string name, int home, int set_free, int tag_base,
+                                              output int evictions);
+    line_addr_t lines[$];
+    line_addr_t node_lines[MAX_NODES][$];
+    int tag = tag_base;
+    int strobes;
+    int most;
+    longint unsigned since;
+    overfill_placed.delete();
+    overfill_stale.delete();
+
+    // Fill the set with lines that the cores keep, so the walk's core snoops name the lines it drops
+    for (int k = 0; k < WAYS; k++) begin
+      for (int n = 0; n < NODES; n++) begin
+        line_addr_t line = overfill_line(home, set_free, tag, lines);
+        node_lines[n].push_back(line);
+        place_line(n, line, PLACE_CORE_CLEAN);
+      end
+      wait_directed();
+    end
+    $display("[%0d] %s: every node holds %0d clean lines of one set of home %0d", cycle, name, WAYS,
+             home);
+
+    // Stop the random traffic, so no request carries a reported address home during the walk
+    stop_random();
+    wait_idle();
+    since = cycle;
+    set_groups(1, "way shutdown to group 0");
+    for (int n = 0; n < NODES; n++) begin
+      line_addr_t flushed[$];
+      bit taken[line_addr_t];
+      invalidated_since(n, node_lines[n], since, flushed);
+      foreach (flushed[k]) taken[flushed[k]] = 1;
+      foreach (taken[line]) overfill_stale[line] = 1;
+      $display("[%0d] %s: the walk took %0d of node %0d's %0d lines", cycle, name, taken.size(), n,
+               WAYS);
+      if (taken.size() != WAYS - WAY_GROUP_WAYS)
+        tb_error($sformatf("%s: the walk of three groups took %0d of node %0d's %0d lines of one set",
+                           name, taken.size(), n, WAYS));
+    end
+    set_groups('hF, "every group awake");
+    footprint_traffic();
+
+    // Refill the woken groups
+    since = cycle;
+    strobes = filter_evictions[home];
+    for (int k = 0; k < WAYS - WAY_GROUP_WAYS; k++)
+    for (int n = 0; n < NODES; n++) place_line(n, overfill_line(home, set_free, tag, lines), clean_kind(k));
+    wait_directed();
+    tick(EVICT_SETTLE);
+    strobes = filter_evictions[home] - strobes;
+    most = lines.size() - (FILTER_WAYS + FILTER_OVERFLOW_ENTRIES);
+    $display("[%0d] %s: %0d lines of the set placed, %0d of them dropped by the walk", cycle, name,
+             lines.size(), overfill_stale.size());
+    finish_overfill(name, home, lines, since, strobes, most - NODES * VICTIM_QUEUE_DEPTH, most,
+                    evictions);
+  endtask
+
+  // Random traffic on four times as many lines as two sets of every home in bank 0 hold. Beside
+  // it, each phase fills one filter set of bank 1 past its ways and overflow entries: with stale
+  // entries after cache off, with stale entries after way shutdown and slow memory, and with dirty
+  // lines evicted while memory writes are held at their home.
   static task automatic test_random_footprint();
     int sets = 2;
     int lines_per_core = FOOTPRINT_TIMES * WAYS * MAX_NODES * sets / NUM_CORES;
-    int fast_evictions;
-    int slow_evictions;
+    int off_evictions;
+    int shutdown_evictions;
     int held_evictions;
+    int strobes;
     line_addr_t shared[$];
     start_complex();
     snoop_setup();
+    responder_log.delete();
+    responder_log_on = 1;
     make_filter_pools(sets, lines_per_core, 20000, shared);
     $display("[%0d] %0d lines per core over %0d lines of cache in the sets in use at each node, %0d shared",
              cycle, lines_per_core, WAYS * MAX_NODES * sets, shared.size());
-    for (int slot = 0; slot < slots(); slot++) footprint_mix(slot, 30);
+    footprint_traffic();
 
-    // Warm the sets until they evict, then count each phase
+    // Warm the random sets
     tick(2000);
-    footprint_phase("usual memory", 3000, fast_evictions);
+
+    // Stale entries after cache off, with the usual memory
+    strobes = evictions_total();
+    footprint_start("cache off");
+    overfill_cache_off("cache off", 1, 5, 1, 3, 0, 2, 0, 4, 0, 21000, off_evictions);
+    footprint_report("cache off", evictions_total() - strobes);
+
+    // Stale entries after way shutdown, with slow memory
     mem_latency_min = 100;
     mem_latency_max = 300;
-    footprint_phase("slow memory", 3000, slow_evictions);
+    strobes = evictions_total();
+    footprint_start("way shutdown");
+    overfill_way_shutdown("way shutdown", 2, 6, 22000, shutdown_evictions);
+    footprint_report("way shutdown", evictions_total() - strobes);
     mem_latency_min = 8;
     mem_latency_max = 60;
-    mem_write_hold[0] = 1;
-    footprint_phase("writes held at node 0", 2000, held_evictions);
-    mem_write_hold[0] = 0;
+
+    // Dirty lines evicted while memory writes are held at their home
+    strobes = evictions_total();
+    footprint_start("writes held");
+    overfill_cache_off("writes held", 0, 9, 0, 2, 1, 3, 1, 0, 1, 23000, held_evictions);
+    footprint_report("writes held", evictions_total() - strobes);
     progress_cycle = cycle;
 
     // Drain, then read every shared line on every node
@@ -2071,8 +2507,10 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     tick(200);
     classify_lines(shared);
     report_rows();
-    $display("[%0d] %0d filter evictions in all: %0d with the usual memory, %0d with slow memory and %0d with writes held",
-             cycle, evictions_total(), fast_evictions, slow_evictions, held_evictions);
+    $display("[%0d] filter evictions of the overfilled sets: %0d after cache off, %0d after way shutdown, %0d with writes held, %0d invalidations checked by the reference model",
+             cycle, off_evictions, shutdown_evictions, held_evictions,
+             ref_model.checked_invalidations);
+    $display("[%0d] %0d filter evictions in all at the homes", cycle, evictions_total());
     if (evictions_total() == 0) tb_error("no filter set overflowed into an eviction");
   endtask
 

@@ -388,6 +388,7 @@ package sp_top_tb_pkg;
     int checked_loads;
     int checked_snoop_data;
     int checked_memory_writes;
+    int checked_invalidations;
 
     // Newest value of a line in its serialization order
     function line_data_t value(line_addr_t addr);
@@ -576,6 +577,26 @@ package sp_top_tb_pkg;
     function void drop(int slot, line_addr_t addr, string why);
       note(addr, $sformatf("%s drops it (%s)", slot_name(slot), why));
       set_state(addr, slot, STATE_I);
+    endfunction
+
+    // A node that answered SnpInv with I must have taken the line from every one of its cores
+    function void node_invalidated(int node, line_addr_t addr, string why);
+      note(addr, $sformatf("node %0d answered SnpInv with I (%s)", node, why));
+      checked_invalidations++;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int slot = slot_of(node, core);
+        if (state_of(addr, slot) != STATE_I)
+          fail(addr, $sformatf(
+               "%s still holds it in %s after its node answered SnpInv (%s)",
+               slot_name(
+                   slot
+               ),
+               state_name(
+                   state_of(addr, slot)
+               ),
+               why
+               ));
+      end
     endfunction
 
     function void writeback(int slot, line_addr_t addr, line_data_t data, poison_t poison);
