@@ -267,9 +267,12 @@ typedef enum int {
   PLACE_NODE_DIRTY
 } place_e;
 
-// Layout of each home's filter as the specification gives it
+// Overflow entries per filter bank and clean-victim addresses queued per home, from the
+// specification
 localparam int FILTER_OVERFLOW_ENTRIES = 16;
 localparam int VICTIM_QUEUE_DEPTH = 4;
+
+// Cycles for the evictions of a refill to finish, and the longest hold of memory writes
 localparam int EVICT_SETTLE = 1000;
 localparam int HELD_WRITES_LIMIT = 4000;
 
@@ -2476,13 +2479,13 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     // Warm the random sets
     tick(2000);
 
-    // Stale entries after cache off, with the usual memory
+    // Leave stale entries with cache off, with the usual memory
     strobes = evictions_total();
     footprint_start("cache off");
     overfill_cache_off("cache off", 1, 5, 1, 3, 0, 2, 0, 4, 0, 21000, off_evictions);
     footprint_report("cache off", evictions_total() - strobes);
 
-    // Stale entries after way shutdown, with slow memory
+    // Leave stale entries with way shutdown, with slow memory
     mem_latency_min = 100;
     mem_latency_max = 300;
     strobes = evictions_total();
@@ -2492,7 +2495,7 @@ class sp_top_snoop_tests extends sp_top_io_tests;
     mem_latency_min = 8;
     mem_latency_max = 60;
 
-    // Dirty lines evicted while memory writes are held at their home
+    // Evict dirty lines while memory writes are held at their home
     strobes = evictions_total();
     footprint_start("writes held");
     overfill_cache_off("writes held", 0, 9, 0, 2, 1, 3, 1, 0, 1, 23000, held_evictions);
