@@ -56,9 +56,9 @@ fix, and the row gives the reason.
        reported in request headers. Eviction remains as a fallback.
      - ``home_filter`` (filter exact under clean-victim traffic, evictions
        counted), ``top_snp_set_evict`` (no snoop reaches a node for a line it
-       dropped clean or dirty), ``top_random_footprint`` (filter evictions and
-       snoops per remote miss at layout size, with four times as many lines as
-       the sets in use hold), ``perf_ring_messages_stores0_layout`` and
+       dropped clean or dirty), ``top_random_footprint`` (filter sets filled past their ways by stale
+       entries after cache off, way shutdown and held writes, every eviction
+       checked), ``perf_ring_messages_stores0_layout`` and
        ``perf_ring_messages_stores10_layout`` (2.27 and 2.46 ring messages per
        remote miss, met). The full-size ``perf_ring_messages`` has not run,
        because its four-node build has not completed here
@@ -248,7 +248,8 @@ fix, and the row gives the reason.
        for new entries whose set is full. Eviction happens only when it is
        full.
      - ``home_filter`` (overflow and eviction phase), ``top_random_footprint``
-       (sets of one filter bank past their ways, filter evictions counted)
+       (filter sets past their ways and overflow entries in three phases,
+       every eviction counted and checked)
    * - R20
      - After a directory double-bit error the node marks the line M with every
        core bit and the owner flag, so a later RdUnique from a core is granted

@@ -678,16 +678,24 @@ so a test can tell which line a miss evicted.
      - R2, third invariant
    * - ``top_random_footprint``
      - Random traffic with drops and evictions on two sets of every home in
-       bank 0, all of them in filter bank 0, with four times as many lines
-       per node as those sets hold and a tenth of each core's lines shared
-       with the other nodes. After 2,000 cycles of warm-up, three phases are
-       counted: 3,000 cycles with the usual memory, 3,000 with memory
-       latencies of 100 to 300 cycles, and 2,000 with memory writes held at
-       node 0, which keeps the filter entries of dirty victims homed there
-       waiting on their WBs. Each phase prints ring messages, snoops and
-       filter evictions per remote miss and the link load, with evictions
-       counted from the home checker's eviction strobe. Every shared line is
-       read on every node at the end. The test fails if no eviction happened.
+       bank 0, with four times as many lines per node as those sets hold and
+       a tenth of each core's lines shared, and in each of three phases one
+       filter set of bank 1 filled past its 64 ways and 16 overflow entries
+       by construction. Phase one (home 1, usual memory): two nodes fill 32
+       clean lines, turn the cache off and on and refill 32 new lines, which
+       leaves their entries stale. Phase two (home 2, memory latencies of 100
+       to 300 cycles): every node fills 16 lines, shuts down way group 0 and
+       refills 12, and only 4 reports per node can reach the home. Phase
+       three (home 0, memory writes held): two nodes hold 32 dirty lines
+       while the other two go through cache off and refill. Evictions are
+       counted from the SnpInv messages that no request of the refill
+       causes. Every node given a SnpInv must answer I and hold the line in
+       no core, an I/O read of every evicted line must return the newest
+       data, every invalidated node rereads its lines after I/O full writes,
+       and every shared line is read on every node at the end.
+     - A phase with no eviction or with a count outside the range that the
+       specification gives (12, 16 to 32 and 16), or any data or coherence
+       error
      - R3, R11, R19
    * - ``top_snp_wb_full``
      - Memory writes are held at node 0 while node 1 fills one set of bank 1

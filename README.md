@@ -218,8 +218,8 @@ Not built, run or met:
 - In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the time limit in their liveness pass, and each passes alone with a limit of 1,800 s.
 - CI misses its ten-minute aim (2,001 s on 8 cores), and coverage, formal and mutants are not in CI, because they would take it far past its time limit.
 - A directory write rewrites its whole way group word from the corrected read, so a double-bit error in another way of the group gets valid check bits and is no longer seen. No test covers it.
+- The home checker's filter eviction strobe, which the tests' figure of filter evictions per remote miss counts, rises twice per eviction, so that figure is doubled.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 
 Failing tests, each listed in `dv/known_issues.txt` with its reason:
-- `top_random_footprint` reaches no snoop filter eviction, so no top-level test shows one, although `home_filter` does in the home agent testbench.
 - The ring-message, miss-bandwidth and `_layout` tests named in the issues above.
