@@ -159,14 +159,16 @@ The order task is a k-induction with ``smtbmc`` and yices at depth 3. The
 three properties alone are not inductive, because the induction can start
 from a state that no trace from reset reaches, such as a state with two
 copies of a marked header, or a marked header in a slot that the buffer
-pointers do not cover. The harness therefore proves ten lemmas in the same
+pointers do not cover. The harness therefore proves eleven lemmas in the same
 task, and each lemma also runs as a concurrent assertion in the simulation
 tests of the harness.
 
-A header of the stream is held in one of these places, oldest first: a
-committed slot of the receiver's buffer, the slot being assembled, the
-receiver's input register, the link register, the sender's two output stages
-and the sender's injection queue. A middle stop holds the header in its input
+A header of the stream is held in one of these places, oldest first: the
+head of the receiver's buffer (the read register of its slot RAM, or the
+input's stage registers in the cycle after the message was committed), a
+committed slot behind the head, the message being assembled in the stage
+registers, the receiver's input register, the link register, the sender's two
+output stages and the sender's injection queue. A middle stop holds the header in its input
 buffer, as a receiver does, and then in the two stages of its output toward
 the destination. The head of a queue or of a middle stop's buffer is not
 counted while its data flits are being sent, because its header is already
@@ -195,6 +197,11 @@ further on.
    * - ``lemma_occupied``
      - The occupied slots of a class are its committed messages plus the
        message being assembled in it.
+   * - ``lemma_head``
+     - A buffer whose head is taken from the input's stage registers holds
+       exactly one message, its input is not assembling another, and the
+       message's slot holds the same destination and marks. At most one class
+       of an input takes its head from the stage registers.
    * - ``lemma_sending``
      - An output sends data flits only for the message at the head of its
        injection queue or, when it passes a message on, at the head of the
@@ -415,7 +422,7 @@ they speak of.
      - unbounded
      - proved
      - ``formal_ring_order``
-   * - The ten lemmas of the order proof
+   * - The eleven lemmas of the order proof
      - ring stop
      - smtbmc k-induction
      - unbounded
@@ -427,7 +434,7 @@ they speak of.
      - unbounded
      - proved
      - ``formal_ring_credit_three``
-   * - ``first_once``, ``second_after_first``, ``marked_held`` and the ten
+   * - ``first_once``, ``second_after_first``, ``marked_held`` and the eleven
        lemmas, at three stops
      - ring stop
      - smtbmc k-induction

@@ -194,8 +194,11 @@ class, most of them in three-flit messages.
      - 12
      - Response slots per input link
 
-A message is stored whole before it leaves a stop. The latencies below are
-measured with an idle stop, from port to port.
+A message is stored whole before it leaves a stop. Each class keeps its slots
+in a RAM behind the project's 1R1W wrapper, and the oldest message is read
+ahead into the RAM's output register, so a message can leave in the cycle
+after its last flit is stored and messages of one class can leave back to
+back. The latencies below are measured with an idle stop, from port to port.
 
 .. list-table::
    :header-rows: 1

@@ -51,12 +51,15 @@ opt_clean
 [files]
 dv/formal/ring.f
 rtl/pkg/sp_pkg.sv
+rtl/lib/sp_lib_pkg.sv
 rtl/if/sp_link_if.sv
 rtl/if/sp_msg_if.sv
 dv/formal/sp_clock_gate_open.sv
 rtl/lib/sp_idle_gate.sv
 rtl/lib/sp_fifo.sv
 rtl/lib/sp_rr_arb.sv
+rtl/lib/sp_ram_1r1w_macro.sv
+rtl/lib/sp_ram_1r1w.sv
 rtl/ring/sp_ring_buffer.sv
 rtl/ring/sp_ring_input.sv
 rtl/ring/sp_ring_output.sv

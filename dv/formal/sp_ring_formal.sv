@@ -380,9 +380,11 @@ module sp_ring_formal
           (g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.out_valid !=
            (g_stop[s].u_stop.u_west_output.g_queue[c].u_queue.count_next != '0));
       assign slot_write[EAST][c] = g_stop[s].u_stop.u_east_input.g_class[c].header_here ||
-          g_stop[s].u_stop.u_east_input.g_class[c].data_here;
+          g_stop[s].u_stop.u_east_input.g_class[c].data_here ||
+          g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.read_enable;
       assign slot_write[WEST][c] = g_stop[s].u_stop.u_west_input.g_class[c].header_here ||
-          g_stop[s].u_stop.u_west_input.g_class[c].data_here;
+          g_stop[s].u_stop.u_west_input.g_class[c].data_here ||
+          g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.read_enable;
     end
 
     // Stage flits load on a pick or a data flit, and move on behind a valid
@@ -596,6 +598,12 @@ module sp_ring_formal
 
   typedef logic [$clog2(MAX_SLOTS)-1:0] slot_ptr_t;
 
+  // Word of a slot RAM, as the buffer writes it
+  typedef struct packed {
+    msg_hdr_t   hdr;
+    line_data_t data;
+  } slot_message_t;
+
   // Probe the queues, buffers and link registers
   logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0][1:0] queue_count;
   logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] queue_read;
@@ -606,6 +614,9 @@ module sp_ring_formal
   slot_ptr_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] buffer_read;
   slot_ptr_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] buffer_write;
   msg_hdr_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0][MAX_SLOTS-1:0] slot_hdr;
+  msg_hdr_t [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] head_hdr;
+  logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] head_staged;
+  msg_hdr_t [STOPS-1:0][SIDES-1:0] staged_hdr;
   logic [STOPS-1:0][SIDES-1:0] sending;
   logic [STOPS-1:0][SIDES-1:0] sending_inject;
   msg_class_e [STOPS-1:0][SIDES-1:0] sending_class;
@@ -645,6 +656,8 @@ module sp_ring_formal
     assign pin_ready[s][WEST] = west_in[s].ready;
     assign pin_hdr[s][EAST] = msg_hdr_t'(east_in[s].flit[HDR_BITS-1:0]);
     assign pin_hdr[s][WEST] = msg_hdr_t'(west_in[s].flit[HDR_BITS-1:0]);
+    assign staged_hdr[s][EAST] = g_stop[s].u_stop.u_east_input.staged_hdr;
+    assign staged_hdr[s][WEST] = g_stop[s].u_stop.u_west_input.staged_hdr;
     assign assembling[s][EAST] = g_stop[s].u_stop.u_east_input.assembling;
     assign assembling[s][WEST] = g_stop[s].u_stop.u_west_input.assembling;
     assign assembly_class[s][EAST] = g_stop[s].u_stop.u_east_input.assembly_class;
@@ -686,12 +699,22 @@ module sp_ring_formal
       assign buffer_write[s][WEST][c] =
           slot_ptr_t'(g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.write_ptr);
 
+      assign head_hdr[s][EAST][c] = g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.head_hdr;
+      assign head_hdr[s][WEST][c] = g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.head_hdr;
+      assign head_staged[s][EAST][c] =
+          g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.head_staged;
+      assign head_staged[s][WEST][c] =
+          g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.head_staged;
+
       for (genvar k = 0; k < MAX_SLOTS; k++) begin : g_slot
         if (k < CLASS_SLOTS[c]) begin : g_used
-          assign slot_hdr[s][EAST][c][k] =
-              g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.header_slots[k];
-          assign slot_hdr[s][WEST][c][k] =
-              g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.header_slots[k];
+          slot_message_t east_slot;
+          slot_message_t west_slot;
+
+          assign east_slot = g_stop[s].u_stop.u_east_input.g_class[c].u_buffer.u_slots.gen_array.mem[k];
+          assign west_slot = g_stop[s].u_stop.u_west_input.g_class[c].u_buffer.u_slots.gen_array.mem[k];
+          assign slot_hdr[s][EAST][c][k] = east_slot.hdr;
+          assign slot_hdr[s][WEST][c][k] = west_slot.hdr;
         end else begin : g_unused
           assign slot_hdr[s][EAST][c][k] = '0;
           assign slot_hdr[s][WEST][c][k] = '0;
@@ -701,8 +724,8 @@ module sp_ring_formal
   end
 
   // Tags of the headers held along each link, oldest first. An input holds
-  // its committed slots, the slot being assembled, its input register and
-  // its link pins. An output holds its two stages and its queue, less the
+  // its head, the committed slots behind it, the message being assembled,
+  // its input register and its link pins. An output holds its two stages and its queue, less the
   // head whose header has already gone.
 
   tag_e [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0][ INPUT_SPOTS-1:0] input_spot;
@@ -726,14 +749,14 @@ module sp_ring_formal
             if (index >= CLASS_SLOTS[c]) begin
               index -= CLASS_SLOTS[c];
             end
-            input_hdrs[k] = slot_hdr[s][side][c][index];
+            input_hdrs[k] = (k == 0) ? head_hdr[s][side][c] : slot_hdr[s][side][c][index];
             input_held[k] = (k < int'(buffer_count[s][side][c])) && !((k == 0) &&
                 sending[s][1-side] && !sending_inject[s][1-side] &&
                 (sending_class[s][1-side] == msg_class_e'(c)));
           end
 
           // Message being assembled, register and pins
-          input_hdrs[MAX_SLOTS] = slot_hdr[s][side][c][buffer_write[s][side][c]];
+          input_hdrs[MAX_SLOTS] = staged_hdr[s][side];
           input_held[MAX_SLOTS] = assembling[s][side] && (assembly_class[s][side] == msg_class_e'(c));
           input_hdrs[MAX_SLOTS+1] = input_hdr[s][side];
           input_held[MAX_SLOTS+1] = flit_valid_q[s][side] && input_header[s][side] &&
@@ -836,6 +859,7 @@ module sp_ring_formal
   logic lemma_quiet;
   logic lemma_pointers;
   logic lemma_occupied;
+  logic lemma_head;
   logic lemma_sending;
   logic lemma_header_marks;
   logic lemma_tag_place;
@@ -851,6 +875,7 @@ module sp_ring_formal
     lemma_quiet        = 1'b1;
     lemma_pointers     = 1'b1;
     lemma_occupied     = 1'b1;
+    lemma_head         = 1'b1;
     lemma_sending      = 1'b1;
     lemma_header_marks = 1'b1;
     lemma_tag_place    = 1'b1;
@@ -912,8 +937,7 @@ module sp_ring_formal
         if (sending[s][side] && ((sending_class[s][side] == 2'd3) || (sending_inject[s][side] ?
             (queue_count[s][side][sending_class[s][side]] == '0) :
             ((buffer_count[s][1-side][sending_class[s][side]] == '0) ||
-             (slot_hdr[s][1-side][sending_class[s][side]][buffer_read[s][1-side][sending_class[s][side]]].dst_node ==
-              node_id_t'(s)))))) begin
+             (head_hdr[s][1-side][sending_class[s][side]].dst_node == node_id_t'(s)))))) begin
           lemma_sending = 1'b0;
         end
 
@@ -924,6 +948,11 @@ module sp_ring_formal
             (assembling[s][side] && (assembly_class[s][side] == 2'd3)) ||
             ((LINK_DELAY != 0) && pin_valid[s][side] && (pin_class[s][side] == 2'd3))) begin
           lemma_sending = 1'b0;
+        end
+
+        // One class at a time takes its head from the input's stage
+        if ((head_staged[s][side] & (head_staged[s][side] - 1'b1)) != '0) begin
+          lemma_head = 1'b0;
         end
 
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -949,6 +978,17 @@ module sp_ring_formal
           if (occupied[s][side][c] != buffer_count[s][side][c] +
               count_t'(assembling[s][side] && (assembly_class[s][side] == msg_class_e'(c)))) begin
             lemma_occupied = 1'b0;
+          end
+
+          // A staged head is the only message, no other message is being
+          // assembled, and its slot holds the same header
+          if (head_staged[s][side][c] && ((buffer_count[s][side][c] != count_t'(1)) ||
+              assembling[s][side] ||
+              (slot_hdr[s][side][c][buffer_read[s][side][c]].txn[1:0] !=
+               staged_hdr[s][side].txn[1:0]) ||
+              (slot_hdr[s][side][c][buffer_read[s][side][c]].dst_node !=
+               staged_hdr[s][side].dst_node))) begin
+            lemma_head = 1'b0;
           end
 
           // Tags only on the ordered stream's path and class, and in a
@@ -1071,6 +1111,7 @@ module sp_ring_formal
       assert (lemma_quiet);
       assert (lemma_pointers);
       assert (lemma_occupied);
+      assert (lemma_head);
       assert (lemma_sending);
       assert (lemma_header_marks);
       assert (lemma_tag_place);

@@ -47,6 +47,7 @@ module sp_ring_formal_checker
     input logic lemma_quiet,
     input logic lemma_pointers,
     input logic lemma_occupied,
+    input logic lemma_head,
     input logic lemma_sending,
     input logic lemma_header_marks,
     input logic lemma_tag_place,
@@ -155,6 +156,10 @@ module sp_ring_formal_checker
   assert property (@(posedge clk) disable iff (ring_reset) lemma_occupied)
   else $error("occupied slots differ from committed and assembling messages");
 
+  head_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_head)
+  else $error("staged head out of step with its slot");
+
   sending_lemma :
   assert property (@(posedge clk) disable iff (ring_reset) lemma_sending)
   else $error("output sends data without a queued injection");
@@ -212,6 +217,7 @@ bind sp_ring_formal sp_ring_formal_checker #(
     .lemma_quiet       (lemma_quiet),
     .lemma_pointers    (lemma_pointers),
     .lemma_occupied    (lemma_occupied),
+    .lemma_head        (lemma_head),
     .lemma_sending     (lemma_sending),
     .lemma_header_marks(lemma_header_marks),
     .lemma_tag_place   (lemma_tag_place),

@@ -9,12 +9,14 @@ module sp_ring_buffer
     input logic gated_clk,
     input logic rst,
 
-    // Flits of the message being assembled
-    input logic  write_header,
-    input logic  write_data_low,
-    input logic  write_data_high,
-    input flit_t write_flit,
-    input logic  commit,
+    // Whole message committed this cycle
+    input logic       commit,
+    input msg_hdr_t   commit_hdr,
+    input line_data_t commit_data,
+
+    // Last committed message, held by the input in the cycle after its commit
+    input msg_hdr_t   staged_hdr,
+    input line_data_t staged_data,
 
     // Oldest complete message
     input  logic       pop,
@@ -24,20 +26,24 @@ module sp_ring_buffer
 );
 
   localparam int PTR_BITS = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam logic [PTR_BITS-1:0] LAST_SLOT = PTR_BITS'(SLOTS - 1);
-
-  // Header and both data halves are kept in separate arrays because they are
-  // written in different cycles, and each array stays under the flow's
-  // 4096-bit memory limit.
-  msg_hdr_t   header_slots   [SLOTS];
-  beat_data_t data_low_slots [SLOTS];
-  beat_data_t data_high_slots[SLOTS];
-
   localparam int COUNT_BITS = $clog2(SLOTS + 1);
+  localparam logic [PTR_BITS-1:0] LAST_SLOT = PTR_BITS'(SLOTS - 1);
+  localparam logic [COUNT_BITS-1:0] ONE_MESSAGE = COUNT_BITS'(1);
+
+  typedef struct packed {
+    msg_hdr_t   hdr;
+    line_data_t data;
+  } message_t;
+
+  localparam int MESSAGE_BITS = $bits(message_t);
 
   logic [  PTR_BITS-1:0] write_ptr;
   logic [  PTR_BITS-1:0] read_ptr;
+  logic [  PTR_BITS-1:0] next_read_ptr;
   logic [COUNT_BITS-1:0] count;
+  logic                  head_staged;
+
+  assign next_read_ptr = (read_ptr == LAST_SLOT) ? '0 : read_ptr + 1'b1;
 
   // Advance pointers and count
   always_ff @(posedge clk) begin
@@ -50,7 +56,7 @@ module sp_ring_buffer
         write_ptr <= (write_ptr == LAST_SLOT) ? '0 : write_ptr + 1'b1;
       end
       if (pop) begin
-        read_ptr <= (read_ptr == LAST_SLOT) ? '0 : read_ptr + 1'b1;
+        read_ptr <= next_read_ptr;
       end
       if (commit && !pop) begin
         count <= count + 1'b1;
@@ -60,21 +66,50 @@ module sp_ring_buffer
     end
   end
 
-  // Store flits on the gated clock
-  always_ff @(posedge gated_clk) begin
-    if (write_header) begin
-      header_slots[write_ptr] <= write_flit[HDR_BITS-1:0];
-    end
-    if (write_data_low) begin
-      data_low_slots[write_ptr] <= write_flit;
-    end
-    if (write_data_high) begin
-      data_high_slots[write_ptr] <= write_flit;
+  // A message that becomes the head in the cycle after its commit cannot be read back from the
+  // slots in time, so the head is taken from the input's copy for that one cycle and read from
+  // the slots in that same cycle.
+  logic commit_to_head;
+
+  assign commit_to_head = commit && ((count == '0) || ((count == ONE_MESSAGE) && pop));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head_staged <= 1'b0;
+    end else begin
+      head_staged <= commit_to_head;
     end
   end
 
-  assign head_valid = (count != '0);
-  assign head_hdr   = header_slots[read_ptr];
-  assign head_data  = {data_high_slots[read_ptr], data_low_slots[read_ptr]};
+  // Read the next head into the slot output
+  logic                        read_enable;
+  logic     [    PTR_BITS-1:0] read_address;
+  message_t                    write_message;
+  message_t                    read_message;
+  logic     [MESSAGE_BITS-1:0] read_bits;
+
+  assign read_enable   = head_staged ? !pop : (pop && (count > ONE_MESSAGE));
+  assign read_address  = head_staged ? read_ptr : next_read_ptr;
+  assign write_message = '{hdr: commit_hdr, data: commit_data};
+
+  sp_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(MESSAGE_BITS)
+  ) u_slots (
+      .clk     (gated_clk),
+      .ren     (read_enable),
+      .raddr   (read_address),
+      .rdata   (read_bits),
+      .wen     (commit),
+      .waddr   (write_ptr),
+      .wdata   (write_message),
+      .sleep   (1'b0),
+      .shutdown(1'b0)
+  );
+
+  assign read_message = read_bits;
+  assign head_valid   = (count != '0);
+  assign head_hdr     = head_staged ? staged_hdr : read_message.hdr;
+  assign head_data    = head_staged ? staged_data : read_message.data;
 
 endmodule

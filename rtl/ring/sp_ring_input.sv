@@ -104,14 +104,38 @@ module sp_ring_input
   assign data_flit     = flit_in && assembling;
   assign abort_partial = assembling && !link_up;
 
-  // Only the destination of the registered header is read
-  /* verilator lint_off UNUSEDSIGNAL */
   msg_hdr_t flit_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic     header_passes;
 
   assign flit_hdr      = flit_q[HDR_BITS-1:0];
   assign header_passes = (flit_hdr.dst_node != node_id);
+
+  // Stage the flits of the message being assembled
+  msg_hdr_t   staged_hdr;
+  beat_data_t staged_low;
+  beat_data_t staged_high;
+  msg_hdr_t   commit_hdr;
+  line_data_t commit_data;
+  line_data_t staged_data;
+
+  always_ff @(posedge gated_clk) begin
+    if (accept_header) begin
+      staged_hdr <= flit_hdr;
+    end
+    if (data_flit && !assembly_high) begin
+      staged_low <= flit_q;
+    end
+    if ((data_flit && assembly_high) || (accept_header && flit_last_q)) begin
+      staged_high <= flit_q;
+    end
+  end
+
+  // Write the whole message into its slot with its last flit. A header-only message loads its
+  // header into the high half as well, so that its unused data is the same in the stage and the
+  // slot and an ejection held by the router stays unchanged.
+  assign commit_hdr  = assembling ? staged_hdr : flit_hdr;
+  assign commit_data = {flit_q, staged_low};
+  assign staged_data = {staged_high, staged_low};
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -162,18 +186,18 @@ module sp_ring_input
     sp_ring_buffer #(
         .SLOTS(CLASS_SLOTS[c])
     ) u_buffer (
-        .clk            (clk),
-        .gated_clk      (gated_clk),
-        .rst            (rst),
-        .write_header   (header_here),
-        .write_data_low (data_here && !assembly_high),
-        .write_data_high(data_here && assembly_high),
-        .write_flit     (flit_q),
-        .commit         (commit),
-        .pop            (pop[c]),
-        .head_valid     (head_valid[c]),
-        .head_hdr       (head_hdr[c]),
-        .head_data      (head_data[c])
+        .clk        (clk),
+        .gated_clk  (gated_clk),
+        .rst        (rst),
+        .commit     (commit),
+        .commit_hdr (commit_hdr),
+        .commit_data(commit_data),
+        .staged_hdr (staged_hdr),
+        .staged_data(staged_data),
+        .pop        (pop[c]),
+        .head_valid (head_valid[c]),
+        .head_hdr   (head_hdr[c]),
+        .head_data  (head_data[c])
     );
 
     // Count complete messages that pass on, so that an injection can wait
