@@ -170,6 +170,7 @@ module sp_ring_input
 
     logic        header_here;
     logic        data_here;
+    logic        abort_here;
     logic        commit;
     slot_count_t occupied_add;
     slot_count_t occupied_sub;
@@ -221,9 +222,9 @@ module sp_ring_input
     // A slot freed this cycle is returned at once to save a cycle of loop delay
     assign credit_return[c] = link_up && ((owed[c] != '0) || pop[c]);
 
+    assign abort_here = abort_partial && (assembly_class == msg_class_e'(c));
     assign occupied_add = slot_count_t'(header_here);
-    assign occupied_sub     = slot_count_t'(pop[c]) +
-        slot_count_t'(abort_partial && (assembly_class == msg_class_e'(c)));
+    assign occupied_sub = slot_count_t'(pop[c]) + slot_count_t'(abort_here);
     assign granted_add = slot_count_t'(credit_return[c]);
     assign granted_sub = slot_count_t'(header_here);
 
