@@ -67,3 +67,10 @@ ring_input_no_slot_TOP := tb_ring_input
 ring_input_no_slot_FILES := $(RING_SOURCES) dv/ring/tb_ring_input.sv
 VERILATOR_TESTS += ring_input_no_slot
 TEST_TARGETS += ring_input_no_slot
+
+# Heads of the input buffers against a queue model, cycle by cycle
+ring_input_head_TOP := tb_ring_head
+ring_input_head_FILES := $(RING_SOURCES) dv/ring/tb_ring_head.sv
+ring_input_head_ARGS := +seed=1
+VERILATOR_TESTS += ring_input_head
+TEST_TARGETS += ring_input_head
