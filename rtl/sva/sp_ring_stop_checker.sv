@@ -132,18 +132,18 @@ module sp_ring_stop_checker
     else $error("link %0d flit or credit arrived with the gate closed", link);
 
     // Wake leads every flit and credit by one cycle
-    logic in_arrives;
-    logic out_leaves;
-
-    assign in_arrives = in_valid[link] || (in_credit[link] != '0);
-    assign out_leaves = out_valid[link] || (out_credit[link] != '0);
-
     wake_before_input :
-    assert property (@(posedge clk) disable iff (rst) in_arrives |-> $past(in_wake[link]))
+    assert property (@(posedge clk) disable iff (rst)
+        in_valid[link] || (in_credit[link] != '0) |-> $past(
+        in_wake[link]
+    ))
     else $error("link %0d input flit or credit without wake", link);
 
     wake_before_output :
-    assert property (@(posedge clk) disable iff (rst) out_leaves |-> $past(out_wake[link]))
+    assert property (@(posedge clk) disable iff (rst)
+        out_valid[link] || (out_credit[link] != '0) |-> $past(
+        out_wake[link]
+    ))
     else $error("link %0d output flit or credit without wake", link);
   end
 
@@ -226,23 +226,20 @@ module sp_ring_stop_checker
         eject_valid[c] |-> eject_hdr[c].dst_node == node_id)
     else $error("class %0d ejection for node %0d", c, eject_hdr[c].dst_node);
 
-    logic                                eject_wait;
-    logic       [HDR_BITS+LINE_BITS-1:0] offer;
-    msg_class_e                          eject_msg_class;
-
-    assign eject_wait      = eject_valid[c] && !eject_ready[c];
-    assign offer           = {eject_hdr[c], eject_data[c]};
-    assign eject_msg_class = msg_class(eject_hdr[c].msg_type);
-
     eject_stable :
-    assert property (@(posedge clk) disable iff (rst) eject_wait |=> eject_valid[c] && $stable(
-        offer
+    assert property (@(posedge clk) disable iff (rst)
+        eject_valid[c] && !eject_ready[c] |=> eject_valid[c] &&
+        $stable(
+        eject_hdr[c]
+    ) && $stable(
+        eject_data[c]
     ))
     else $error("class %0d ejection changed before it was taken", c);
 
     eject_class :
-    assert property (@(posedge clk) disable iff (rst)
-        eject_valid[c] |-> eject_msg_class == msg_class_e'(c))
+    assert property (@(posedge clk) disable iff (rst) eject_valid[c] |-> msg_class(
+        eject_hdr[c].msg_type
+    ) == msg_class_e'(c))
     else $error("class %0d ejection carries another class", c);
   end
 
