@@ -26,26 +26,28 @@ The ring stop tasks flatten the harness and split it into single bits before
 the proof, so that the message payloads and the header fields that no
 property reads are removed. The harness keeps the widths of the product, and
 only bits that no property or assumption depends on are removed, so the
-result is that of the full-width harness. With the message slots in flops,
-the order task was left with 499 single-bit registers. Of each header it keeps
+result is that of the full-width harness. The order task is left with 537
+single-bit registers. Of each header it keeps
 the fields that steer the stop (class, destination, data flag) and the two low
 transaction bits that carry the marks.
 
-The last whole run of ``make formal`` was made while the message slots of the
-ring stop were still held in flops, before they moved into the RAM wrapper
-with the staged head and ``lemma_head`` was added. It passed all eleven tasks
-in 1,116 s of wall-clock time and 707 s of processor time. It ran two tasks at
-a time on cores 2 to 7 of a shared 8-core machine at a load average of 20 to
-26. The times below are the wall-clock seconds of each task in that run. The
-1,800 s limit of the three-stop tasks is needed on a loaded machine. In a
-whole run on an earlier tree, at a load average of 30 to 33,
-``formal_ring_credit_three`` took 601 s, and an earlier run stopped it and
-``formal_ring_order_three`` at the 600 s that they had then.
+The last whole run of ``make formal`` passed all eleven tasks in 1,116 s of
+wall-clock time and 707 s of processor time, on the tree in which the message
+slots of the ring stop were still held in flops. It ran two tasks at a time on
+cores 2 to 7 of a shared 8-core machine at a load average of 20 to 26. The
+times below are the wall-clock seconds of each task in that run. The 1,800 s
+limit of the three-stop tasks is needed on a loaded machine. In a whole run on
+an earlier tree, at a load average of 30 to 33, ``formal_ring_credit_three``
+took 601 s, and an earlier run stopped it and ``formal_ring_order_three`` at
+the 600 s that they had then.
 
-The proofs have not been run on the RAM-based slots, so the results in the
-tables below belong to the flop-based slots. On the RAM-based slots the same
-properties and lemmas, ``lemma_head`` included, pass in the simulation tests
-of the harness (``formal_ring_sim`` and ``formal_ring_sim_wire``).
+After the slots moved into the RAM wrapper, the ring stop tasks were run again
+by their own targets, at a load average of about 45. They passed in these
+times: ``formal_ring_credit`` 55 s, ``formal_ring_gate`` 169 s,
+``formal_ring_order`` 70 s, ``formal_ring_order_three`` 204 s,
+``formal_ring_reach`` 63 s (trace at cycle 39) and ``formal_ring_reach_three``
+81 s (trace at cycle 44). The output and tracker tasks read no file that the
+change touched and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -428,17 +430,11 @@ they speak of.
      - unbounded
      - proved
      - ``formal_ring_order``
-   * - The ten lemmas of the order proof other than ``lemma_head``
+   * - The eleven lemmas of the order proof
      - ring stop
      - smtbmc k-induction
      - unbounded
      - proved
-     - ``formal_ring_order``
-   * - ``lemma_head``
-     - ring stop
-     - smtbmc k-induction
-     - unbounded
-     - not run
      - ``formal_ring_order``
    * - The five credit properties above, at three stops
      - ring stop
@@ -446,8 +442,8 @@ they speak of.
      - unbounded
      - proved
      - ``formal_ring_credit_three``
-   * - ``first_once``, ``second_after_first``, ``marked_held`` and the ten
-       lemmas other than ``lemma_head``, at three stops
+   * - ``first_once``, ``second_after_first``, ``marked_held`` and the eleven
+       lemmas, at three stops
      - ring stop
      - smtbmc k-induction
      - unbounded
