@@ -46,8 +46,11 @@ by their own targets, at a load average of about 45. They passed in these
 times: ``formal_ring_credit`` 55 s, ``formal_ring_gate`` 169 s,
 ``formal_ring_order`` 70 s, ``formal_ring_order_three`` 204 s,
 ``formal_ring_reach`` 63 s (trace at cycle 39) and ``formal_ring_reach_three``
-81 s (trace at cycle 44). The output and tracker tasks read no file that the
-change touched and were not run again.
+81 s (trace at cycle 44). ``formal_ring_credit_three`` has not been completed
+on the RAM-based slots (``abc pdr`` was at frame 24 after 17 minutes), so the
+three-stop order result, which assumes its facts, is not yet backed by it. The
+output and tracker tasks read no file that the change touched and were not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -440,7 +443,7 @@ they speak of.
      - ring stop
      - abc pdr
      - unbounded
-     - proved
+     - proved on the flop-based slots, not completed on the RAM-based slots
      - ``formal_ring_credit_three``
    * - ``first_once``, ``second_after_first``, ``marked_held`` and the eleven
        lemmas, at three stops
