@@ -26,20 +26,31 @@ The ring stop tasks flatten the harness and split it into single bits before
 the proof, so that the message payloads and the header fields that no
 property reads are removed. The harness keeps the widths of the product, and
 only bits that no property or assumption depends on are removed, so the
-result is that of the full-width harness. The order task is left with 499
-single-bit registers. Of each header it keeps the fields that steer the stop
-(class, destination, data flag) and the two low transaction bits that carry
-the marks.
+result is that of the full-width harness. The order task is left with 537
+single-bit registers. Of each header it keeps
+the fields that steer the stop (class, destination, data flag) and the two low
+transaction bits that carry the marks.
 
-The last whole run of ``make formal``, on the final RTL of this release,
-passed all eleven tasks in 1,116 s of wall-clock time and 707 s of processor
-time. It ran two tasks at a time on cores 2 to 7 of a shared 8-core machine
-at a load average of 20 to 26. The times below are the wall-clock seconds of
-each task in that run. The 1,800 s limit of the three-stop tasks is needed on
-a loaded machine. In a whole run on the tree before the final RTL, at a load
-average of 30 to 33, ``formal_ring_credit_three`` took 601 s, and an earlier
-run stopped it and ``formal_ring_order_three`` at the 600 s that they had
-then.
+The last whole run of ``make formal`` passed all eleven tasks in 1,116 s of
+wall-clock time and 707 s of processor time, on the tree in which the message
+slots of the ring stop were still held in flops. It ran two tasks at a time on
+cores 2 to 7 of a shared 8-core machine at a load average of 20 to 26. The
+times below are the wall-clock seconds of each task in that run. The 1,800 s
+limit of the three-stop tasks is needed on a loaded machine. In a whole run on
+an earlier tree, at a load average of 30 to 33, ``formal_ring_credit_three``
+took 601 s, and an earlier run stopped it and ``formal_ring_order_three`` at
+the 600 s that they had then.
+
+After the slots moved into the RAM wrapper, the ring stop tasks were run again
+by their own targets, at a load average of about 45. They passed in these
+times: ``formal_ring_credit`` 55 s, ``formal_ring_gate`` 169 s,
+``formal_ring_order`` 70 s, ``formal_ring_order_three`` 204 s,
+``formal_ring_reach`` 63 s (trace at cycle 39) and ``formal_ring_reach_three``
+81 s (trace at cycle 44). ``formal_ring_credit_three`` has not been completed
+on the RAM-based slots (``abc pdr`` was at frame 24 after 17 minutes), so the
+three-stop order result, which assumes its facts, is not yet backed by it. The
+output and tracker tasks read no file that the change touched and were not
+run again.
 
 .. list-table::
    :header-rows: 1
@@ -159,14 +170,16 @@ The order task is a k-induction with ``smtbmc`` and yices at depth 3. The
 three properties alone are not inductive, because the induction can start
 from a state that no trace from reset reaches, such as a state with two
 copies of a marked header, or a marked header in a slot that the buffer
-pointers do not cover. The harness therefore proves ten lemmas in the same
+pointers do not cover. The harness therefore proves eleven lemmas in the same
 task, and each lemma also runs as a concurrent assertion in the simulation
 tests of the harness.
 
-A header of the stream is held in one of these places, oldest first: a
-committed slot of the receiver's buffer, the slot being assembled, the
-receiver's input register, the link register, the sender's two output stages
-and the sender's injection queue. A middle stop holds the header in its input
+A header of the stream is held in one of these places, oldest first: the
+head of the receiver's buffer (the read register of its slot RAM, or the
+input's stage registers in the cycle after the message was committed), a
+committed slot behind the head, the message being assembled in the stage
+registers, the receiver's input register, the link register, the sender's two
+output stages and the sender's injection queue. A middle stop holds the header in its input
 buffer, as a receiver does, and then in the two stages of its output toward
 the destination. The head of a queue or of a middle stop's buffer is not
 counted while its data flits are being sent, because its header is already
@@ -195,6 +208,11 @@ further on.
    * - ``lemma_occupied``
      - The occupied slots of a class are its committed messages plus the
        message being assembled in it.
+   * - ``lemma_head``
+     - A buffer whose head is taken from the input's stage registers holds
+       exactly one message, its input is not assembling another, and the
+       message's slot holds the same destination and marks. At most one class
+       of an input takes its head from the stage registers.
    * - ``lemma_sending``
      - An output sends data flits only for the message at the head of its
        injection queue or, when it passes a message on, at the head of the
@@ -415,7 +433,7 @@ they speak of.
      - unbounded
      - proved
      - ``formal_ring_order``
-   * - The ten lemmas of the order proof
+   * - The eleven lemmas of the order proof
      - ring stop
      - smtbmc k-induction
      - unbounded
@@ -425,9 +443,9 @@ they speak of.
      - ring stop
      - abc pdr
      - unbounded
-     - proved
+     - proved on the flop-based slots, not completed on the RAM-based slots
      - ``formal_ring_credit_three``
-   * - ``first_once``, ``second_after_first``, ``marked_held`` and the ten
+   * - ``first_once``, ``second_after_first``, ``marked_held`` and the eleven
        lemmas, at three stops
      - ring stop
      - smtbmc k-induction
