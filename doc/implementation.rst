@@ -75,11 +75,11 @@ usage report, macros included.
      - Worst path
      - Make target
    * - Ring stop
-     - 245,606
-     - 46,446
-     - none
-     - +635.4 ps
-     - ``node_id[1]`` to ``eject_req.data[316]``
+     - 122,546
+     - 19,704
+     - 68 ``fakeregfile_32x46``
+     - +327.6 ps
+     - ``node_id[1]`` through a slot's pop to the read enable of its RAM macro
      - ``make synth SP_TOP=sp_ring_stop``
    * - Message router
      - 53,081
@@ -105,12 +105,11 @@ usage report, macros included.
        ``sp_node`` leaves unused
      - ``make synth SP_TOP=sp_coherence_engine``
    * - Writeback buffer
-     - 26,650
-     - 977
+     - 28,088
+     - 1,633
      - 12 ``fakeregfile_32x46``
-     - −69.6 ps
-     - ``bank_wb[4].take_addr[2]`` to ``bank_wb[3].done_addr[30]``, input
-       to output
+     - +514.4 ps
+     - ``entry_valid[14]`` to the output ``wb_out.hdr[203]``
      - ``make synth SP_TOP=sp_wb_buffer``
    * - Cache agent
      - 94,655
@@ -134,13 +133,11 @@ usage report, macros included.
      - ``bank_rsp[6].valid`` to ``bank_rsp[7].ready``, input to output
      - ``make synth SP_TOP=sp_snoop_handler``
    * - Cache bank 0
-     - 164,310
-     - 16,869
-     - 112 (60 ``fakeram7_2048x39``, 32 ``fakeram_256x64``, 20
-       ``fakeregfile_128x64``)
-     - +226.0 ps
-     - ``u_tracker/gen_entry[7].u_entry/tracker[165]`` to
-       ``u_tracker/hit_fills[24]``
+     - not run on this tree
+     -
+     -
+     -
+     -
      - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Home agent and snoop filter
      - 620,914
@@ -180,11 +177,11 @@ usage report, macros included.
      - ``flush_busy[1]`` to ``flush_req``
      - ``make synth SP_TOP=sp_power SP_TOP_PARAMS="BANKS 8"``
    * - Tag pipeline of bank 0
-     - 41,355
-     - 1,434
-     - 20 ``fakeregfile_128x64``, 32 ``fakeram_256x64``
-     - +93.1 ps
-     - ``trackers[1799]`` to the write data of a directory macro
+     - not run on this tree
+     -
+     -
+     -
+     -
      - ``make synth SP_TOP=sp_tag_pipe SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Conflict queue of a bank
      - 3,136
@@ -196,40 +193,12 @@ usage report, macros included.
 
 The ring stop's and the router's worst paths start at ``node_id``, a strap
 that the node gives 1,100 ps (see Constraints) and a unit run 550 ps. The worst paths of the
-writeback buffer, the message router, the snoop handler and the core ports
+message router, the snoop handler and the core ports
 run from an input to an output, so each has a neighbour's logic on both
 sides and is timed across its ports in the joined runs below. The tag
 pipeline is also synthesized alone, to time its decide stage without the
 whole bank. Its inputs carry the 550 ps budget there, although the miss
 trackers drive ``trackers`` from their own flops.
-
-.. list-table:: Further figures of cache bank 0
-   :header-rows: 1
-   :widths: 60 15 25
-
-   * - Figure
-     - Measured
-     - Make target
-   * - Worst setup slack inside the tag pipeline, ``wb.entry_valid`` into
-       the write data of a directory macro
-     - +419.1 ps
-     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
-   * - Worst setup slack into an output port, a data array read into
-       ``rsp.poison``
-     - +403.6 ps
-     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
-   * - Worst setup slack at the fast corner
-     - +769.6 ps
-     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
-   * - Worst hold slack before clock tree synthesis, slow corner
-     - −1.8 ps
-     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
-   * - Worst hold slack before clock tree synthesis, fast corner
-     - −42.3 ps
-     - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
-
-Hold is repaired after clock tree synthesis, which ``make synth`` does not
-run.
 
 .. list-table:: Failing paths of the home agent
    :header-rows: 1
@@ -282,24 +251,22 @@ drives one bit of ``flush_busy``.
      - Slack
      - Make target
    * - A snoop take of one bank (``take_valid``, ``take_addr`` from the tag
-       pipeline's flops) through the buffer's entry match and the send
-       arbitration to another bank's ``done`` and its conflict queue
-     - tag pipeline, writeback buffer, conflict queue
-     - +489.8 ps
+       pipeline's flops) into the buffer's take registers
+     - tag pipeline, writeback buffer
+     - +1,885.2 ps
      - ``make synth-join JOIN=take``
-   * - The buffer's entries (``entry_valid``) through the same logic to a
-       bank's ``done`` and its conflict queue
+   * - A bank's registered ``done`` into its conflict queue
      - writeback buffer, conflict queue
-     - +432.5 ps
+     - +1,649.3 ps
      - ``make synth-join JOIN=take``
    * - The take answer (``take_hit``, ``take_allow``, ``take_data``) back
        into the tag pipeline
      - writeback buffer, tag pipeline
-     - +982.4 ps
+     - +1,308.2 ps
      - ``make synth-join JOIN=take``
    * - The take request into the buffer's take arbiter
      - tag pipeline, writeback buffer
-     - +1,496.4 ps
+     - +1,540.8 ps
      - ``make synth-join JOIN=take``
    * - The power manager's ``quiesce`` into the core ports, which register
        it before their request path
@@ -339,38 +306,38 @@ drives one bit of ``flush_busy``.
    * - The data array's decoded row through the response queue bypass
        (``rsp``) into the crossbar's output buffers
      - cache bank, core ports
-     - +880.5 ps
+     - not run on this tree
      - ``make synth-join JOIN=bank_core``
    * - The core ports' requests into a bank (``req``), to the miss
        trackers' ``hit_fills``
      - core ports, cache bank
-     - +714.2 ps
+     - not run on this tree
      - ``make synth-join JOIN=bank_core``
    * - A bank's request to the cache agent and its ``ready``
        (``home_req``)
      - cache bank, cache agent
-     - +1,467.8 ps
+     - not run on this tree
      - ``make synth-join JOIN=bank``
    * - The cache agent's answers back into the bank (``home_rsp``)
      - cache agent, cache bank
-     - +1,049.6 ps
+     - not run on this tree
      - ``make synth-join JOIN=bank``
    * - A bank's snoop answer and its ``ready`` (``snoop_rsp``). The
        handler's snoops into the bank have no path between flops.
      - cache bank, snoop handler
-     - +1,384.2 ps
+     - not run on this tree
      - ``make synth-join JOIN=bank``
    * - A bank's engine request and its ``ready`` (``engine``)
      - cache bank, coherence engine
-     - +1,193.4 ps
+     - not run on this tree
      - ``make synth-join JOIN=bank``
    * - A bank's ``flush_busy`` to the power manager's ``flush_req``
      - cache bank, power manager
-     - +1,155.0 ps
+     - not run on this tree
      - ``make synth-join JOIN=bank``
    * - The power manager's ``flush_groups`` into the bank
      - power manager, cache bank
-     - +1,975.6 ps
+     - not run on this tree
      - ``make synth-join JOIN=bank``
 
 The messages of the home agent, the I/O port and the ring stop through the
@@ -434,18 +401,9 @@ first.
      - 27,922
      - 16 ``fakeram_256x64``, 8 ``fakeregfile_128x64``
      - ``make pnr SP_TOP=sp_tag_pipe_array``, synthesis step
-   * - Data array (``sp_data_array``)
-     - 24,085
-     - 144 ``fakeram_256x64``
-     - ``make synth SP_TOP=sp_data_array SYNTH_SIZE=layout``
    * - Ring stop (``sp_ring_stop``)
-     - 245,606
-     - none
-     - ``make synth SP_TOP=sp_ring_stop SYNTH_SIZE=layout``
-   * - Ring stop output link (``sp_ring_output``), one of two, a block of
-       the ring stop run
-     - 27,077
-     - none
+     - 122,478
+     - 68 ``fakeregfile_32x46``
      - ``make synth SP_TOP=sp_ring_stop SYNTH_SIZE=layout``
    * - Home agent with snoop filter (``sp_home_agent``)
      - 275,059
@@ -461,9 +419,11 @@ first.
 The tag pipeline is laid out as its arrays, and the data array is a unit of
 its own. The ring stop's output link stands for the ring interface at the
 node clock. The ring stop and the home agent with its snoop filter are too
-large to lay out, and so is the snoop filter alone. The ring stop's six
-message slot buffers take 183,486 of its cells, because they are flops with
-wide read multiplexers.
+large to lay out, and so is the snoop filter alone. The ring stop keeps
+its request and response slots in register-file macros, and most of its
+remaining cells are its two-deep injection queues, its snoop slots (4 by 740
+bits, below the RAM wrapper's macro threshold) and the input stage
+registers.
 
 Two units have their own floorplan setting in ``syn/config.mk``. The output
 link's die is sized at 15% utilization, because its 4,750 ports do not fit on
@@ -496,25 +456,20 @@ corners.
      - +0.48 ps
      - 124.5 ps
      - ``make pnr SP_TOP=sp_ring_output``
-   * - Data array
-     - clock tree synthesis
-     - 127,695
-     - die of 298,294 µm², 38%
-     - −2,321.0 ps
-     - +0.0 ps
-     - 563.7 ps
-     - ``make pnr SP_TOP=sp_data_array``
    * - Tag, directory and replacement arrays
      - global routing
      - 36,091
      - cells of 17,690 µm², 31%
      - +326.0 ps
      - −0.06 ps
-     - not recorded
+     - 73.6 ps
      - ``make pnr SP_TOP=sp_tag_pipe_array``
 
-The data array's read paths from the macros are far from closing after clock
-tree synthesis, with 639 failing endpoints. The flow resumes a stopped layout
+The data array registers each way group's macro outputs before the way select
+and has not been laid out since. The detailed routing of the tag arrays
+reached 70% of its first pass with 2,974 violations and grew past 15 GB
+with six threads, so it needs the machine to itself or fewer threads. The
+flow resumes a stopped layout
 at the stage where it stopped, unless the sources have changed since.
 
 Clock gating
