@@ -1536,7 +1536,7 @@ that is equivalent to the RTL has an eqy proof in ``formal/equiv``, which
 ``make mutants`` passes only when every other row is killed and every proof
 passes.
 
-The table holds 48 one-line faults, each with its old text, new text and
+The table holds 51 one-line faults, each with its old text, new text and
 catching test. The first 30 were drawn across the units with
 ``scripts/mutants.sh draw``, each unit's share when its own tests first
 passed. A row leaves only when its line is gone, and later draws only added
@@ -1546,6 +1546,16 @@ M049 and M051 are equivalent without a waiver. Rows that their first test
 missed have tests of their own: ``bank_snoop_release`` (M042),
 ``bank_flush_sweep`` (M048) and the ``quiesced`` check of
 ``coreport_basic`` (M053).
+
+Three rows were drawn among the lines of one change each, with a ``MATCH``
+pattern on the draw. M054 changes the byte mask of a home tracker's memory
+write, which carries the partial I/O write and its poison per half line, and
+``home_io`` catches it. M055 removes the reset and the allocation from the
+clock enable of a home tracker entry. The entry then never takes its
+allocation, the request is not answered, and the port watchdog of
+``home_table`` catches it. M056 stops a message
+that is committed to an empty ring buffer from becoming the head in the
+next cycle, and ``ring_input_head`` catches it.
 
 A row whose line moves no longer applies, so run ``make mutants`` again after
 every RTL change. ``scripts/mutants.sh relocate <revision>`` follows each
@@ -1562,7 +1572,7 @@ selection of units and row ids.
    * - Result
      - Rows
    * - Killed by its test
-     - M001, M003, M014, M015, M016, M033, M053
+     - M001, M003, M014, M015, M016, M033, M053, M054, M055, M056
    * - Proved equivalent with eqy
      - M006 and M008 (waived), M047, M049, M051
    * - No result
