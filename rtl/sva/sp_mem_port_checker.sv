@@ -41,6 +41,8 @@ module sp_mem_port_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  localparam int READ_COUNT_BITS = $clog2(READ_QUEUE) + 1;
+
   // No transfer is taken in reset
   closed_in_reset :
   assert property (@(posedge clk) rst |-> !read_ready && !write_ready)
@@ -81,9 +83,7 @@ module sp_mem_port_checker
   else $error("read data for no read");
 
   read_queue_bound :
-  assert property (@(posedge clk) disable iff (rst) read_count <= ($clog2(
-      READ_QUEUE
-  ) + 1)'(READ_QUEUE))
+  assert property (@(posedge clk) disable iff (rst) read_count <= READ_COUNT_BITS'(READ_QUEUE))
   else $error("read queue over its depth");
 
   err_kinds :
