@@ -103,27 +103,27 @@ You need GNU make, Verilator 5.052, Yosys with `read_slang`, slang and
 Verible. `make equiv` and `make formal` also need eqy and SymbiYosys,
 `make model` needs rumur (Debian package `rumur`), and `make synth`,
 `make synth-join` and `make pnr` need OpenROAD-flow-scripts in `FLOW_HOME`
-and OpenSTA. The machines that measured the figures below have 24 GB of
-memory.
+and OpenSTA. The build machine has 24 GB of memory, which limits the
+layouts and the four-node coverage build.
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds at both sizes, with the waivers and their reasons in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys reads the synthesis view of both builds at layout size and fails on a latch outside the clock-gate wrapper, a combinational loop, or an undriven or multiply driven net |
-| `make elab-full` | The same at full size |
-| `make test` | Every unit and top-level test on fixed seeds, assertions on, from random initial state, closing with `N passed, N failed` |
-| `make <test>` | One test by name (`make help` lists them) |
-| `make perf` | The figures of the results table, closing with `N passed, N failed` |
-| `make coverage` | Every test again in coverage builds under `build/coverage`, then `make coverage-report` for the figures per unit |
-| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows |
-| `make equiv` | The eqy proofs alone (`make equiv-M006` for one) |
-| `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
-| `make model` | The Murphi models with rumur |
-| `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent |
-| `make model-scale` | The protocol model at one line and two or three cache nodes |
-| `make synth` | Synthesis and timing on ASAP7 of the node at full size, or of one unit with `SP_TOP=<module> SP_TOP_PARAMS="..."`, and at layout size with `SYNTH_SIZE=layout` |
-| `make synth-join JOIN=<name>` | Timing across the ports of units synthesized alone, joined as listed in `syn/joins/<name>.txt` |
-| `make pnr SP_TOP=<unit>` | Place and route of one unit at layout size |
+| Target | What it does | Last whole result on this tree |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds at both sizes, with the waivers and their reasons in `rtl/lint_waivers.vlt` | passed |
+| `make elab` | Yosys reads the synthesis view of both builds at layout size and fails on a latch outside the clock-gate wrapper, a combinational loop, or an undriven or multiply driven net | passed |
+| `make elab-full` | The same at full size | not run on this tree |
+| `make test` | Every unit and top-level test on fixed seeds, assertions on, from random initial state, closing with `N passed, N failed` | not run on this tree |
+| `make <test>` | One test by name (`make help` lists them) | |
+| `make perf` | The figures of the results table, closing with `N passed, N failed` | not run on this tree |
+| `make coverage` | Every test again in coverage builds under `build/coverage`, then `make coverage-report` for the figures per unit | not run on this tree |
+| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run on this tree (rows with a result are in the test plan, Mutants) |
+| `make equiv` | The eqy proofs alone (`make equiv-M006` for one) | not run on this tree |
+| `make formal` | The SymbiYosys proofs (Formal proofs) | not run whole on this tree, and ten of the eleven tasks pass on its sources (see the known issues) |
+| `make model` | The Murphi models with rumur | 12 of 15 runs passed, and the other three reached their time limit |
+| `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent | not finished (see the known issues) |
+| `make model-scale` | The protocol model at one line and two or three cache nodes | |
+| `make synth` | Synthesis and timing on ASAP7 of the node at full size, or of one unit with `SP_TOP=<module> SP_TOP_PARAMS="..."`, and at layout size with `SYNTH_SIZE=layout` | per unit (Implementation, Synthesis) |
+| `make synth-join JOIN=<name>` | Timing across the ports of units synthesized alone, joined as listed in `syn/joins/<name>.txt` | per join (Implementation, Paths across unit boundaries) |
+| `make pnr SP_TOP=<unit>` | Place and route of one unit at layout size | no layout finished |
 
 | Variable | Default | Effect |
 |---|---|---|
@@ -136,29 +136,16 @@ memory.
 | `MODEL_TIMEOUT` | 600 | Seconds per model run, where the run has no limit of its own |
 | `ORFS_CORES` | all cores | Cores given to the flow |
 
-CI (`.ci/run`) installs its Debian packages, checks the tools and runs the
-test command, `make -k -j 3 lint elab test`, so that the three steps run side
-by side. It prints the time of each step and closes with one
-`N passed, N failed` line. A test listed in `dv/known_issues.txt` still runs
-and is reported, but it does not fail `make test`. The last run of
-`bash .ci/run` on this tree took 2,001 s on 8 cores, and 203 tests passed.
-Every failure in it is a known issue below.
+CI (`.ci/run`) installs its Debian packages, checks the tools and runs
+`make -k -j 3 lint elab test`, so that the three steps run side by side. It
+prints the time of each step and closes with one `N passed, N failed` line.
+A test listed in `dv/known_issues.txt` still runs and is reported, but it
+does not fail `make test`. The CI time has not been measured on this tree.
 
-These targets are outside CI, because on a two-core machine they would take
-CI far past its time limit. Run `make mutants` after every RTL change, and
-`make elab-full` after every change to the full-size parameters.
-
-| Target | Last whole result on this tree |
-|---|---|
-| `make mutants` | no whole result on this tree (rows with a result are in the test plan, Mutants) |
-| `make equiv` | not run whole, and each of its five proofs passed when `make mutants` ran it |
-| `make elab-full` | no whole result on this tree |
-| `make formal` | all eleven tasks passed |
-| `make coverage` | no whole result on this tree |
-| `make model` | 12 of 15 runs passed, and the other three reached their time limit (see the known issues) |
-| `make perf` | with `PERF_COMPLEX=0`, 11 targets passed and every other failed as a known issue |
-| `make synth` | no whole result on this tree for the node (units: Implementation, Synthesis) |
-| `make pnr` | no layout has finished on this tree |
+Coverage, formal, mutants and `make elab-full` are outside CI, because on a
+two-core machine they would take CI far past its time limit. Run
+`make mutants` after every RTL change, and `make elab-full` after every
+change to the full-size parameters.
 
 ## Results
 
@@ -167,59 +154,48 @@ the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | 10 cycles, met | `make perf_hit_latency` |
-| Unloaded local hit, standalone build | at most 14 cycles | 10 cycles, met | `make perf_sa_hit_latency` |
-| Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | 99% (255 bytes per cycle), met | `make perf_stream` |
-| Eight cores streaming stores | reported | 382 bytes per cycle of fill and write data | `make perf_stream` |
-| Tag pipeline slots per line, read and store streams | reported | 1.43 per line read, 2.02 per line stored | `make perf_stream` |
-| I/O whole-line streams, ring build | reported | 31.9 bytes per cycle written, 31.9 read | `make perf_io_bandwidth` |
-| I/O whole-line streams, standalone build | reported | 31.9 bytes per cycle written, 25.5 read | `make perf_sa_io_bandwidth` |
-| I/O read stream at layout size, ring build | reported | 31.9 bytes per cycle | `make perf_io_bandwidth_layout` |
-| I/O read stream at layout size, standalone build | reported | 25.5 bytes per cycle | `make perf_sa_io_bandwidth_layout` |
-| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles | at least 90% | 99.3%, met | `make perf_gating` |
-| Cycles that waking a closed bank gate adds to the next hit | at most 2 | 0, met | `make perf_gating` |
-| Cycles that waking an idle node adds to a hit | at most 2 | 0, met | `make perf_gating` |
-| Cycles that waking an idle home adds to a miss | at most 2 | 0, met | `make perf_gating` |
-| Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured (see the known issues) | `make perf_ring_messages` |
-| The same at layout size, 0% stores | at most 2.5 | 2.25, met, links 28% busy on average and 34% in the busiest direction | `make perf_ring_messages_stores0_layout` |
-| The same at 10% stores (12.1% counted) | at most 2.5 | 2.45, met, links 32% and 40% busy | `make perf_ring_messages_stores10_layout` |
-| The same at 25% stores (24.4% counted) | at most 2.5 | 2.61, missed, links 36% and 44% busy | `make perf_ring_messages_stores25_layout` |
-| The same at 49% stores (49.6% counted) | at most 2.5 | 2.87, missed, links 42% and 50% busy | `make perf_ring_messages_stores49_layout` |
-| Fill bytes per cycle per node at a 150-cycle average miss, four nodes | 27, the trackers' sizing | not measured (see the known issues) | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers a node, clean victims | reported | 6.4 bytes per cycle | `make perf_miss_bandwidth_layout` |
-| The same, dirty victims | reported | 6.3 bytes per cycle | `make perf_miss_bandwidth_dirty_layout` |
-| Fill bytes per cycle at a 150-cycle average miss, one standalone node, clean victims | 27, the trackers' sizing | 25.3 at a 152.3-cycle miss, missed | `make perf_sa_miss_bandwidth` |
-| The same, dirty victims | 27, the trackers' sizing | 24.9 at a 151.3-cycle miss, missed | `make perf_sa_miss_bandwidth_dirty` |
-| The same at layout size, 16 miss trackers, clean victims | reported | 6.4 bytes per cycle | `make perf_sa_miss_bandwidth_layout` |
-| The same, dirty victims | reported | 6.3 bytes per cycle | `make perf_sa_miss_bandwidth_dirty_layout` |
-| Link utilization, response-heavy traffic, 12-cycle links | reported | 80% to 82% of cycles per link direction | `make ring_util` |
+| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | not measured on this tree | `make perf_hit_latency` |
+| Unloaded local hit, standalone build | at most 14 cycles | 11 cycles, met | `make perf_sa_hit_latency` |
+| Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | not measured on this tree | `make perf_stream` |
+| I/O whole-line write and read streams, ring build | reported | not measured on this tree | `make perf_io_bandwidth` |
+| I/O whole-line write and read streams, standalone build | reported | not measured on this tree | `make perf_sa_io_bandwidth` |
+| I/O read stream at layout size, ring and standalone builds | reported | not measured on this tree | `make perf_io_bandwidth_layout`, `make perf_sa_io_bandwidth_layout` |
+| Bank, tracker, home agent and coherence engine flops behind a closed gate within 32 idle cycles, and the cycles that waking adds to a hit or a miss | at least 90%, at most 2 cycles | not measured on this tree | `make perf_gating` |
+| Ring messages per remote miss, four nodes, 10% shared lines | at most 2.5 | not measured, because `perf_complex` has not been built | `make perf_ring_messages` |
+| The same at layout size, at 0, 10, 25 and 49% stores | at most 2.5 | not measured on this tree | `make perf_ring_messages_stores<N>_layout` |
+| Fill bytes per cycle per node at a 150-cycle average miss, four nodes, clean and dirty victims | 27, the trackers' sizing | not measured, because `perf_complex` has not been built | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers a node | 27 | not measured on this tree | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
+| Fill bytes per cycle at a 150-cycle average miss, one standalone node, clean and dirty victims | 27, the trackers' sizing | not measured on this tree | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
+| The same at layout size, 16 miss trackers | 27 | not measured on this tree | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
+| Link utilization, response-heavy traffic, 12-cycle links | reported | 80.2% to 82.1% of cycles per link direction | `make ring_util` |
 
-The ring-message figure at layout size stands for the full size, because the
+The layout-size ring-message tests stand for the full size, because the
 test scales its footprint with the cache (1.5 times the lines that its sets
-hold, at both sizes) and the messages per miss are set by the protocol and
-the workload's shared and store fractions. Each dirty victim adds its
-writeback, so the total passes 2.5 from about 15% stores on. Every standalone
-RdOnce snoops the local cache agent before memory is read, which is why the
-standalone I/O read stream is slower. How long a miss tracker is held, step
-by step, is given in Implementation, Miss tracker hold.
+hold, at both sizes), and the messages per miss are set by the protocol and
+the workload's shared and store fractions. Every standalone RdOnce snoops
+the local cache agent before memory is read, so the standalone I/O read
+stream is expected to be slower than the ring build's. The steps for which
+a miss tracker is held are given in Implementation, Miss tracker hold.
 
 ## Known issues
 
 Not built, run or met:
-- `perf_complex`, four full-size nodes, has not been built, because its compile at `-O0` needs over 20 processor-hours, so `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run and the layout-size forms stand in.
-- The standalone node fills 25.3 and 24.9 bytes per cycle against the 27 of the trackers' sizing, because a tracker is held at least 6 cycles past its miss, so 64 trackers carry at most 26.3 bytes per cycle at a 150-cycle miss. Design review row R12 stays open for this reason.
-- The four-node random workload costs 2.61 and 2.87 ring messages per remote miss at 25% and 49% stores, because the writebacks of dirty victims add 0.34 and 0.60.
-- The `_layout` miss-bandwidth figures (6.3 to 6.4 bytes per cycle) cannot reach 27, because a node at layout size has 16 miss trackers and all of them are busy.
-- The home agent with its snoop filter fails setup timing at full size, because a writeback on `rsp_in` is matched against all 64 trackers and merged into the matching tracker in the same cycle (Implementation, Synthesis).
+- `perf_complex`, four full-size nodes in one build, has not been built because its compile has never finished, so `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run and the layout-size forms stand in.
+- A miss tracker is held at least 6 cycles past its miss, so 64 trackers carry at most 26.3 bytes per cycle at a 150-cycle miss, below the 27 of the trackers' sizing.
+- At 25% and 49% stores the four-node workload is expected to exceed 2.5 ring messages per remote miss, because the writeback of each dirty victim adds a message to the two of a clean miss.
+- The `_layout` miss-bandwidth tests cannot reach 27 bytes per cycle, because a node at layout size has 16 miss trackers and all of them are busy.
+- The home agent with its snoop filter misses setup at full size by 209.0 ps at the slow corner before placement, and the failing paths of that run have not been recorded. Its standalone build (`RING_EN 0`) has not been synthesized on this tree.
 - `make synth` of the whole node has no timing result on this tree, so the units are timed alone and across their joined ports.
-- `make pnr` lays out units at layout size, not the node, because the node is far past 40,000 cells and does not fit in the machine's memory, and none of the three unit layouts has finished on this tree.
-- `make mutants` and `make coverage` have no whole result on this tree, so the 90% line and branch aim is not shown and 36 of the 48 mutant rows have no result.
+- `make pnr` lays out units at layout size, not the node, because the node is far past 40,000 cells and does not fit in the build machine's memory, and none of the unit layouts has finished on this tree.
+- `make mutants` and `make coverage` have no whole result on this tree, so the 90% line and branch aim is not shown and most mutant rows have no result.
+- `formal_ring_credit_three` has not completed on the ring stop's RAM-based slots, so the three-stop order proof, which assumes its facts, is not backed on this tree.
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
-- In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the time limit in their liveness pass, and each passes alone with a limit of 1,800 s.
-- CI misses its ten-minute aim (2,001 s on 8 cores), and coverage, formal and mutants are not in CI, because they would take it far past its time limit.
+- In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the 600 s limit in their liveness pass, and each passes alone with a limit of 1,800 s.
+- The gate flop counts in `dv/top/sp_top_gate_flops.svh` were generated before the data array and the home agent gained registers, and `make gate_flops` has not checked them on this tree.
 - A directory write rewrites its whole way group word from the corrected read, so a double-bit error in another way of the group gets valid check bits and is no longer seen. No test covers it.
-- The home checker's filter eviction strobe, which the tests' figure of filter evictions per remote miss counts, rises twice per eviction, so that figure is doubled.
+- The home checker's filter eviction strobe rises twice per eviction, so the tests' figure of filter evictions per remote miss is doubled.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 
 Failing tests, each listed in `dv/known_issues.txt` with its reason:
 - The ring-message, miss-bandwidth and `_layout` tests named in the issues above.
+- `top_home_race_wb_snoop`, `top_home_race_wb_reread` and `top_home_race_filter_set`, whose stimulus does not reach the race that each one targets.
