@@ -6,7 +6,9 @@ flow config, ``syn/config.mk``, for every build, size and unit. The whole
 node runs on one clock of 2222 ps (450 MHz), ring interface included. The RAM
 wrappers map every array over 4,096 bits to the platform's SRAM macros, and
 synthesis maps each distinct unit once as a block of its own. Every figure
-below was measured by the make target named beside it.
+below was measured by the make target named beside it, on unit sources that
+are unchanged in this tree, and a figure that was not is marked as not
+measured on this tree.
 
 Constraints
 -----------
@@ -140,12 +142,11 @@ usage report, macros included.
      -
      - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Home agent and snoop filter
-     - 620,914
-     - 65,109
-     - 44 ``fakeram7_256x256``
-     - −1,001.3 ps, failing
-     - ``rsp_in.hdr[199]`` to ``gate_enable``, which ``sp_node`` leaves
-       unused
+     - not measured on this tree
+     -
+     -
+     - −209.0 ps, failing
+     - not measured on this tree
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
    * - Memory port
      - 108,107
@@ -200,30 +201,29 @@ pipeline is also synthesized alone, to time its decide stage without the
 whole bank. Its inputs carry the 550 ps budget there, although the miss
 trackers drive ``trackers`` from their own flops.
 
-.. list-table:: Failing paths of the home agent
+.. list-table:: Timing of the home agent before placement
    :header-rows: 1
-   :widths: 60 15 25
+   :widths: 20 20 20 40
 
-   * - Path
-     - Slack
+   * - Corner
+     - Worst setup slack
+     - Worst hold slack
      - Make target
-   * - A writeback arriving on ``rsp_in`` (``rsp_in.hdr[176]``) is matched by
-       address against all 64 trackers, and the merge writes the matching
-       tracker's line (``data[488]``) in the same cycle. This is the worst
-       path between flops.
-     - −472.0 ps
+   * - Slow (WC)
+     - −209.0 ps
+     - +24.4 ps
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
-   * - The decide stage sends its eviction candidate's address to the
-       trackers' match and uses the answer in the same cycle, into the
-       overflow age matrix
-     - −449.3 ps
+   * - Fast (BC)
+     - +914.2 ps
+     - −17.0 ps
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
-   * - The same, into ``s4_row``
-     - −188.7 ps
-     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
-   * - The output ``req_in.ready``
-     - −212.2 ps
-     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
+
+The home agent registers its request and response ``ready`` outputs and
+matches eviction candidates and writebacks against its trackers a cycle
+ahead of use. It still fails setup at the slow corner. Hold is repaired after
+clock tree synthesis, which ``make synth`` does not run. The home agent of
+the standalone build (``SP_TOP_PARAMS="RING_EN 0"``) has not been
+synthesized on this tree.
 
 The whole node at full size has no timing result on this tree.
 
@@ -285,7 +285,7 @@ drives one bit of ``flush_busy``.
    * - WBs from the writeback buffer into the cache agent (``wb_out`` and
        its ``ready``)
      - writeback buffer, cache agent
-     - +541.8 ps
+     - not run on this tree
      - ``make synth-join JOIN=messages``
    * - The cache agent's requests and responses through the router's
        steering and arbitration and back to their ``ready``
@@ -301,7 +301,7 @@ drives one bit of ``flush_busy``.
        the cache agent, from the writeback buffer's entries through the
        agent's ``ready``
      - writeback buffer, cache agent, snoop responder, snoop handler
-     - +741.6 ps
+     - not run on this tree
      - ``make synth-join JOIN=messages``
    * - The data array's decoded row through the response queue bypass
        (``rsp``) into the crossbar's output buffers
@@ -393,8 +393,8 @@ first.
      - Macros
      - Make target
    * - Tag pipeline (``sp_tag_pipe``, bank 0)
-     - 59,668
-     - 16 ``fakeram_256x64``, 8 ``fakeregfile_128x64``
+     - not measured on this tree
+     -
      - ``make synth SP_TOP=sp_tag_pipe SP_TOP_PARAMS="BANK 0 RING_EN 1"
        SYNTH_SIZE=layout``
    * - Tag, directory and replacement arrays (``sp_tag_pipe_array``)
@@ -406,13 +406,13 @@ first.
      - 68 ``fakeregfile_32x46``
      - ``make synth SP_TOP=sp_ring_stop SYNTH_SIZE=layout``
    * - Home agent with snoop filter (``sp_home_agent``)
-     - 275,059
-     - 412 ``fakeram7_64x28``
+     - not measured on this tree
+     -
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"
        SYNTH_SIZE=layout``
    * - Snoop filter (``sp_snoop_filter``), a block of the home agent run
-     - 46,828
-     - 412 ``fakeram7_64x28``
+     - not measured on this tree
+     -
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"
        SYNTH_SIZE=layout``
 
@@ -467,10 +467,10 @@ corners.
 
 The data array registers each way group's macro outputs before the way select
 and has not been laid out since. The detailed routing of the tag arrays
-reached 70% of its first pass with 2,974 violations and grew past 15 GB
-with six threads, so it needs the machine to itself or fewer threads. The
-flow resumes a stopped layout
-at the stage where it stopped, unless the sources have changed since.
+reached 70% of its first pass with 2,974 violations and used more than
+15 GB with six threads, so you should give it fewer cores
+(``ORFS_CORES``). The flow resumes a stopped layout at the stage where it
+stopped, unless the sources have changed since.
 
 Clock gating
 ------------
@@ -490,11 +490,16 @@ carried counts differ from the elaborated ones.
      - Measured
      - Make target
    * - Flops counted at full size
-     - 212,056
+     - not measured on this tree
      - ``make gate_flops``
    * - Of those, flops on the free-running clock
-     - 1,470
+     - not measured on this tree
      - ``make gate_flops``
+
+The counts carried in ``dv/top/sp_top_gate_flops.svh`` were generated
+before the data array and the home agent gained registers. Run
+``make gate_flops GATE_FLOPS_UPDATE=1`` to write them again from this tree
+before you measure the gating figure.
 
 No layout has finished, so no power figure has been measured, and the ASAP7
 SRAM macros have no sleep pins, so RAM sleep and shutdown only block access
@@ -505,34 +510,11 @@ Miss tracker hold
 
 A miss tracker is held from its allocation to its completion. The miss
 bandwidth tests time each step of every tracker that sent a request in the
-measured span. The averages below are cycles from allocation, for one
-standalone node at full size.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20 20
-
-   * - Step
-     - Clean victims (``make perf_sa_miss_bandwidth``)
-     - Dirty victims (``make perf_sa_miss_bandwidth_dirty``)
-   * - Writeback buffer entry reserved
-     - 0.1
-     - 2.0
-   * - Request leaves the bank
-     - 1.4
-     - 4.6
-   * - Victim handled (tag retired, dirty data in the writeback buffer)
-     - 5.1
-     - 6.4
-   * - Data offered at the bank
-     - 153.7
-     - 155.9
-   * - Data taken by the tracker
-     - 154.7
-     - 156.9
-   * - Fill written, first reply sent and tracker free (install pass)
-     - 158.9
-     - 161.0
+measured span: the writeback buffer entry reserved, the request leaving the
+bank, the victim handled, the Data offered at the bank and taken by the
+tracker, and the install pass that writes the fill, sends the first reply
+and frees the tracker. These step times have not been measured on this tree
+(``make perf_sa_miss_bandwidth`` and ``make perf_sa_miss_bandwidth_dirty``).
 
 The request leaves at allocation, with the victim's retire pass beside it. A
 dirty victim first needs its writeback buffer reservation, which the bank
