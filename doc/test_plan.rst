@@ -692,10 +692,9 @@ so a test can tell which line a miss evicted.
        causes. Every node given a SnpInv must answer I and hold the line in
        no core, an I/O read of every evicted line must return the newest
        data, every invalidated node rereads its lines after I/O full writes,
-       and every shared line is read on every node at the end.
-     - A phase with no eviction or with a count outside the range that the
-       specification gives (12, 16 to 32 and 16), or any data or coherence
-       error
+       and every shared line is read on every node at the end. A phase
+       with no eviction, or with a count outside the range that the
+       specification gives (12, 16 to 32 and 16), fails the test.
      - R3, R11, R19
    * - ``top_snp_wb_full``
      - Memory writes are held at node 0 while node 1 fills one set of bank 1
@@ -742,6 +741,95 @@ answers, and the cores then read every line. In the ring build no snoop can
 reach a node while its tags are initialized: the filters are cleared by the
 same reset, a node enters a filter only through its own cache requests, which
 wait for ``core_active``, and the cache-off sequence is not built.
+
+Home agent race tests
+---------------------
+
+These tests drive the races of the home agent from the ports of the node:
+WBs that meet rereads and snoops, bursts of responses at one home, partial
+I/O writes that meet an owner's dirty data, and one filter set under load.
+The four-node forms restart the complex with fixed link delays for each
+setting, sort every trial by the order in which its messages reached the
+home's links, and print how often each case was reached. A test fails when
+a case that it requires was never reached. Every test also reads its lines
+back through an I/O port at the end and compares memory with the newest
+value of the reference model. The standalone forms have no ring to watch,
+so ``top_sa_home_race_wb_snoop`` and ``top_sa_home_race_rsp_burst`` check
+data alone. The four-node forms have a limit of 2,400 s.
+
+Three four-node forms do not reach their case and are listed in
+``dv/known_issues.txt``: ``top_home_race_wb_reread``,
+``top_home_race_wb_snoop`` and ``top_home_race_filter_set``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it reaches and checks
+     - Serves
+   * - ``top_home_race_wb_reread``, ``top_sa_home_race_wb_reread``
+     - A node fills one set of bank 1 with dirty lines, in its array or in
+       its cores. In eight trials it misses into the set with fresh lines,
+       and two spare cores read each victim again 0 to 4 cycles after its
+       WB leaves the node. In four of the trials the home holds its memory
+       writes for 40 to 300 cycles, so WBs queue in front of it while the
+       rereads pass. The four-node form runs nodes 0 and 3 and the home's
+       own node 2 on home 2, with every link at 1 cycle and then at 1 and
+       12 cycles alternating. It must see a reread served from its own
+       merged WB (not reached) and one served from memory after its WB. The
+       standalone form reads back every line that the set held and must
+       see a victim read again with no memory read and one read from
+       memory after its WB.
+     - R4, Where requests meet (WB and a request of the same node)
+   * - ``top_home_race_wb_snoop``, ``top_sa_home_race_wb_snoop``
+     - The owner (node 0 or 1) misses into a set of home 2 full of dirty
+       lines, and node 3 reads or takes the victim 0 to 30 cycles after
+       its WB leaves the owner, in 16 trials under each of three link delay
+       settings that give the owner the longer path to the home. A SnpRsp
+       that reaches the home ahead of its node's earlier WB fails the test.
+       It must see the request reach the home ahead of the WB (not
+       reached), the owner's RspI after its merged WB, the WB ahead of the
+       request, and a request served with the WB's data. The standalone
+       form sends I/O reads of every line of a dirty set 0 to 21 cycles
+       after a miss pushes a victim out of it.
+     - H18, H20, Where requests meet (WB and a transaction that snoops its
+       node)
+   * - ``top_home_race_rsp_burst``, ``top_sa_home_race_rsp_burst``
+     - Nodes 1 to 3 each hold one set of home 0 dirty and share six lines
+       of home 0. In six rounds, with the home's memory writes held for 0
+       to 600 cycles or not at all, each node misses four times into its
+       set, node 0's cores take four of the shared lines and its I/O port
+       writes the other two. The test counts the WBs and SnpRsps that reach
+       the home, and must see responses of two nodes arrive one cycle apart
+       or less and a WB arrive while the writes were held. Two nodes then
+       read every line. The standalone form runs the rounds on node 0
+       alone, with I/O reads and writes of its own lines in place of the
+       snoops.
+     - H18, H19, Where requests meet (WBs wait in the response input)
+   * - ``top_home_race_io_merge``, ``top_sa_home_race_io_merge``
+     - Node 3's I/O port writes a line of home 1 that node 2 holds dirty in
+       a core or in its array, with seven strobe masks from none to all,
+       alone or followed by a full write and reads with other IDs. Cores of
+       two nodes then read the line. The test must see the WrPtl merged
+       with the owner's snoop data for the one-byte, scattered and low-half
+       masks, a WrFull over dirty data and a write with no byte strobed.
+       Node 3 then evicts dirty lines of home 1, node 0 writes part of each
+       victim 0 to 9 cycles after its WB leaves, and at least one WB must
+       merge into the WrPtl. The standalone form writes lines that the
+       node's cache holds dirty, with the same masks.
+     - R1, H13, H18
+   * - ``top_home_race_filter_set``
+     - Every node holds 16 dirty lines of one filter set of home 1. In
+       three rounds, with the home's memory writes held for 200, 500 and
+       900 cycles, each node requests 12 fresh lines of that set (two
+       thirds taken unique, stored and written back, one third read) and
+       reads two lines that the next node held. A SnpInv for a line that no
+       agent asked for in the round counts as a filter eviction. The test
+       must see a filter eviction (not reached) and a Retry from the home.
+       It has no standalone form, because that build has no filter.
+     - R3, Where requests meet (filter eviction and requests or WBs for
+       the evicted line)
 
 Bank tests of two snoop paths
 -----------------------------
@@ -820,6 +908,39 @@ the latest copy, unless an array error lost the line.
 
 A copy of the RTL whose tag pipeline writes WbDirty data without its poison
 fails ``bank_poison``, where the bank checker flags the write.
+
+Ring stop input test
+--------------------
+
+The input stage of a ring stop (``sp_ring_input``) keeps its message slots
+in the RAM wrapper and reads the next message ahead, so that a head can be
+taken in every cycle. ``ring_input_head`` tests that stage
+alone in the ring testbench (``dv/ring``), against a queue model of each
+class that is checked in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Serves
+   * - ``ring_input_head``
+     - The input of node 1 has 8 request, 4 snoop and 12 response slots,
+       and the link model sends only against the slots that it has
+       returned. A quarter of the messages are for the next node, and in
+       most phases half carry a line. A message must reach the head of its
+       class two cycles after its last flit unless older ones are ahead of
+       it, with its header and line, and ``pass_waiting`` must be high
+       exactly when a message for another node has arrived and not been
+       taken. Heads are taken
+       at once, on alternate cycles and at random, with messages back to
+       back and with gaps. Every slot is then filled and drained at full
+       rate and at random while messages keep arriving. At the end every
+       message must have been taken, every slot returned and the input
+       idle, and heads must have been taken both in the cycle they
+       appeared and with the next message already stored.
+     - ring stop slots in RAM, read-ahead head
 
 Tests that need the I/O port
 ----------------------------
