@@ -1602,9 +1602,8 @@ its own testbench.
 Results
 ~~~~~~~
 
-``make coverage`` has no whole result on this tree, because the compile of
-the four-node coverage build has not completed, so the 90% aim for lines and
-branches is not shown.
+``make coverage`` has no whole result on this tree, so the 90% aim for
+lines and branches is not shown.
 
 Points that tests cannot reach
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
