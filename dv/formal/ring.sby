@@ -10,6 +10,7 @@ reach_three
 [options]
 credit: mode prove
 credit_three: mode prove
+credit_three: depth 3
 gate: mode prove
 order: mode prove
 order: depth 3
@@ -24,7 +25,7 @@ reach_three: expect fail
 
 [engines]
 credit: abc pdr
-credit_three: abc pdr
+credit_three: smtbmc yices
 gate: abc pdr
 order: smtbmc yices
 order_three: smtbmc yices
@@ -36,7 +37,9 @@ credit: read_slang -DCHECK_CREDIT -G STOPS=2 -G LINK_DELAY=1 -f ring.f
 gate: read_slang -DCHECK_GATE -G STOPS=2 -G LINK_DELAY=1 -f ring.f
 order: read_slang -DCHECK_ORDER -G STOPS=2 -G LINK_DELAY=1 -f ring.f
 reach: read_slang -DCHECK_REACH -G STOPS=2 -G LINK_DELAY=1 -f ring.f
-credit_three: read_slang -DCHECK_CREDIT -G STOPS=3 -G LINK_DELAY=1 -f ring.f
+# Prove the credit facts at three stops together with the lemmas that make
+# them inductive, because abc pdr did not converge on the RAM-based slots
+credit_three: read_slang -DCHECK_CREDIT -DCREDIT_LEMMAS -G STOPS=3 -G LINK_DELAY=1 -f ring.f
 order_three: read_slang -DCHECK_ORDER -G STOPS=3 -G LINK_DELAY=1 -f ring.f
 # Let only one stream from end to end inject, to keep the bounded check short
 reach_three: read_slang -DCHECK_REACH -G STOPS=3 -G LINK_DELAY=1 -G ORDER_CLASS=0 -G ORDER_SOURCE=0 -G ORDER_ONLY=1 -f ring.f

@@ -580,16 +580,18 @@ module sp_ring_formal
     end
   end
 
-  // Build the order lemmas only where they are checked, because their loops
+  // Build the lemmas only where they are checked, because their loops
   // cost the other tasks minutes of elaboration on a loaded machine
 `ifndef FORMAL
-`define SP_RING_ORDER_LEMMAS
+`define SP_RING_LEMMAS
 `elsif CHECK_ORDER
-`define SP_RING_ORDER_LEMMAS
+`define SP_RING_LEMMAS
+`elsif CREDIT_LEMMAS
+`define SP_RING_LEMMAS
 `endif
 
-`ifdef SP_RING_ORDER_LEMMAS
-  // Order lemmas, which strengthen the order properties for induction
+`ifdef SP_RING_LEMMAS
+  // Lemmas that make the order and three-stop credit properties inductive
 
   localparam int QUEUE_DEPTH = 2;
   localparam int INPUT_SPOTS = MAX_SLOTS + 3;
@@ -632,6 +634,13 @@ module sp_ring_formal
   logic [STOPS-1:0][SIDES-1:0][NUM_CLASSES-1:0] credit_q;
   logic [STOPS-1:0][$clog2(READY_DELAY+1)-1:0] ready_count;
   logic [STOPS-1:0] stop_ready;
+  logic [STOPS-1:0][SIDES-1:0] flit_last_q;
+  logic [STOPS-1:0][SIDES-1:0] pin_last;
+  logic [STOPS-1:0][SIDES-1:0] discarding;
+  logic [STOPS-1:0][SIDES-1:0] assembly_high;
+  logic [STOPS-1:0][SIDES-1:0] stage1_last;
+  logic [STOPS-1:0][SIDES-1:0] stage2_last;
+  logic [STOPS-1:0][SIDES-1:0] sending_high;
 
   for (genvar s = 0; s < STOPS; s++) begin : g_order_probe
     assign ready_count[s] = g_stop[s].u_stop.ready_count;
@@ -666,6 +675,21 @@ module sp_ring_formal
     assign neighbour_ready[s][WEST] = g_stop[s].u_stop.u_west_input.neighbour_ready_q;
     assign credit_q[s][EAST] = g_stop[s].u_stop.u_east_input.credit_q;
     assign credit_q[s][WEST] = g_stop[s].u_stop.u_west_input.credit_q;
+
+    assign flit_last_q[s][EAST] = g_stop[s].u_stop.u_east_input.flit_last_q;
+    assign flit_last_q[s][WEST] = g_stop[s].u_stop.u_west_input.flit_last_q;
+    assign pin_last[s][EAST] = east_in[s].last;
+    assign pin_last[s][WEST] = west_in[s].last;
+    assign discarding[s][EAST] = g_stop[s].u_stop.u_east_input.discarding;
+    assign discarding[s][WEST] = g_stop[s].u_stop.u_west_input.discarding;
+    assign assembly_high[s][EAST] = g_stop[s].u_stop.u_east_input.assembly_high;
+    assign assembly_high[s][WEST] = g_stop[s].u_stop.u_west_input.assembly_high;
+    assign stage1_last[s][EAST] = g_stop[s].u_stop.u_east_output.stage1_last;
+    assign stage1_last[s][WEST] = g_stop[s].u_stop.u_west_output.stage1_last;
+    assign stage2_last[s][EAST] = g_stop[s].u_stop.u_east_output.stage2_last;
+    assign stage2_last[s][WEST] = g_stop[s].u_stop.u_west_output.stage2_last;
+    assign sending_high[s][EAST] = g_stop[s].u_stop.u_east_output.sending_high;
+    assign sending_high[s][WEST] = g_stop[s].u_stop.u_west_output.sending_high;
 
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       assign queue_count[s][EAST][c] = g_stop[s].u_stop.u_east_output.g_queue[c].u_queue.count;
@@ -1027,6 +1051,87 @@ module sp_ring_formal
         (order_destination == legal_destination(int'(order_source), 1'b1)));
   end
 
+  // Flits in flight on each link direction, oldest first, continue the
+  // receiver's message and end where the sender's serializer stands
+  localparam int FRAME_FLITS = 4;
+  localparam int FRAME_IDLE = 0;
+  localparam int FRAME_LOW = 1;
+  localparam int FRAME_HIGH = 2;
+
+  logic lemma_frame;
+
+  always_comb begin
+    lemma_frame = 1'b1;
+    for (int s = 0; s < STOPS; s++) begin
+      for (int side = 0; side < SIDES; side++) begin
+        int receiver;
+        int receiver_side;
+        int state;
+        msg_class_e frame_class;
+        logic [FRAME_FLITS-1:0] frame_valid;
+        logic [FRAME_FLITS-1:0] frame_header;
+        logic [FRAME_FLITS-1:0] frame_last;
+        msg_class_e [FRAME_FLITS-1:0] frame_flit_class;
+
+        receiver = (side == EAST) ? s + 1 : s - 1;
+        receiver_side = (side == EAST) ? WEST : EAST;
+        if ((receiver >= 0) && (receiver < STOPS)) begin
+          // Gather the input register, the link pins and the two stages
+          frame_valid[0] = flit_valid_q[receiver][receiver_side];
+          frame_header[0] = input_header[receiver][receiver_side];
+          frame_last[0] = flit_last_q[receiver][receiver_side];
+          frame_flit_class[0] = flit_class_q[receiver][receiver_side];
+          frame_valid[1] = (LINK_DELAY != 0) && pin_valid[receiver][receiver_side];
+          frame_header[1] = pin_header[receiver][receiver_side];
+          frame_last[1] = pin_last[receiver][receiver_side];
+          frame_flit_class[1] = pin_class[receiver][receiver_side];
+          frame_valid[2] = stage2_valid[s][side];
+          frame_header[2] = stage2_header[s][side];
+          frame_last[2] = stage2_last[s][side];
+          frame_flit_class[2] = stage2_class[s][side];
+          frame_valid[3] = stage1_valid[s][side];
+          frame_header[3] = stage1_header[s][side];
+          frame_last[3] = stage1_last[s][side];
+          frame_flit_class[3] = stage1_class[s][side];
+
+          // Start from the receiver's assembly state
+          state = !assembling[receiver][receiver_side] ? FRAME_IDLE :
+              (assembly_high[receiver][receiver_side] ? FRAME_HIGH : FRAME_LOW);
+          frame_class = assembly_class[receiver][receiver_side];
+          if (link_up[receiver][receiver_side] && discarding[receiver][receiver_side]) begin
+            lemma_frame = 1'b0;
+          end
+
+          // Step through the flits
+          for (int k = 0; k < FRAME_FLITS; k++) begin
+            if (frame_valid[k]) begin
+              if (state == FRAME_IDLE) begin
+                if (!frame_header[k]) begin
+                  lemma_frame = 1'b0;
+                end
+                frame_class = frame_flit_class[k];
+                state = frame_last[k] ? FRAME_IDLE : FRAME_LOW;
+              end else begin
+                if (frame_header[k] || (frame_flit_class[k] != frame_class) ||
+                    (frame_last[k] != (state == FRAME_HIGH))) begin
+                  lemma_frame = 1'b0;
+                end
+                state = (state == FRAME_HIGH) ? FRAME_IDLE : FRAME_HIGH;
+              end
+            end
+          end
+
+          // End where the serializer stands
+          if (sending[s][side] ? ((state != (sending_high[s][side] ? FRAME_HIGH : FRAME_LOW)) ||
+                                  (sending_class[s][side] != frame_class)) :
+              (state != FRAME_IDLE)) begin
+            lemma_frame = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // The first marked message ahead of the second
   always_comb begin
     logic second_seen;
@@ -1103,7 +1208,7 @@ module sp_ring_formal
     end
   end
 
-`ifdef CHECK_ORDER
+`ifdef SP_RING_LEMMAS
   // Lemmas
   always @(posedge clk) begin
     if (!ring_reset) begin
@@ -1114,10 +1219,14 @@ module sp_ring_formal
       assert (lemma_head);
       assert (lemma_sending);
       assert (lemma_header_marks);
+`ifdef CREDIT_LEMMAS
+      assert (lemma_frame);
+`else
       assert (lemma_tag_place);
       assert (lemma_tag_count);
       assert (lemma_tag_order);
       assert (lemma_marks);
+`endif
     end
   end
 `endif

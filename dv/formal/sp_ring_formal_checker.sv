@@ -42,7 +42,7 @@ module sp_ring_formal_checker
     input logic [1:0] second_mark,
     input logic       ring_empty,
 
-    // Lemmas of the order proof
+    // Lemmas of the order and three-stop credit proofs
     input logic lemma_ready,
     input logic lemma_quiet,
     input logic lemma_pointers,
@@ -50,6 +50,7 @@ module sp_ring_formal_checker
     input logic lemma_head,
     input logic lemma_sending,
     input logic lemma_header_marks,
+    input logic lemma_frame,
     input logic lemma_tag_place,
     input logic lemma_tag_count,
     input logic lemma_tag_order,
@@ -139,7 +140,7 @@ module sp_ring_formal_checker
       (first_mark == MARK_DELIVERED) && (second_mark == MARK_SENT))
   else $error("second marked message left ahead of the first");
 
-  // Lemmas of the order proof
+  // Lemmas of the order and three-stop credit proofs
   ready_lemma :
   assert property (@(posedge clk) disable iff (ring_reset) lemma_ready)
   else $error("ready counters or neighbour ready out of step");
@@ -167,6 +168,10 @@ module sp_ring_formal_checker
   header_marks_lemma :
   assert property (@(posedge clk) disable iff (ring_reset) lemma_header_marks)
   else $error("header mark on an empty stage");
+
+  frame_lemma :
+  assert property (@(posedge clk) disable iff (ring_reset) lemma_frame)
+  else $error("flits in flight do not frame the receiver's message");
 
   tag_place_lemma :
   assert property (@(posedge clk) disable iff (ring_reset) lemma_tag_place)
@@ -220,6 +225,7 @@ bind sp_ring_formal sp_ring_formal_checker #(
     .lemma_head        (lemma_head),
     .lemma_sending     (lemma_sending),
     .lemma_header_marks(lemma_header_marks),
+    .lemma_frame       (lemma_frame),
     .lemma_tag_place   (lemma_tag_place),
     .lemma_tag_count   (lemma_tag_count),
     .lemma_tag_order   (lemma_tag_order),
