@@ -31,26 +31,15 @@ single-bit registers. Of each header it keeps
 the fields that steer the stop (class, destination, data flag) and the two low
 transaction bits that carry the marks.
 
-The last whole run of ``make formal`` passed all eleven tasks in 1,116 s of
-wall-clock time and 707 s of processor time, on the tree in which the message
-slots of the ring stop were still held in flops. It ran two tasks at a time on
-cores 2 to 7 of a shared 8-core machine at a load average of 20 to 26. The
-times below are the wall-clock seconds of each task in that run. The 1,800 s
-limit of the three-stop tasks is needed on a loaded machine. In a whole run on
-an earlier tree, at a load average of 30 to 33, ``formal_ring_credit_three``
-took 601 s, and an earlier run stopped it and ``formal_ring_order_three`` at
-the 600 s that they had then.
-
-After the slots moved into the RAM wrapper, the ring stop tasks were run again
-by their own targets, at a load average of about 45. They passed in these
-times: ``formal_ring_credit`` 55 s, ``formal_ring_gate`` 169 s,
-``formal_ring_order`` 70 s, ``formal_ring_order_three`` 204 s,
-``formal_ring_reach`` 63 s (trace at cycle 39) and ``formal_ring_reach_three``
-81 s (trace at cycle 44). ``formal_ring_credit_three`` has not been completed
-on the RAM-based slots (``abc pdr`` was at frame 24 after 17 minutes), so the
-three-stop order result, which assumes its facts, is not yet backed by it. The
-output and tracker tasks read no file that the change touched and were not
-run again.
+The last whole run of ``make formal`` on this tree, in which the message slots
+of the ring stop sit in the RAM wrapper, passed all eleven tasks in 217 s of
+wall-clock time and 395 s of processor time. It ran two tasks at a time on a
+shared 8-core machine at a load average of 8 to 11. The times below are the
+wall-clock seconds of each task in that run. The 1,800 s limit of the
+three-stop tasks is needed on a loaded machine. In a whole run on an earlier
+tree, at a load average of 30 to 33, ``formal_ring_credit_three`` took 601 s
+under ``abc pdr``, and an earlier run stopped it and
+``formal_ring_order_three`` at the 600 s that they had then.
 
 .. list-table::
    :header-rows: 1
@@ -62,47 +51,47 @@ run again.
    * - ``formal_ring_credit``
      - abc pdr
      - unbounded
-     - 122
+     - 32
    * - ``formal_ring_gate``
      - abc pdr
      - unbounded
-     - 49
+     - 67
    * - ``formal_ring_order``
      - smtbmc k-induction
      - unbounded
-     - 194
+     - 35
    * - ``formal_ring_reach``
      - abc bmc3
      - 40 cycles
-     - 174
+     - 28
    * - ``formal_ring_credit_three``
-     - abc pdr
+     - smtbmc k-induction
      - unbounded
-     - 480
+     - 30
    * - ``formal_ring_order_three``
      - smtbmc k-induction
      - unbounded
-     - 513
+     - 93
    * - ``formal_ring_reach_three``
      - abc bmc3
      - 48 cycles
-     - 142
+     - 41
    * - ``formal_output_priority``
      - abc pdr
      - unbounded
-     - 16
+     - 2
    * - ``formal_output_bound``
      - abc pdr
      - unbounded
-     - 47
+     - 10
    * - ``formal_tracker``
      - smtbmc k-induction
      - unbounded
-     - 251
+     - 66
    * - ``formal_tracker_cover``
      - smtbmc
      - 16 cycles
-     - 134
+     - 27
 
 .. list-table::
    :header-rows: 1
@@ -233,15 +222,44 @@ further on.
    * - ``lemma_marks``
      - The mark and stream registers hold legal values, and the second
        message is marked only after the first.
+   * - ``lemma_frame``
+     - The flits in flight on each link direction continue the message
+       that the receiver is assembling and end where the sender's serializer
+       stands (three-stop credit task only, see Credit proofs).
 
 The order and reach tasks also assume the five properties of the credit task
 (``credit_loop``, ``credit_range``, ``spend_held``, ``header_room`` with
 ``commit_room``, and ``framed``). ``formal_ring_credit`` and
-``formal_ring_credit_three`` prove them with ``abc pdr`` on the same harness
-with the same parameters. A fact that holds in every reachable state removes
-no reachable behaviour when it is assumed, so each order result stands only
-together with a passing credit task of the same size. All of them run in
-``make formal``.
+``formal_ring_credit_three`` prove them on the same harness with the same
+parameters, as described under Credit proofs. A fact that holds in every
+reachable state removes no reachable behaviour when it is assumed, so each
+order result stands only together with a passing credit task of the same
+size. All of them run in ``make formal``.
+
+Credit proofs
+-------------
+
+At two stops, ``formal_ring_credit`` proves the five credit properties with
+``abc pdr`` and no lemmas. At three stops with the slots in the RAM wrapper,
+``abc pdr`` did not converge (it was at frame 24 after 17 minutes).
+``formal_ring_credit_three`` therefore proves the five properties by
+k-induction with ``smtbmc`` and yices at depth 3, in one task with eight
+lemmas: the seven lemmas of the order proof that do not read the marks
+(``lemma_ready`` to ``lemma_header_marks``) and ``lemma_frame``. The task
+assumes nothing that another task proves, so the order tasks that assume its
+properties do not make the argument circular.
+
+``lemma_frame`` follows each link direction from the receiver to the sender.
+It starts from the receiver's assembly state (no message, expecting the low
+data flit, or expecting the high data flit) and steps through the valid
+flits in the receiver's input register, on the link register and in the
+sender's two output stages, oldest first. A flit that arrives with no message
+open must be a header, and it opens a message unless its last flag is set. A
+flit inside a message must be a data flit of the message's class, with the
+last flag set exactly on the high flit. The state left after the last flit
+must be where the sender's serializer stands: no message when it is not
+sending, or the message of its class and half when it is. While the
+receiver's link is up, the receiver is not discarding.
 
 The reach tasks run the same harness with the same assumptions and must find
 a trace in which the second marked message of a stream from one end of the
@@ -358,10 +376,11 @@ simulation tests use the real wrapper.
 Results
 -------
 
-The ring stop credit and gate proofs and the ring output proofs use ``abc
-pdr``, which proves a property for every reachable state. The order tasks
-and the tracker proofs use k-induction with ``smtbmc`` (depth 3 and 6), which is
-also a proof for every reachable state. The order task did not close under
+The two-stop credit proof, the gate proof and the ring output proofs use
+``abc pdr``, which proves a property for every reachable state. The order
+tasks, the three-stop credit task and the tracker proofs use k-induction with
+``smtbmc`` (depth 3, 3 and 6), which is also a proof for every reachable
+state. The order task did not close under
 ``abc pdr`` in runs of up to 47 minutes without the lemmas. The reach tasks
 and the tracker cover task are bounded. A bounded result holds for every
 input sequence up to its depth, counted in clock cycles from the first reset.
@@ -439,11 +458,13 @@ they speak of.
      - unbounded
      - proved
      - ``formal_ring_order``
-   * - The five credit properties above, at three stops
+   * - The five credit properties above, at three stops, with
+       ``lemma_frame`` and the seven lemmas of the order proof that do not
+       read the marks
      - ring stop
-     - abc pdr
+     - smtbmc k-induction
      - unbounded
-     - proved on the flop-based slots, not completed on the RAM-based slots
+     - proved
      - ``formal_ring_credit_three``
    * - ``first_once``, ``second_after_first``, ``marked_held`` and the eleven
        lemmas, at three stops
@@ -592,7 +613,8 @@ Simulation of the same properties
        snoops that are held, sleep, wake and go to a worker, and a reset in
        mid-traffic
 
-The lemmas of the order proof are checked in both ring stop simulation tests.
+The lemmas of the order and three-stop credit proofs are checked in both
+ring stop simulation tests.
 
 Limits
 ------
@@ -606,7 +628,7 @@ covered only by the simulation tests and the ring stop testbench. The
 round-robin order inside each group of the output is not proved.
 
 The order proofs rest on the credit facts that they assume, and a change to
-the ring stop must pass both credit tasks as well. Its lemmas name
+the ring stop must pass both credit tasks as well. The lemmas name
 registers inside ``sp_ring_stop`` and its submodules, so a renamed register
 breaks the read of the harness, which fails the target.
 
