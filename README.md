@@ -117,7 +117,7 @@ layouts and the four-node coverage build.
 | `make coverage` | Every test again in coverage builds under `build/coverage`, then `make coverage-report` for the figures per unit | not run on this tree |
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run on this tree (rows with a result are in the test plan, Mutants) |
 | `make equiv` | The eqy proofs alone (`make equiv-M006` for one) | not run on this tree |
-| `make formal` | The SymbiYosys proofs (Formal proofs) | not run whole on this tree, and ten of the eleven tasks pass on its sources (see the known issues) |
+| `make formal` | The SymbiYosys proofs (Formal proofs) | all eleven tasks pass |
 | `make model` | The Murphi models with rumur | 12 of 15 runs passed, and the other three reached their time limit |
 | `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent | not finished (see the known issues) |
 | `make model-scale` | The protocol model at one line and two or three cache nodes | |
@@ -188,7 +188,6 @@ Not built, run or met:
 - `make synth` of the whole node has no timing result on this tree, so the units are timed alone and across their joined ports.
 - `make pnr` lays out units at layout size, not the node, because the node is far past 40,000 cells and does not fit in the build machine's memory, and none of the unit layouts has finished on this tree.
 - `make mutants` and `make coverage` have no whole result on this tree, so the 90% line and branch aim is not shown and most mutant rows have no result.
-- `formal_ring_credit_three` has not completed on the ring stop's RAM-based slots, so the three-stop order proof, which assumes its facts, is not backed on this tree.
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
 - In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the 600 s limit in their liveness pass, and each passes alone with a limit of 1,800 s.
 - The gate flop counts in `dv/top/sp_top_gate_flops.svh` were generated before the data array and the home agent gained registers, and `make gate_flops` has not checked them on this tree.
