@@ -3,15 +3,20 @@
 # the read path behind them, and that partition is proved sequentially with PDR.
 # Both designs start with held_valid clear, its reset value, so the proof starts from reset.
 # The RAM macros are black boxes whose read data is shared by the two designs.
+# The per-group hold registers (group_held) are mapped to flops. Left as a memory, its read
+# address becomes a partition output, and held_group is then compared on its own, outside
+# held_valid, where the two designs differ after reset.
 
 [gold]
 read_slang -D SYNTHESIS --ignore-assertions -f gold.f --top sp_data_array_flat --blackboxed-module sp_ram_sp
 prep -flatten -top sp_data_array_flat
+memory_map
 setattr -set init 1'b0 w:u_data_array.held_valid
 
 [gate]
 read_slang -D SYNTHESIS --ignore-assertions -f gate.f --top sp_data_array_flat --blackboxed-module sp_ram_sp
 prep -flatten -top sp_data_array_flat
+memory_map
 setattr -set init 1'b0 w:u_data_array.held_valid
 
 [match sp_data_array_flat]

@@ -1,7 +1,8 @@
-# The mutant changes only the reset value of noted_valid. The flush walker clears noted_valid and
-# failed_ways in the same reset and sets both from fail_ways in the same cycle, so the two are
-# always equal. The tag pipeline reads noted_valid only together with failed_ways (failed_here in
-# sp_tag_pipe_flush), and the wrapper shows the pair as its noted_ways output.
+# The mutant changes only the reset value of noted_valid. The flush walker sets a way's
+# noted_valid and failed_ways bits together at its first failure, and failed_ways then stays set
+# until reset, so noted_valid of a failed way is the same in both designs. The tag pipeline reads
+# noted_valid only together with failed_ways (reported in sp_tag_pipe_flush), and the wrapper
+# shows the pair as its noted_ways output.
 # noted_valid is left unmatched and noted_ways shares a partition with failed_ways, so both
 # registers are proved together by induction from the state after one reset cycle, which sim
 # writes as the initial value of every register. noted_set has no reset and stays matched, so

@@ -66,7 +66,7 @@ module sp_bank_flush_flat
   );
 
   // The tag pipeline reads a noted way only together with its failed bit (sp_tag_pipe_flush
-  // failed_here), so the wrapper shows the pair as one mask
+  // reported), so the wrapper shows the pair as one mask
   assign noted_ways = noted_valid & failed_ways;
 
 endmodule
