@@ -1563,20 +1563,37 @@ row's line through the changes since that revision and lists every row whose
 text is gone or ambiguous. ``scripts/mutants.sh run core_port,M042`` runs a
 selection of units and row ids.
 
-``make mutants`` has no whole result on this tree. The rows below have one.
+``make mutants`` has not run whole on this tree. Every row except the six of
+the home agent (M021 to M024, M054 and M055) was run in three selections of
+``scripts/mutants.sh run``, two rows at a time. The home agent rows were left
+out because a change to the home agent moves their lines. M054 and M055 were
+killed by their tests when they were drawn, and M021 to M024 have no result
+on this tree. Each of the five proofs also passed alone under
+``make equiv-<row>``. The M006 proof maps the data array's hold registers
+(``group_held``) to flops. Left as a memory, their read address makes
+``held_group`` a partition of its own, which differs after reset, and the
+proof fails.
 
 .. list-table:: Mutant rows on this tree
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 10 60
 
    * - Result
+     - Count
      - Rows
    * - Killed by its test
-     - M001, M003, M014, M015, M016, M033, M053, M054, M055, M056
-   * - Proved equivalent with eqy
+     - 40
+     - M001 to M004, M007, M009 to M020, M025, M026, M030 to M033, M035 to
+       M046, M048, M050, M052, M053, M056
+   * - Killed when drawn, not run again
+     - 2
+     - M054, M055
+   * - Survived, proved equivalent with eqy
+     - 5
      - M006 and M008 (waived), M047, M049, M051
-   * - No result
-     - the other 36 rows
+   * - Not run
+     - 4
+     - M021 to M024
 
 Formal results
 --------------

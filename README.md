@@ -150,8 +150,8 @@ CI far past its time limit. Run `make mutants` after every RTL change, and
 
 | Target | Last whole result on this tree |
 |---|---|
-| `make mutants` | no whole result on this tree (rows with a result are in the test plan, Mutants) |
-| `make equiv` | not run whole, and each of its five proofs passed when `make mutants` ran it |
+| `make mutants` | not run whole on this tree. 45 of the 51 rows were run by selection, and 40 were killed and 5 proved equivalent. The six home agent rows were not run (test plan, Mutants) |
+| `make equiv` | not run whole, and each of its five proofs passed alone and beside its row's test |
 | `make elab-full` | no whole result on this tree |
 | `make formal` | all eleven tasks passed |
 | `make coverage` | no whole result on this tree |
@@ -213,7 +213,7 @@ Not built, run or met:
 - The home agent with its snoop filter fails setup timing at full size, because a writeback on `rsp_in` is matched against all 64 trackers and merged into the matching tracker in the same cycle (Implementation, Synthesis).
 - `make synth` of the whole node has no timing result on this tree, so the units are timed alone and across their joined ports.
 - `make pnr` lays out units at layout size, not the node, because the node is far past 40,000 cells and does not fit in the machine's memory, and none of the three unit layouts has finished on this tree.
-- `make mutants` and `make coverage` have no whole result on this tree, so the 90% line and branch aim is not shown and 36 of the 51 mutant rows have no result.
+- `make mutants` and `make coverage` have no whole result on this tree, so the 90% line and branch aim is not shown and 4 of the 51 mutant rows (M021 to M024) have no result.
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
 - In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the time limit in their liveness pass, and each passes alone with a limit of 1,800 s.
 - CI misses its ten-minute aim (2,001 s on 8 cores), and coverage, formal and mutants are not in CI, because they would take it far past its time limit.
