@@ -153,22 +153,71 @@ module sp_home_trackers
   end
 
   // Free trackers
-  always_comb begin
-    free_count  = '0;
-    free_first  = '0;
-    free_second = '0;
-    for (int i = 0; i < TRACKERS; i++) begin
-      free_count = free_count + (TRACKER_BITS + 1)'(!valid[i]);
-    end
+  // The count and the picks are registered, because the decision stage allocates with them in the
+  // cycle that it uses them. They are taken from this cycle's valid bits less the trackers that
+  // this cycle allocates, worked out for each of the four allocation cases with the case chosen
+  // last. A tracker freed in this cycle is offered one cycle later.
+  logic           [    TRACKERS-1:0] free_now;
+  logic           [    TRACKERS-1:0] first_taken;
+  logic           [    TRACKERS-1:0] second_taken;
+  logic           [    TRACKERS-1:0] free_after     [4];
+  tracker_index_t                    lowest_after   [4];
+  tracker_index_t                    highest_after  [4];
+  logic           [  TRACKER_BITS:0] free_now_count;
+  logic           [             1:0] take_case;
+
+  function automatic tracker_index_t lowest_set(logic [TRACKERS-1:0] mask);
+    lowest_set = '0;
     for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (!valid[i]) begin
-        free_first = TRACKER_BITS'(i);
+      if (mask[i]) begin
+        lowest_set = TRACKER_BITS'(i);
       end
     end
+  endfunction
+
+  function automatic tracker_index_t highest_set(logic [TRACKERS-1:0] mask);
+    highest_set = '0;
     for (int i = 0; i < TRACKERS; i++) begin
-      if (!valid[i]) begin
-        free_second = TRACKER_BITS'(i);
+      if (mask[i]) begin
+        highest_set = TRACKER_BITS'(i);
       end
+    end
+  endfunction
+
+  // List the free trackers after each allocation case
+  assign free_now      = ~valid;
+  assign first_taken   = TRACKERS'(1) << free_first;
+  assign second_taken  = TRACKERS'(1) << free_second;
+  assign free_after[0] = free_now;
+  assign free_after[1] = free_now & ~first_taken;
+  assign free_after[2] = free_now & ~second_taken;
+  assign free_after[3] = free_now & ~first_taken & ~second_taken;
+
+  for (genvar c = 0; c < 4; c++) begin : gen_case
+    assign lowest_after[c]  = lowest_set(free_after[c]);
+    assign highest_after[c] = highest_set(free_after[c]);
+  end
+
+  always_comb begin
+    free_now_count = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      free_now_count = free_now_count + (TRACKER_BITS + 1)'(free_now[i]);
+    end
+  end
+
+  // Choose the case by this cycle's allocations
+  assign take_case = {evict_valid, alloc_valid};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_count  <= (TRACKER_BITS + 1)'(TRACKERS);
+      free_first  <= '0;
+      free_second <= TRACKER_BITS'(TRACKERS - 1);
+    end else begin
+      free_count  <= free_now_count - (TRACKER_BITS + 1)'(alloc_valid) -
+          (TRACKER_BITS + 1)'(evict_valid);
+      free_first  <= lowest_after[take_case];
+      free_second <= highest_after[take_case];
     end
   end
 
