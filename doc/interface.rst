@@ -15,14 +15,20 @@ Builds and parameters
    :header-rows: 1
 
    * - Parameter
+     - Type
+     - Default
      - Values
      - Meaning
    * - ``RING_EN``
+     - ``bit``
+     - 1
      - 1 (ring build), 0 (standalone build)
      - The standalone build has no ring stop and no snoop filter, ties the
        ring outputs low and its home agent covers all memory
    * - ``SIZE``
-     - ``SIZE_FULL``, ``SIZE_LAYOUT``
+     - ``size_e`` (1 bit)
+     - ``SIZE_FULL``
+     - ``SIZE_FULL`` (0), ``SIZE_LAYOUT`` (1)
      - Cache and tracker sizes, from the table below
 
 .. list-table::
@@ -85,34 +91,46 @@ Per-core signals are packed arrays indexed by core.
 
    * - Group
      - Ports
+     - Domain
      - Section
    * - Clock, reset, strap
      - ``clk``, ``rst``, ``node_id``, ``test_enable``
+     - always-on
      - this page
    * - Core ports
      - ``core_req_*``, ``core_wdata_*``, ``core_rsp_*``, ``core_snp_*``,
        ``core_fill_*``, ``core_active``
+     - cache
      - Core port
    * - Ring links
      - ``east_out_*``, ``east_in_*``, ``west_out_*``, ``west_in_*``
+     - always-on
      - Ring links and the ring stop
    * - Memory
      - ``m_axi_*`` (AXI4 master, 512-bit data)
+     - always-on
      - Memory port
    * - I/O
      - ``s_axi_*`` (AXI4 slave, 256-bit data)
+     - always-on
      - I/O coherence port
    * - Registers
      - ``apb_*``
+     - always-on
      - Registers
    * - Power
      - ``power_req_valid``, ``power_req_on``, ``power_accept``,
        ``power_deny``
+     - always-on
      - Power manager
    * - Interrupt
      - ``irq``
+     - always-on
      - Registers
 
+Every port is synchronous to ``clk``. The domain column gives the reset
+behind the port: ``rst`` for the always-on domain, and ``rst`` or the
+cache-off reset for the cache domain (Power manager, Domains and resets).
 ``node_id`` must be stable from reset onwards. ``test_enable`` forces every
 clock gate open and is low in normal operation.
 
@@ -129,41 +147,51 @@ behaviour.
    * - Port
      - Direction
      - Width
+     - Reset
      - Meaning
    * - ``clk``
      - in
      - 1
+     - –
      - Clock of the whole node
    * - ``rst``
      - in
      - 1
+     - –
      - Synchronous reset of the whole node, active high
    * - ``node_id``
      - in
      - 2
+     - –
      - Node number on the ring, a strap
    * - ``test_enable``
      - in
      - 1
+     - –
      - Forces every clock gate open
    * - ``irq``
      - out
      - 1
+     - 0
      - Interrupt, registered (Registers)
    * - ``power_req_valid``, ``power_req_on``
      - in
      - 1 each
+     - –
      - SoC power request and its direction, 1 to turn the cache on (Power
        manager)
    * - ``power_accept``, ``power_deny``
      - out
      - 1 each
+     - 0
      - One-cycle answer to the SoC power request
 
 Each ring link bundle has the seven signals of the Ring links section. The
 ports are named ``<link>_<signal>``, with ``class`` for the link signal
 ``flit_class``. In the standalone build every ring output is tied low and the
-ring inputs are ignored.
+ring inputs are ignored. In the reset columns of this page, a dash marks an
+input, and "none" marks a payload output that has no reset value and must be
+ignored while its valid is low.
 
 .. list-table::
    :header-rows: 1
@@ -171,48 +199,63 @@ ring inputs are ignored.
    * - Ports
      - Direction
      - Width
+     - Reset
    * - ``east_out_flit``, ``west_out_flit``
      - out
      - 256
+     - none
    * - ``east_out_valid``, ``west_out_valid``
      - out
      - 1
+     - 0
    * - ``east_out_class``, ``west_out_class``
      - out
      - 2 (``msg_class_e``)
+     - none
    * - ``east_out_last``, ``west_out_last``
      - out
      - 1
+     - none
    * - ``east_out_credit``, ``west_out_credit``
      - out
      - 3, one bit per class
+     - 0
    * - ``east_out_wake``, ``west_out_wake``
      - out
      - 1
+     - 0
    * - ``east_out_ready``, ``west_out_ready``
      - out
      - 1
+     - 0, and for 16 cycles after ``rst`` falls
    * - ``east_in_flit``, ``west_in_flit``
      - in
      - 256
+     - –
    * - ``east_in_valid``, ``west_in_valid``
      - in
      - 1
+     - –
    * - ``east_in_class``, ``west_in_class``
      - in
      - 2 (``msg_class_e``)
+     - –
    * - ``east_in_last``, ``west_in_last``
      - in
      - 1
+     - –
    * - ``east_in_credit``, ``west_in_credit``
      - in
      - 3, one bit per class
+     - –
    * - ``east_in_wake``, ``west_in_wake``
      - in
      - 1
+     - –
    * - ``east_in_ready``, ``west_in_ready``
      - in
      - 1
+     - –
 
 The memory master has 7-bit IDs, 46-bit addresses, 512-bit data and 2 bits
 of user poison per beat. The Memory port section gives the value of every
@@ -276,6 +319,12 @@ the bursts it serves and its answers.
      - ``s_axi_rid`` (4), ``s_axi_rdata`` (256), ``s_axi_rresp`` (2),
        ``s_axi_rlast``, ``s_axi_rvalid``
 
+During ``rst`` every VALID and READY output of both AXI ports is low, as AXI4
+requires of a master and a slave in reset. ``s_axi_awready``,
+``s_axi_wready`` and ``s_axi_arready`` also stay low in the first cycle after
+``rst`` falls. Every other output of the two ports has no reset value and is
+ignored while its channel's VALID is low.
+
 The register port is an APB3 completer (Registers).
 
 .. list-table::
@@ -284,21 +333,27 @@ The register port is an APB3 completer (Registers).
    * - Port
      - Direction
      - Width
+     - Reset
    * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
      - in
      - 1 each
+     - –
    * - ``apb_paddr``
      - in
      - 12
+     - –
    * - ``apb_pwdata``
      - in
      - 32
+     - –
    * - ``apb_pready``, ``apb_pslverr``
      - out
      - 1 each
+     - 0
    * - ``apb_prdata``
      - out
      - 32
+     - 0
 
 Port types
 ~~~~~~~~~~

@@ -14,6 +14,12 @@ node grants, the snoop channel runs on credits that the core grants, and the
 fill channel needs none, because the core keeps room for every request it has
 outstanding.
 
+The core ports are in the cache domain. While ``rst`` is high, and while the
+power manager holds the cache domain in reset, ``core_active`` and every valid
+and credit output are low. The other outputs have no reset value (marked
+"none" below), and the core must ignore them while their valid is low. A dash
+marks an input.
+
 Channels
 --------
 
@@ -23,23 +29,35 @@ Request channel, core to node:
    :header-rows: 1
 
    * - Signal
-     - Type
+     - Direction
+     - Width per core
+     - Reset
      - Meaning
    * - ``core_req_valid``
-     - logic
+     - in
+     - 1
+     - –
      - One request this cycle, which spends one request credit
    * - ``core_req_op``
-     - ``core_op_e``
+     - in
+     - 3 (``core_op_e``)
+     - –
      - Opcode
    * - ``core_req_txn``
-     - ``core_txn_t``
+     - in
+     - 4 (``core_txn_t``)
+     - –
      - Transaction number, unique among the core's outstanding requests,
        ignored for EvictClean
    * - ``core_req_addr``
-     - ``line_addr_t``
+     - in
+     - 40 (``line_addr_t``)
+     - –
      - Line address (PA[45:6])
    * - ``core_req_credit``
-     - logic, out
+     - out
+     - 1
+     - 0
      - One request credit returned
 
 Write data channel, core to node:
@@ -48,29 +66,45 @@ Write data channel, core to node:
    :header-rows: 1
 
    * - Signal
-     - Type
+     - Direction
+     - Width per core
+     - Reset
      - Meaning
    * - ``core_wdata_valid``
-     - logic
+     - in
+     - 1
+     - –
      - One beat this cycle
    * - ``core_wdata_kind``
-     - ``core_wdata_kind_e``
+     - in
+     - 1 (``core_wdata_kind_e``)
+     - –
      - ``CORE_WDATA_WB`` for WbDirty data, which spends one write data
        credit, or ``CORE_WDATA_SNOOP`` for snoop data, which spends none
    * - ``core_wdata_txn``
-     - ``core_txn_t``
+     - in
+     - 4 (``core_txn_t``)
+     - –
      - The WbDirty's transaction number or the snoop's id
    * - ``core_wdata_beat``
-     - logic
+     - in
+     - 1
+     - –
      - Beat index
    * - ``core_wdata_data``
-     - ``beat_data_t``
+     - in
+     - 256 (``beat_data_t``)
+     - –
      - Beat data
    * - ``core_wdata_poison``
-     - logic
+     - in
+     - 1
+     - –
      - The beat's data is poisoned, for WbDirty and snoop data alike
    * - ``core_wdata_credit``
-     - logic, out
+     - out
+     - 1
+     - 0
      - One write data credit (one beat) returned
 
 Response channel, core to node:
@@ -79,27 +113,41 @@ Response channel, core to node:
    :header-rows: 1
 
    * - Signal
-     - Type
+     - Direction
+     - Width per core
+     - Reset
      - Meaning
    * - ``core_rsp_valid``
-     - logic
+     - in
+     - 1
+     - –
      - One response this cycle, which spends one response credit
    * - ``core_rsp_op``
-     - ``core_rsp_op_e``
+     - in
+     - 1 (``core_rsp_op_e``)
+     - –
      - ``CORE_RSP_FILL_ACK`` or ``CORE_RSP_SNOOP``
    * - ``core_rsp_txn``
-     - ``core_txn_t``
+     - in
+     - 4 (``core_txn_t``)
+     - –
      - The fill's transaction number, or the snoop's id
    * - ``core_rsp_state``
-     - ``state_e``
+     - in
+     - 2 (``state_e``)
+     - –
      - The core's state for the line after the snoop (``STATE_I`` or
        ``STATE_S``), ignored for a fill acknowledgment
    * - ``core_rsp_has_data``
-     - logic
+     - in
+     - 1
+     - –
      - The core held the line dirty and sends it on the write data channel,
        ignored for a fill acknowledgment
    * - ``core_rsp_credit``
-     - logic, out
+     - out
+     - 1
+     - 0
      - One response credit returned
 
 Snoop channel, node to core:
@@ -108,22 +156,34 @@ Snoop channel, node to core:
    :header-rows: 1
 
    * - Signal
-     - Type
+     - Direction
+     - Width per core
+     - Reset
      - Meaning
    * - ``core_snp_valid``
-     - logic, out
+     - out
+     - 1
+     - 0
      - One snoop this cycle, which spends one snoop credit
    * - ``core_snp_op``
-     - ``core_snp_op_e``, out
+     - out
+     - 1 (``core_snp_op_e``)
+     - none
      - ``CORE_SNP_SHARED`` or ``CORE_SNP_INV``
    * - ``core_snp_id``
-     - ``core_snp_id_t``, out
+     - out
+     - 4 (``core_snp_id_t``)
+     - none
      - Snoop id, unique among the snoops outstanding at the core
    * - ``core_snp_addr``
-     - ``line_addr_t``, out
+     - out
+     - 40 (``line_addr_t``)
+     - none
      - Line address
    * - ``core_snp_credit``
-     - logic
+     - in
+     - 1
+     - –
      - One snoop credit returned by the core
 
 Fill channel, node to core:
@@ -132,32 +192,50 @@ Fill channel, node to core:
    :header-rows: 1
 
    * - Signal
-     - Type
+     - Direction
+     - Width per core
+     - Reset
      - Meaning
    * - ``core_fill_valid``
-     - logic, out
+     - out
+     - 1
+     - 0
      - One fill transfer this cycle
    * - ``core_fill_kind``
-     - ``core_fill_kind_e``, out
+     - out
+     - 2 (``core_fill_kind_e``)
+     - none
      - ``CORE_FILL_DATA``, ``CORE_FILL_GRANT``, ``CORE_FILL_WB_COMP`` or
        ``CORE_FILL_ERROR``
    * - ``core_fill_txn``
-     - ``core_txn_t``, out
+     - out
+     - 4 (``core_txn_t``)
+     - none
      - Transaction number of the request being answered
    * - ``core_fill_beat``
-     - logic, out
+     - out
+     - 1
+     - none
      - Beat index, 0 for every kind except the second beat of a data fill
    * - ``core_fill_state``
-     - ``state_e``, out
+     - out
+     - 2 (``state_e``)
+     - none
      - Granted state for a data or grant fill, ``STATE_I`` otherwise
    * - ``core_fill_error``
-     - logic, out
+     - out
+     - 1
+     - none
      - The transaction failed
    * - ``core_fill_poison``
-     - logic, out
+     - out
+     - 1
+     - none
      - This beat holds an uncorrectable error
    * - ``core_fill_data``
-     - ``beat_data_t``, out
+     - out
+     - 256 (``beat_data_t``)
+     - none
      - Beat data for a data fill, zero otherwise
 
 Port state:
@@ -166,10 +244,14 @@ Port state:
    :header-rows: 1
 
    * - Signal
-     - Type
+     - Direction
+     - Width per core
+     - Reset
      - Meaning
    * - ``core_active``
-     - logic, out
+     - out
+     - 1
+     - 0
      - The logic behind the port is running and its credits are valid
 
 Credits and ``core_active``

@@ -204,43 +204,59 @@ Identification and status
    * - Register
      - Bits
      - Field
+     - Reset
      - Meaning
    * - ``ID``
      - 31:16
      - ``PART``
      - 0x5350
+     - Part number, ASCII "SP"
    * - ``ID``
      - 15:8
      - ``MAJOR``
-     - Major number of the release, 1 (release 1.0)
+     - 1
+     - Major number of the release
    * - ``ID``
      - 7:0
      - ``MINOR``
-     - Minor number of the release, 0 (release 1.0)
+     - 0
+     - Minor number of the release
    * - ``CONFIG``
      - 0
+     - ``RING_EN``
      - ``RING_EN``
      - 1 in the ring build, 0 in the standalone build
    * - ``CONFIG``
      - 1
      - ``LAYOUT``
+     - ``SIZE``
      - 1 at ``SIZE_LAYOUT``, 0 at ``SIZE_FULL``
    * - ``CONFIG``
      - 7:4
      - ``BANKS``
-     - Number of banks (8 or 2)
+     - 8 or 2
+     - Number of banks (8 at ``SIZE_FULL``, 2 at ``SIZE_LAYOUT``)
    * - ``CONFIG``
      - 9:8
      - ``NODE_ID``
+     - ``node_id``
      - The ``node_id`` strap
    * - ``STATUS``
      - 0
      - ``INIT_DONE``
+     - 0
      - Every bank has written its tags invalid after reset
    * - ``SCRATCH``
      - 31:0
      - ``VALUE``
+     - 0
      - No effect
+
+``ID`` and ``CONFIG`` hold no state. Their reset column gives what they read
+from the first access after ``rst``, set by the build and the strap. Software
+reports the release as ``MAJOR.MINOR`` in decimal, after checking that
+``PART`` reads 0x5350. This release reads 0x5350_0100 (``SP_NODE_ID_RESET``),
+which is reported as release 1.0.
 
 Settings
 ~~~~~~~~
@@ -423,11 +439,33 @@ A report that a unit presents in cycle ``t`` is registered at the end of
 Counters
 ~~~~~~~~
 
-Each ``ERR_COUNT_*`` register holds the corrected count in bits 15:0 and the
-uncorrected count in bits 31:16. Each count adds the number of errors of its
-category and class applied in a cycle, from every source and including those
-counted in ``more``, and it stops at 0xFFFF. A write of any value clears both
-counts of the register.
+Each ``ERR_COUNT_*`` register holds two counts of its category.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - ``ERR_COUNT_*``
+     - 15:0
+     - ``CE``
+     - WC
+     - 0
+     - Corrected errors of the category
+   * - ``ERR_COUNT_*``
+     - 31:16
+     - ``UE``
+     - WC
+     - 0
+     - Uncorrected errors of the category
+
+Each count adds the number of errors of its category and class applied in a
+cycle, from every source and including those counted in ``more``, and it
+stops at 0xFFFF. A write of any value clears both counts of the register.
 
 Logs
 ~~~~
@@ -443,37 +481,44 @@ corrected one. The two logs work alike.
      - Bits
      - Field
      - Access
+     - Reset
      - Meaning
    * - ``UE_LOG``, ``CE_LOG``
      - 0
      - ``VALID``
      - W1C
+     - 0
      - The log holds an error
    * - ``UE_LOG``, ``CE_LOG``
      - 1
      - ``OVERFLOW``
      - W1C
+     - 0
      - A further error of the log's class arrived while the log was held, or
        in the cycle that filled it
    * - ``UE_LOG``, ``CE_LOG``
      - 7:4
      - ``KIND``
      - RO
+     - 0
      - The report's ``err_kind_e`` value
    * - ``UE_LOG``, ``CE_LOG``
      - 11:8
      - ``SOURCE``
      - RO
+     - 0
      - Source number
    * - ``UE_ADDR_LO``, ``CE_ADDR_LO``
      - 31:6
      - ``ADDR``
      - RO
+     - 0
      - PA[31:6] of the reported line
    * - ``UE_ADDR_HI``, ``CE_ADDR_HI``
      - 13:0
      - ``ADDR``
      - RO
+     - 0
      - PA[45:32] of the reported line
 
 ``KIND`` holds one of the values below (``SP_NODE_KIND_*`` in the C header).
@@ -548,29 +593,39 @@ Interrupt
 
 ``IRQ_STATUS`` bit ``c`` is set by every uncorrected report of category
 ``c``, and ``IRQ_ENABLE`` bit ``c`` enables it. Corrected errors raise no
-interrupt. Bit 7 is set at the end of every power sequence.
+interrupt. Bit 7 is set at the end of every power sequence. Both registers
+reset to 0, and bits 31:8 are reserved.
 
 .. list-table::
    :header-rows: 1
 
    * - Bit
      - Category
+     - Header name
    * - 0
      - tags
+     - ``SP_NODE_CATEGORY_TAG``
    * - 1
      - directory
+     - ``SP_NODE_CATEGORY_DIR``
    * - 2
      - data
+     - ``SP_NODE_CATEGORY_DATA``
    * - 3
      - filter
+     - ``SP_NODE_CATEGORY_FILTER``
    * - 4
      - memory
+     - ``SP_NODE_CATEGORY_MEM``
    * - 5
      - protocol
+     - ``SP_NODE_CATEGORY_PROTOCOL``
    * - 6
      - I/O
+     - ``SP_NODE_CATEGORY_IO``
    * - 7
-     - power event (``POWER``)
+     - power event
+     - ``SP_NODE_IRQ_POWER``
 
 ``irq`` is a registered output. In every cycle outside reset it is high
 exactly when ``IRQ_STATUS & IRQ_ENABLE`` as read in that cycle is not zero,
