@@ -3,15 +3,19 @@ Design review
 
 The architecture was checked against concrete failing cases before any RTL
 was written: operations that meet on the same state, full queues, errors and
-mode changes in mid-operation, and the budgets recomputed. Each row below is a
-fault that could be shown with a case, the change made to the design, and the
-tests or runs that cover it. Every name in the last column is a make target.
-Each test is in the lists of ``make test`` and none of them is a known issue.
-``model`` is ``make model``, with its counterexamples numbered as in the
-protocol specification. ``perf_*`` and ``ring_util`` are targets of ``make
-perf``, and the README's results give each figure with the make target that
-measured it. A row marked open has no passing test or run that shows the
-fix, and the row gives the reason.
+mode changes in mid-operation, and the budgets recomputed. Rows R1 to R14 come
+from that check, and the rows from R15 on were found later and fixed the same
+way. Each row gives a fault that could be shown with a case, the change made
+to the design, and the tests or runs that cover it.
+
+Every test in the last column is a make target. ``model`` is ``make model``,
+with its counterexamples numbered as in the protocol specification.
+``perf_*`` and ``ring_util`` run under ``make perf`` and every other test
+under ``make test``. Outside the open row, the tests that a row gives as
+covering it are not known issues, and a test that has not run or misses its
+target is named as such. The README's results give each figure with the make
+target that measured it. A row marked open has no passing test or run that
+shows the fix, and the row gives the reason.
 
 .. list-table::
    :header-rows: 1
@@ -59,9 +63,10 @@ fix, and the row gives the reason.
        dropped clean or dirty), ``top_random_footprint`` (filter sets filled past their ways by stale
        entries after cache off, way shutdown and held writes, every eviction
        checked), ``perf_ring_messages_stores0_layout`` and
-       ``perf_ring_messages_stores10_layout`` (2.27 and 2.46 ring messages per
-       remote miss, met). The full-size ``perf_ring_messages`` has not run,
-       because its four-node build has not completed here
+       ``perf_ring_messages_stores10_layout`` (ring messages per remote miss
+       within the target at layout size). The full-size
+       ``perf_ring_messages`` has not run, because its four-node build has
+       not been completed
    * - R4
      - A node evicts a modified line and reads it again, and the read reaches
        the home ahead of the WB. The home waits for the WB, which finds the
@@ -132,9 +137,8 @@ fix, and the row gives the reason.
        port buffers four lines.
      - ``coreport_crossbar`` (every fill channel at least 80% busy on
        average with every core streaming, and lines for other cores passing a
-       waiting line for a busy core), and ``perf_stream`` (99% of 256 bytes
-       per cycle with eight cores streaming read hits, ``make perf`` on the
-       final RTL)
+       waiting line for a busy core), and ``perf_stream`` (eight cores
+       streaming read hits against the 80% target)
    * - R10
      - Node state in the single-port tag array costs a stored line three
        lookups and a read line two, so a bank reaches 1/3 to 1/2 line per
@@ -144,8 +148,8 @@ fix, and the row gives the reason.
        EvictClean becomes a hint that is dropped when no slot is free.
      - ``bank_hits`` (one tag slot per hit in a stream of hits from every
        core), ``top_store_stream`` and ``top_sa_store_stream``.
-       ``perf_stream`` prints tag slots per line at the top level, 1.43 for a
-       line read and 2.02 for a line stored (``make perf`` on the final RTL)
+       ``perf_stream`` prints the tag slots per line read and per line stored
+       at the top level
    * - R11
      - The ring budget left out writebacks, which add 3d flits per remote
        miss, so links saturate at a dirty fraction of 0.24.
@@ -154,11 +158,10 @@ fix, and the row gives the reason.
      - ``ring_util`` (link utilization at the ring stop),
        ``perf_ring_messages_stores0_layout`` and
        ``perf_ring_messages_stores10_layout`` (the load of every link
-       direction under the four-node random workload at layout size, 27% and
-       31% on average) and ``top_random_footprint``. The 25% and 49% store
-       forms report 34% and 39% but miss their message target, and the
-       full-size ``perf_ring_messages`` has not run, because its four-node
-       build has not completed here
+       direction under the four-node random workload at layout size) and
+       ``top_random_footprint``. The 25% and 49% store forms report the load
+       too but miss their message target, and the full-size
+       ``perf_ring_messages`` has not run
    * - R12
      - A tracker held past the miss latency covers less than 27 bytes per
        cycle.
@@ -167,25 +170,18 @@ fix, and the row gives the reason.
        also when its clean victim rides in ``victim0``. A tracker completes
        after its last reply and hands open fill acknowledgments to the
        per-core fill counts, unless it holds a snoop.
-     - Open. ``perf_sa_miss_bandwidth`` and ``perf_sa_miss_bandwidth_dirty``
-       run one standalone node at full size and time each step of a tracker's
-       life. With an answer queue per bank in the cache agent and 64 tracked
-       memory writes, the node fills 25.3 and 24.9 bytes per cycle, because a
-       tracker is held about 6.6 cycles beyond its miss (request register,
-       take of the Data and install pass), so 64 trackers carry at most 26.3
-       bytes per cycle at a 150-cycle miss. ``perf_miss_bandwidth`` and
-       ``perf_miss_bandwidth_dirty`` have not run, because their four-node
-       full-size build has not completed here, and the ``_layout`` forms fail
-       because a node at layout size has 16 miss trackers. Every one of these
-       tests is a known issue, so no test shows the 27 bytes per cycle of the
-       trackers' sizing
+     - Open, because ``perf_sa_miss_bandwidth`` and
+       ``perf_sa_miss_bandwidth_dirty`` fall short of 27 bytes per cycle with
+       a tracker held about six cycles past its miss, and
+       ``perf_miss_bandwidth`` has not run (known issues)
    * - R13
      - Credit slots were sized for the three classes together, but the
        response class carries three quarters of the flits.
      - minor
      - Slots are sized per class.
-     - ``ring_util`` (three quarters of the flits in the response class, 12
-       cycles of link delay)
+     - ``ring_util`` (response-heavy traffic on links of 12 cycles, with the
+       load of every link direction and the flit share of each class
+       printed)
    * - R14
      - A SoC power request and a software write of the hold bit in the same
        cycle, with the deny check using the old value.
