@@ -139,7 +139,9 @@ Port list
 
 The core ports are listed signal by signal in the Core port section. Every
 other port of ``sp_node`` is listed below, and its section gives the
-behaviour.
+behaviour. The reset column gives an output's value while ``rst`` is high. A
+dash marks an input, and "none" marks a payload output that has no reset
+value and must be ignored while its valid is low.
 
 .. list-table::
    :header-rows: 1
@@ -189,9 +191,7 @@ behaviour.
 Each ring link bundle has the seven signals of the Ring links section. The
 ports are named ``<link>_<signal>``, with ``class`` for the link signal
 ``flit_class``. In the standalone build every ring output is tied low and the
-ring inputs are ignored. In the reset columns of this page, a dash marks an
-input, and "none" marks a payload output that has no reset value and must be
-ignored while its valid is low.
+ring inputs are ignored.
 
 .. list-table::
    :header-rows: 1
