@@ -1463,8 +1463,10 @@ its own testbench.
    * - ``top_sa_rsp_queue_full``
      - One core reads 64 lines that the banks hold and the core does not,
        back to back, three of every four in one bank and the fourth in the
-       other, each in the next of 16 sets. Later rounds switch the bank and
-       place two of every three there.
+       other, each in the next of 16 sets, and the test prints where its
+       lines wait. Later rounds switch the bank, place two of every three or
+       three of every four there, and send an illegal opcode after each line
+       of the other bank. Each illegal opcode must get its error completion.
      - No bank response queue fills within four rounds
    * - ``top_sa_dirty_victim_burst``
      - With the home's memory writes held, enough dirty victims to fill the

@@ -207,15 +207,21 @@ fewer than four. A lookup that finds no room goes to the conflict queue and
 is replayed, and a reply pass is tried again.
 
 A transfer waits in the queue only while the bank's four places in the
-response crossbar are taken. Because the decide stage counts the data stages,
-the queue holds four transfers only after three cycles in which the crossbar
-took no line from the bank. A port takes a line at most every other cycle, in
-turn from the banks that hold lines for it. A core has at most 16 requests
-outstanding, and its return buffer, the crossbar places and the queue hold 12
-of them, which leaves too few for the requests in flight when the core reads
-from this bank alone. Two cores that read from the bank take from it too
-often. To see the queue full, read with one core, and place a few of its
-lines in another bank.
+response crossbar are taken. Because the decide stage counts the three data
+stages, the queue holds four transfers only after four cycles in which the
+crossbar took no line from the bank. A port that drains data fills has room
+for a line every other cycle and takes in turn from the banks that hold lines
+for it. At the layout size, with two banks, such a port comes back to a bank
+within four cycles, so the queue holds three transfers at most. A second
+reader of the bank only takes from it more often.
+
+The queue fills when a port also spends a turn on its own error completion.
+The completion of an illegal opcode takes the port's next return buffer place
+ahead of the lines in the crossbar (see Core ports), so a port that alternates
+between two banks leaves one of them alone for four cycles. To see the queue
+full, read hits with one core that has most of its lines in one bank and
+every third or fourth line in the other, and send an illegal opcode after
+each line of the other bank.
 
 Directory and replacement
 -------------------------

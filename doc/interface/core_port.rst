@@ -507,11 +507,14 @@ The response crossbar holds up to four finished lines for each bank, and
 Each cycle every bank can send one of its lines, any of the four, and every
 port can take one line into its return buffer of four lines, which drains one
 fill transfer per cycle. A line for a busy core therefore never holds back
-lines for other cores. The crossbar grants a line in one cycle and moves it
-into the return buffer in the next, and the return buffer counts the line as
-stored from its grant. While a data or grant fill moves, the port already
-holds back snoops to its line, as it does later until the fill is
-acknowledged.
+lines for other cores. A port with room takes from the banks that hold lines
+for it in turn. The crossbar grants a line in one cycle and moves it into the
+return buffer in the next, and the return buffer counts the line as stored
+from its grant. The error completion of an illegal opcode also takes a return
+buffer place. It goes ahead of the lines that wait in the crossbar for the
+port, which takes no line while the completion waits for its place. While a
+data or grant fill moves, the port already holds back snoops to its line, as
+it does later until the fill is acknowledged.
 
 Snoops from the coherence engine are taken on ``snoop.snoop_*`` while the
 port has one of its four snoop places free, and each answer is returned on

@@ -3,9 +3,12 @@
 localparam int COVER_SET_FIRST = 80;
 localparam int MEMORY_PORT_WRITES = 8;
 localparam int FLOOD_OFFSET[4] = '{-1, 2, -4, 5};
-localparam int QUEUE_SPREAD[4] = '{3, 3, 2, 2};
+localparam int QUEUE_SPREAD[4] = '{3, 2, 3, 2};
+localparam bit QUEUE_ILLEGAL[4] = '{0, 1, 1, 1};
 localparam int QUEUE_LINES = 64;
 localparam int QUEUE_SETS = 16;
+localparam int QUEUE_ILLEGAL_SET = 40;
+localparam int QUEUE_READER = 0;
 
 // Cycles in which a bank's line waits for the crossbar, and a core's request for a bank
 longint unsigned crossbar_full_cycles;
@@ -25,6 +28,137 @@ for (genvar n = 0; n < NODES; n++) begin : backlog_probe
     end
   end
 end
+
+// Places where the reader's lines wait on node 0
+localparam int PLACE_AHEAD = 0;
+localparam int PLACE_DATA = 1;
+localparam int PLACE_QUEUE = 2;
+localparam int PLACE_CROSSBAR = 3;
+localparam int PLACE_RETURN = 4;
+localparam int PLACE_ACK = 5;
+localparam int PLACES = 6;
+localparam string PLACE_NAMES[PLACES] = '{
+    "port and tag pipeline",
+    "data stages",
+    "bank response queues",
+    "crossbar places",
+    "return buffer",
+    "filled, acknowledgment to come"
+};
+localparam int GAP_BINS = 8;
+
+bit queue_watch;
+longint unsigned watch_cycles;
+longint unsigned place_cycles[PLACES];
+int place_peak[PLACES];
+longint unsigned queue_depth_cycles[MAX_BANKS][sp_bank_pkg::RSP_QUEUE_DEPTH+1];
+longint unsigned take_gaps[MAX_BANKS][GAP_BINS+1];
+int watch_queued[MAX_BANKS];
+int watch_in_data[MAX_BANKS];
+int watch_in_crossbar[MAX_BANKS];
+int unacknowledged_fills;
+
+function automatic void clear_queue_watch();
+  watch_cycles = 0;
+  foreach (place_cycles[place]) begin
+    place_cycles[place] = 0;
+    place_peak[place] = 0;
+  end
+  foreach (queue_depth_cycles[bank, depth]) queue_depth_cycles[bank][depth] = 0;
+  foreach (take_gaps[bank, gap]) take_gaps[bank][gap] = 0;
+endfunction
+
+for (genvar b = 0; b < MAX_BANKS; b++) begin : queue_watch_bank
+  if (b < cfg_banks(SIZE)) begin : used
+    bit took;
+    bit places_full;
+    int since_take;
+
+    assign watch_queued[b] = int'(nodes[0].dut.g_bank[b].u_bank.rsp_count);
+    assign watch_in_data[b] = int'(nodes[0].dut.g_bank[b].u_bank.u_pipe.stage_e1.to_rsp) +
+        int'(nodes[0].dut.g_bank[b].u_bank.u_pipe.stage_e2.to_rsp) +
+        int'(nodes[0].dut.g_bank[b].u_bank.u_pipe.stage_e3.to_rsp);
+    assign watch_in_crossbar[b] =
+        $countones(nodes[0].dut.u_core_ports.u_rsp_xbar.gen_buffer[b].u_buffer.busy);
+    assign took = |nodes[0].dut.u_core_ports.u_rsp_xbar.bank_grant[b];
+    assign places_full = !nodes[0].dut.bank_rsp[b].ready;
+
+    // Count the cycles from a take made while every place was full to the next take
+    always @(posedge clk) begin
+      if (queue_watch) begin
+        queue_depth_cycles[b][watch_queued[b]]++;
+        if (took) begin
+          if (since_take > 0) take_gaps[b][(since_take > GAP_BINS) ? GAP_BINS : since_take]++;
+          since_take = places_full ? 1 : 0;
+        end else if (since_take > 0) begin
+          since_take++;
+        end
+      end else begin
+        since_take = 0;
+      end
+    end
+  end
+end
+
+always @(posedge clk) begin
+  if (queue_watch) begin
+    int place[PLACES];
+    int placed;
+
+    // Find each of the reader's outstanding requests
+    place[PLACE_DATA] = 0;
+    place[PLACE_QUEUE] = 0;
+    place[PLACE_CROSSBAR] = 0;
+    for (int b = 0; b < cfg_banks(SIZE); b++) begin
+      place[PLACE_DATA] += watch_in_data[b];
+      place[PLACE_QUEUE] += watch_queued[b];
+      place[PLACE_CROSSBAR] += watch_in_crossbar[b];
+    end
+    place[PLACE_RETURN] =
+        int'(nodes[0].dut.u_core_ports.gen_port[QUEUE_READER].u_port.u_return.count) +
+        int'(nodes[0].dut.u_core_ports.u_rsp_xbar.take_valid[QUEUE_READER]);
+    place[PLACE_ACK] = unacknowledged_fills;
+    placed = 0;
+    for (int k = PLACE_DATA; k < PLACES; k++) placed += place[k];
+    place[PLACE_AHEAD] = outstanding[slot_of(0, QUEUE_READER)] - placed;
+    watch_cycles++;
+    for (int k = 0; k < PLACES; k++) begin
+      place_cycles[k] += longint'(place[k]);
+      if (place[k] > place_peak[k]) place_peak[k] = place[k];
+    end
+
+    // Follow fills from their last transfer to their acknowledgment
+    if (nodes[0].core_fill_valid[QUEUE_READER] &&
+        ((nodes[0].core_fill_kind[QUEUE_READER] == CORE_FILL_DATA &&
+          nodes[0].core_fill_beat[QUEUE_READER]) ||
+         nodes[0].core_fill_kind[QUEUE_READER] == CORE_FILL_GRANT))
+      unacknowledged_fills++;
+    if (nodes[0].core_rsp_valid[QUEUE_READER] &&
+        nodes[0].core_rsp_op[QUEUE_READER] == CORE_RSP_FILL_ACK)
+      unacknowledged_fills--;
+  end else begin
+    unacknowledged_fills = 0;
+  end
+end
+
+function automatic void report_queue_watch(int busy_bank);
+  string gaps = "";
+  $display("[%0d]   reader's lines over %0d cycles, mean and most at once:", cycle, watch_cycles);
+  for (int k = 0; k < PLACES; k++)
+  $display("[%0d]     %-32s %5.2f %3d", cycle, PLACE_NAMES[k],
+           real'(place_cycles[k]) / real'((watch_cycles == 0) ? 1 : watch_cycles), place_peak[k]);
+  for (int b = 0; b < cfg_banks(SIZE); b++) begin
+    string depths = "";
+    for (int depth = 0; depth <= sp_bank_pkg::RSP_QUEUE_DEPTH; depth++)
+    depths = {depths, $sformatf(" %0d:%0d", depth, queue_depth_cycles[b][depth])};
+    $display("[%0d]   bank %0d response queue, cycles at each depth:%s", cycle, b, depths);
+  end
+  for (int gap = 1; gap < GAP_BINS; gap++)
+  gaps = {gaps, $sformatf(" %0d:%0d", gap, take_gaps[busy_bank][gap])};
+  gaps = {gaps, $sformatf(" %0d+:%0d", GAP_BINS, take_gaps[busy_bank][GAP_BINS])};
+  $display("[%0d]   bank %0d takes after a take with every place full, by cycles between:%s", cycle,
+           busy_bank, gaps);
+endfunction
 
 class sp_top_cover_tests extends sp_top_poison_tests;
   // Fail the test when a case that it drives was never seen by its probe
@@ -117,22 +251,25 @@ class sp_top_cover_tests extends sp_top_poison_tests;
   // ---------------------------------------------------------------------
   // Hits from one core, finished faster than its port drains them
 
-  // A bank's response queue fills only while nothing takes from its crossbar places for four
-  // cycles, and a second reader takes from the bank too often. One core therefore reads, and
-  // every few of its lines lie in the other bank, so its port takes from the busy bank only every
-  // other time it has room.
+  // A bank's response queue fills only after four cycles in which the crossbar takes no line
+  // from the bank. A port with lines to drain takes one every other cycle, in turn from the two
+  // banks, so a reader alone leaves the busy bank for three cycles at most, as the first round
+  // shows. The later rounds send an illegal request after each line of the other bank. Its error
+  // completion takes the port's next return buffer place, which keeps the port one cycle longer
+  // away from the busy bank.
   static task automatic test_response_queue_full();
-    int reader = 0;
+    int slot = slot_of(0, QUEUE_READER);
     int rounds = 0;
     line_addr_t lines[$];
     start_complex();
     sp_top_cover_pkg::clear();
-    ack_delay_max[slot_of(0, reader)] = 0;
+    ack_delay_max[slot] = 0;
 
     while (sp_top_cover_pkg::response_queue_full == 0 && rounds < 4) begin
       int busy_bank = rounds % banks;
       int other_bank = (busy_bank + 1) % banks;
       int spread = QUEUE_SPREAD[rounds];
+      int illegal = 0;
 
       // Place the round's lines with no core copy left, each set in turn so that no two reads
       // in a row stall on the tag pipeline's set hazard
@@ -143,23 +280,44 @@ class sp_top_cover_tests extends sp_top_poison_tests;
                                   5200 + QUEUE_LINES * rounds + k));
       end
       foreach (lines[k]) begin
-        issue(0, reader, CMD_RD_SHARED, lines[k]);
-        issue(0, reader, CMD_EVICT_CLEAN, lines[k]);
+        issue(0, QUEUE_READER, CMD_RD_SHARED, lines[k]);
+        issue(0, QUEUE_READER, CMD_EVICT_CLEAN, lines[k]);
       end
       wait_idle();
       $display("[%0d] round %0d: %0d lines, %0d of every %0d in bank %0d", cycle, rounds + 1,
                QUEUE_LINES, spread, spread + 1, busy_bank);
+      if (QUEUE_ILLEGAL[rounds])
+        $display("[%0d]   and an illegal request after each line of bank %0d", cycle, other_bank);
 
-      // Read them back to back, each a hit in its bank and a miss in the core
-      foreach (lines[k]) issue(0, reader, CMD_RD_SHARED, lines[k]);
+      // Read them back to back, each a hit in its bank and a miss in the core. Each illegal
+      // request has a line address of its own, because the core sends one request per line.
+      clear_queue_watch();
+      queue_watch = 1;
+      foreach (lines[k]) begin
+        issue(0, QUEUE_READER, CMD_RD_SHARED, lines[k]);
+        if (QUEUE_ILLEGAL[rounds] && k % (spread + 1) == spread) begin
+          cmd_q[slot].push_back('{
+              kind: CMD_RAW,
+              addr: make_line(0, other_bank, QUEUE_ILLEGAL_SET, 7200 + QUEUE_LINES * rounds + k),
+              raw_op: 3'd5
+          });
+          expected_errors[slot]++;
+          illegal++;
+        end
+      end
       wait_idle();
-      foreach (lines[k]) issue(0, reader, CMD_EVICT_CLEAN, lines[k]);
+      queue_watch = 0;
+      if (expected_errors[slot] != 0)
+        tb_error($sformatf("%0d of %0d illegal requests had no error completion",
+                           expected_errors[slot], illegal));
+      foreach (lines[k]) issue(0, QUEUE_READER, CMD_EVICT_CLEAN, lines[k]);
       wait_idle();
       rounds++;
       $display("[%0d] round %0d: a bank response queue held its last transfer in %0d cycles",
                cycle, rounds, sp_top_cover_pkg::response_queue_full);
       $display("[%0d]   a bank line waited for the crossbar in %0d cycles, a request for a bank in %0d",
                cycle, crossbar_full_cycles, bank_input_full_cycles);
+      report_queue_watch(busy_bank);
     end
     require_case(sp_top_cover_pkg::response_queue_full, "a full bank response queue");
   endtask
