@@ -93,7 +93,9 @@ fix, and the row gives the reason.
        snoops every other node as a possible owner and applies the writeback
        wait.
      - ``model`` (filter error), ``bank_ecc`` (tag and directory
-       errors), ``top_err_dir_ue``, ``top_err_filter_ue``,
+       errors), ``bank_dir_group_ue`` (a directory error that a write to
+       another way of its group must keep), ``top_err_dir_ue``,
+       ``top_err_filter_ue``,
        ``top_err_corrected``, ``top_err_tag_ue`` (the other lines of the
        failed way written back by the flush walker)
    * - R7

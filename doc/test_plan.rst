@@ -1350,6 +1350,39 @@ fill, load and memory write as in every other test.
 the other lines of the failed way. ``top_err_same_cycle`` and
 ``top_sa_err_same_cycle`` need a bank that reports every error of a cycle.
 
+Bank test of directory group words
+----------------------------------
+
+A directory write rewrites the whole word of its way group, so an
+uncorrectable error in one way must survive a write to another way of the
+group. The top-level tests cannot place the error between the read and the
+write of one pass, so this case runs in the bank testbench. Each case flips
+the bits of cores 0 and 1 in the directory word of a line that both cores
+share, which leaves a double-bit error that would read as a line with no
+core copies if it were re-encoded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Rows and cases
+   * - ``bank_dir_group_ue``
+     - Three cases, each with the error in one way and a directory write to
+       another way of the same group: a fill whose lookup came before the
+       error, the finish pass of a SnpShared that snooped an owner core, and
+       a walker pass that clears a clean line in a lower way. A read of the
+       failed line, or the walker's next pass, must report ``ERR_DIR_UE``
+       once, write the line back and invalidate both cores. The fill and the
+       snoop must report nothing for the other way.
+     - directory double-bit error, R6
+
+A copy of the RTL that re-encodes every word of the group on a directory
+write fails all three cases. Its reads hit the failed line as if no core held
+it, and its walker reports the line as a clean victim while both cores hold
+it.
+
 Coverage
 --------
 

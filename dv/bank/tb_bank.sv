@@ -1477,6 +1477,7 @@ module tb_bank;
   `include "bank_flush_tests.svh"
   `include "bank_snoop_path_tests.svh"
   `include "bank_walk_tests.svh"
+  `include "bank_dir_error_tests.svh"
 
   // ---------------------------------------------------------------------
   // Test selection
@@ -1520,6 +1521,7 @@ module tb_bank;
       "bank_flush_noted":       test_flush_noted();
       "bank_flush_ue_count":    test_flush_ue_count();
       "bank_flush_ue_two_sets": test_flush_ue_two_sets();
+      "bank_dir_group_ue":      test_dir_group_ue();
       default:                  fail($sformatf("unknown test %s", test_name));
     endcase
 
