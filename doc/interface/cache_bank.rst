@@ -226,8 +226,17 @@ the others. A snoop invalidates a line by writing its directory word to zero
 (node state I) and leaves the tag alone. A way whose directory word reads I
 is empty for every lookup, unless the word has an uncorrectable error. Each group of four ways has one directory RAM with one read and
 one write port. A directory word holds the node state (S, E or M), an owner
-flag and eight core-valid bits, with SECDED. Every directory write rewrites
-the whole group word from the word read by the same operation.
+flag and eight core-valid bits, with its own SECDED check bits. Every
+directory write rewrites the whole group word from the word read by the same
+operation.
+
+The ways that a write updates get their new words. Every other way of the
+group is written back as it was read. A word read with a single-bit error is
+written corrected. A word read with a double-bit error is written with two
+of its check bits inverted, so that it still reads as uncorrectable. A
+lookup, snoop or walker pass that later finds it in a valid way handles it as
+a directory double-bit error (see Errors). A write to one way of a group
+therefore never hides an uncorrectable error in another way.
 
 The owner flag is set only with exactly one core-valid bit, for a core that
 was granted E. A read by another core, and a unique request while other core

@@ -166,6 +166,7 @@ package sp_bank_pkg;
     plru_t           plru;
     logic            completion_seen;
     dir_t [WAYS-1:0] dir_words;
+    way_mask_t       dir_double;
   } look_t;
 
   // Outcome of a snoop lookup

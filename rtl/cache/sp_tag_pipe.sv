@@ -309,6 +309,7 @@ module sp_tag_pipe
   logic      [    WAY_GROUPS-1:0] dir_write_groups;
   set_t                           dir_write_set;
   dir_t      [          WAYS-1:0] dir_write_words;
+  way_mask_t                      dir_write_uncorrectable;
   logic                           plru_write;
   set_t                           plru_write_set;
   plru_t                          plru_write_bits;
@@ -377,6 +378,7 @@ module sp_tag_pipe
       .dir_write_groups(dir_write_groups),
       .dir_write_set(dir_write_set),
       .dir_write_words(dir_write_words),
+      .dir_write_uncorrectable(dir_write_uncorrectable),
       .plru_write(plru_write),
       .plru_write_set(plru_write_set),
       .plru_write_bits(plru_write_bits),
@@ -761,15 +763,19 @@ module sp_tag_pipe
   assign clean_report_addr = flush_report_valid ? flush_report_addr : op_d.addr;
 
   // Directory writes merge into the group word read by the same pass, which
-  // also rewrites any corrected words of that group
+  // also rewrites any corrected words of that group. A word of the group that
+  // read uncorrectable and is not replaced is written back uncorrectable, so a
+  // write to one way never hides the failure of another.
   always_comb begin
-    dir_write_groups = '0;
-    dir_write_set    = set_index(op_d.addr);
-    dir_write_words  = look_d.dir_words;
+    dir_write_groups        = '0;
+    dir_write_set           = set_index(op_d.addr);
+    dir_write_words         = look_d.dir_words;
+    dir_write_uncorrectable = look_d.dir_double;
     if (walk_valid) begin
-      dir_write_groups = '1;
-      dir_write_set    = walk_set;
-      dir_write_words  = '0;
+      dir_write_groups        = '1;
+      dir_write_set           = walk_set;
+      dir_write_words         = '0;
+      dir_write_uncorrectable = '0;
     end else if (is_lookup) begin
       for (int w = 0; w < WAYS; w++) begin
         if (look_d.dir_ce[w]) begin
@@ -778,21 +784,25 @@ module sp_tag_pipe
       end
       if (decide_dir_write) begin
         dir_write_words[look_d.hit_way] = decide_dir_value;
+        dir_write_uncorrectable[look_d.hit_way] = 1'b0;
         dir_write_groups[look_d.hit_way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
       end
     end else if (is_install) begin
       // Readers can still merge while the install pass is in flight
       dir_write_words[op_d.way] = install_dir[op_d.tracker];
+      dir_write_uncorrectable[op_d.way] = 1'b0;
       dir_write_groups[op_d.way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
     end else if (is_flush && op_d.tag_write) begin
       for (int w = 0; w < WAYS; w++) begin
         if (walk_ways[w]) begin
           dir_write_words[w] = '0;
+          dir_write_uncorrectable[w] = 1'b0;
           dir_write_groups[w/WAY_GROUP_WAYS] = 1'b1;
         end
       end
     end else if (is_flush && flush_dir_clear) begin
       dir_write_words[flush_dir_way] = '0;
+      dir_write_uncorrectable[flush_dir_way] = 1'b0;
       dir_write_groups[flush_dir_way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
     end else if (is_snoop || is_finish) begin
       for (int w = 0; w < WAYS; w++) begin
@@ -802,6 +812,7 @@ module sp_tag_pipe
       end
       if (snoop_dir_write) begin
         dir_write_words[snoop_dir_way] = snoop_dir_value;
+        dir_write_uncorrectable[snoop_dir_way] = 1'b0;
         dir_write_groups[snoop_dir_way[WAY_BITS-1-:GROUP_BITS]] = 1'b1;
       end
     end

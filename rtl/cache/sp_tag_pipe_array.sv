@@ -24,12 +24,13 @@ module sp_tag_pipe_array
     input tag_word_t tag_write_word,
 
     // Directory and replacement writes
-    input logic  [WAY_GROUPS-1:0] dir_write_groups,
-    input set_t                   dir_write_set,
-    input dir_t  [      WAYS-1:0] dir_write_words,
-    input logic                   plru_write,
-    input set_t                   plru_write_set,
-    input plru_t                  plru_write_bits,
+    input logic      [WAY_GROUPS-1:0] dir_write_groups,
+    input set_t                       dir_write_set,
+    input dir_t      [      WAYS-1:0] dir_write_words,
+    input way_mask_t                  dir_write_uncorrectable,
+    input logic                       plru_write,
+    input set_t                       plru_write_set,
+    input plru_t                      plru_write_bits,
 
     // Decoded words, the cycle after the read
     output tag_word_t [WAYS-1:0] tag_raw,
@@ -50,6 +51,10 @@ module sp_tag_pipe_array
   localparam int TAG_CHECK_BITS = sp_lib_pkg::secded_check_bits(TAG_DATA_BITS);
   localparam int TAG_WORD_BITS = TAG_DATA_BITS + TAG_CHECK_BITS;
   localparam int GROUP_WORD_BITS = WAY_GROUP_WAYS * DIR_WORD_BITS;
+
+  // A word kept uncorrectable is stored with two check bits inverted. The
+  // syndrome then has weight two, which no single error gives.
+  localparam logic [DIR_CHECK_BITS-1:0] DIR_FAILED_FLIP = DIR_CHECK_BITS'(2'b11);
 
   // Tag RAM per way, so a fill or an invalidation writes one way without
   // reading the others first
@@ -88,7 +93,7 @@ module sp_tag_pipe_array
   end
 
   // Directory RAM per way group, written whole from the word read in the
-  // same pass
+  // same pass, with each way's own check bits
   for (genvar g = 0; g < WAY_GROUPS; g++) begin : gen_group
     logic [GROUP_WORD_BITS-1:0] rdata;
     logic [GROUP_WORD_BITS-1:0] wdata;
@@ -106,7 +111,10 @@ module sp_tag_pipe_array
           .check(write_check)
       );
 
-      assign wdata[i*DIR_WORD_BITS+:DIR_WORD_BITS] = {write_check, dir_write_words[WAY]};
+      assign wdata[i*DIR_WORD_BITS+:DIR_WORD_BITS] = {
+        dir_write_uncorrectable[WAY] ? (write_check ^ DIR_FAILED_FLIP) : write_check,
+        dir_write_words[WAY]
+      };
 
       sp_secded_dec #(
           .DATA_BITS(DIR_BITS)

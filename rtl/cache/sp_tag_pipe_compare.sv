@@ -110,13 +110,14 @@ module sp_tag_pipe_compare
     way_mask_t dir_ue_ways;
     way_mask_t dir_ce_ways;
 
-    tag_ce_ways      = '0;
-    dir_ue_ways      = '0;
-    dir_ce_ways      = '0;
+    tag_ce_ways       = '0;
+    dir_ue_ways       = '0;
+    dir_ce_ways       = '0;
 
-    look_c           = '0;
-    look_c.dir_words = dir_corrected;
-    look_c.plru      = plru_bits;
+    look_c            = '0;
+    look_c.dir_words  = dir_corrected;
+    look_c.dir_double = dir_double;
+    look_c.plru       = plru_bits;
 
     if (op_c.valid && ((op_c.kind == PASS_LOOKUP) || (op_c.kind == PASS_SNOOP))) begin
       tag_ce_ways = tag_single & ~disabled_ways;

@@ -192,7 +192,6 @@ Not built, run or met:
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
 - In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the 600 s limit in their liveness pass, and each passes alone with a limit of 1,800 s.
 - The gate flop counts in `dv/top/sp_top_gate_flops.svh` were generated before the data array and the home agent gained registers, and `make gate_flops` has not checked them on this tree.
-- A directory write rewrites its whole way group word from the corrected read, so a double-bit error in another way of the group gets valid check bits and is no longer seen. No test covers it.
 - The home checker's filter eviction strobe rises twice per eviction, so the tests' figure of filter evictions per remote miss is doubled.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 
