@@ -1355,11 +1355,11 @@ Bank test of directory group words
 
 A directory write rewrites the whole word of its way group, so an
 uncorrectable error in one way must survive a write to another way of the
-group. The top-level tests cannot place the error between the read and the
-write of one pass, so this case runs in the bank testbench. Each case flips
-the bits of cores 0 and 1 in the directory word of a line that both cores
-share, which leaves a double-bit error that would read as a line with no
-core copies if it were re-encoded.
+group. The error must be planted while a fill or snoop of another way of
+the group is in flight, which needs the bank's own ports, so this case runs
+in the bank testbench. Each case flips the bits of cores 0 and 1 in the
+directory word of a line that both cores share. That leaves a double-bit
+error that would read as a line with no core copies if it were re-encoded.
 
 .. list-table::
    :header-rows: 1
