@@ -1725,11 +1725,12 @@ selection of units and row ids.
    * - Result
      - Rows
    * - Killed by its test
-     - M001, M003, M014, M015, M016, M033, M053, M054, M055, M056
+     - M001, M003, M011, M012, M013, M014, M015, M016, M033, M053, M054,
+       M055, M056
    * - Proved equivalent with eqy
      - M006 and M008 (waived), M047, M049, M051
    * - No result
-     - the other 36 rows
+     - the other 33 rows
 
 Formal results
 --------------
