@@ -482,7 +482,10 @@ module sp_home_agent
       .blocked           (resv_blocked),
       .agent_valid       (resv_agent_valid),
       .count             (resv_count),
-      .candidate_addr    (candidate_addr),
+      .candidate_load    (s2.valid),
+      .first_candidate   (first_candidate),
+      .second_candidate  (second_candidate),
+      .use_second        (use_second),
       .candidate_reserved(resv_candidate),
       .take              (resv_take),
       .release_valid     (resv_release)
@@ -600,7 +603,8 @@ module sp_home_agent
   // cycle of that eviction would find no entry and drop the data.
   assign wb_in_flight = (s1.valid && s1.addr == rsp_hdr.addr) ||
       (s2.valid && s2.addr == rsp_hdr.addr) || (s3.valid && s3.addr == rsp_hdr.addr) ||
-      (RING_EN && s3.valid && s3.kind == OP_REQUEST && candidate_addr == rsp_hdr.addr);
+      (RING_EN && s3.valid && s3.kind == OP_REQUEST &&
+      (use_second ? s3_second_candidate == rsp_hdr.addr : s3_first_candidate == rsp_hdr.addr));
   assign wb_merge = rsp_is_wb && !wb_in_flight && trk_wb_hit;
   assign wb_take_slot = rsp_is_wb && !wb_in_flight && !trk_wb_hit && !slot_wb_hit &&
       slot_free_valid;
@@ -745,7 +749,10 @@ module sp_home_agent
       .free_valid      (slot_free_valid),
       .match_addr      (s2.addr),
       .match_busy      (slot_match_busy),
-      .candidate_addr  (candidate_addr),
+      .candidate_load  (s2.valid),
+      .first_candidate (first_candidate),
+      .second_candidate(second_candidate),
+      .use_second      (use_second),
       .candidate_busy  (slot_candidate_busy),
       .wb_addr         (rsp_hdr.addr),
       .wb_hit          (slot_wb_hit),

@@ -17,8 +17,11 @@ module sp_home_resv
     output logic                        agent_valid,
     output logic [$clog2(NUM_AGENTS):0] count,
 
-    // Fallback eviction candidate
-    input  line_addr_t candidate_addr,
+    // Both eviction candidates in stage two, and the choice between them in the decision stage
+    input  logic       candidate_load,
+    input  line_addr_t first_candidate,
+    input  line_addr_t second_candidate,
+    input  logic       use_second,
     output logic       candidate_reserved,
 
     input logic take,
@@ -36,6 +39,10 @@ module sp_home_resv
   logic  [NUM_AGENTS-1:0] insert;
   logic  [NUM_AGENTS-1:0] oldest;
   logic  [NUM_AGENTS-1:0] agent_bit;
+  logic  [NUM_AGENTS-1:0] first_reserved;
+  logic  [NUM_AGENTS-1:0] second_reserved;
+  logic  [NUM_AGENTS-1:0] first_reserved_next;
+  logic  [NUM_AGENTS-1:0] second_reserved_next;
 
   assign agent_bit = NUM_AGENTS'(1) << agent;
   assign insert = take ? agent_bit : '0;
@@ -73,15 +80,26 @@ module sp_home_resv
 
   always_comb begin
     count = '0;
-    candidate_reserved = 1'b0;
     for (int i = 0; i < NUM_AGENTS; i++) begin
       same_line[i] = valid[i] && (entries[i].addr == addr);
       count = count + ($clog2(NUM_AGENTS) + 1)'(valid[i]);
-      if (valid[i] && entries[i].addr == candidate_addr) begin
-        candidate_reserved = 1'b1;
-      end
+      first_reserved_next[i] = insert[i] ? (addr == first_candidate) :
+          (valid[i] && entries[i].addr == first_candidate);
+      second_reserved_next[i] = insert[i] ? (addr == second_candidate) :
+          (valid[i] && entries[i].addr == second_candidate);
     end
   end
+
+  // Match the candidates a stage early, with the entry taken in that cycle in place of the old
+  // one. A reservation released before the decision is masked by its valid bit there.
+  always_ff @(posedge clk) begin
+    if (candidate_load) begin
+      first_reserved  <= first_reserved_next;
+      second_reserved <= second_reserved_next;
+    end
+  end
+
+  assign candidate_reserved = |((use_second ? second_reserved : first_reserved) & valid);
 
   assign agent_valid = valid[agent];
   assign mine = valid[agent] && (entries[agent].addr == addr) && (entries[agent].txn == txn);

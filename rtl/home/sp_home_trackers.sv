@@ -164,6 +164,7 @@ module sp_home_trackers
   tracker_index_t                    lowest_after   [4];
   tracker_index_t                    highest_after  [4];
   logic           [  TRACKER_BITS:0] free_now_count;
+  logic           [  TRACKER_BITS:0] count_after    [4];
   logic           [             1:0] take_case;
 
   function automatic tracker_index_t lowest_set(logic [TRACKERS-1:0] mask);
@@ -205,6 +206,11 @@ module sp_home_trackers
     end
   end
 
+  assign count_after[0] = free_now_count;
+  assign count_after[1] = free_now_count - (TRACKER_BITS + 1)'(1);
+  assign count_after[2] = free_now_count - (TRACKER_BITS + 1)'(1);
+  assign count_after[3] = free_now_count - (TRACKER_BITS + 1)'(2);
+
   // Choose the case by this cycle's allocations
   assign take_case = {evict_valid, alloc_valid};
 
@@ -214,8 +220,7 @@ module sp_home_trackers
       free_first  <= '0;
       free_second <= TRACKER_BITS'(TRACKERS - 1);
     end else begin
-      free_count  <= free_now_count - (TRACKER_BITS + 1)'(alloc_valid) -
-          (TRACKER_BITS + 1)'(evict_valid);
+      free_count  <= count_after[take_case];
       free_first  <= lowest_after[take_case];
       free_second <= highest_after[take_case];
     end

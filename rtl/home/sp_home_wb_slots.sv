@@ -20,7 +20,10 @@ module sp_home_wb_slots
     // Line matches
     input  line_addr_t match_addr,
     output logic       match_busy,
-    input  line_addr_t candidate_addr,
+    input  logic       candidate_load,
+    input  line_addr_t first_candidate,
+    input  line_addr_t second_candidate,
+    input  logic       use_second,
     output logic       candidate_busy,
     input  line_addr_t wb_addr,
     output logic       wb_hit,
@@ -55,6 +58,11 @@ module sp_home_wb_slots
   logic        [SLOTS-1:0] op_grant;
   logic        [SLOTS-1:0] write_grant;
   slot_index_t             free_index;
+  logic        [SLOTS-1:0] first_held;
+  logic        [SLOTS-1:0] second_held;
+  logic        [SLOTS-1:0] first_held_next;
+  logic        [SLOTS-1:0] second_held_next;
+  logic        [SLOTS-1:0] candidate_busy_each;
 
   for (genvar i = 0; i < SLOTS; i++) begin : gen_slot
     logic take_here;
@@ -128,20 +136,40 @@ module sp_home_wb_slots
   // Line matches
   always_comb begin
     match_busy = 1'b0;
-    candidate_busy = 1'b0;
     wb_hit = 1'b0;
     for (int i = 0; i < SLOTS; i++) begin
       if (slots[i].valid && slots[i].addr == match_addr) begin
         match_busy = 1'b1;
       end
-      if (slots[i].valid && slots[i].addr == candidate_addr) begin
-        candidate_busy = 1'b1;
+      if (alloc_valid && free_index == SLOT_BITS'(i)) begin
+        first_held_next[i]  = alloc_addr == first_candidate;
+        second_held_next[i] = alloc_addr == second_candidate;
+      end else begin
+        first_held_next[i]  = slots[i].valid && slots[i].addr == first_candidate;
+        second_held_next[i] = slots[i].valid && slots[i].addr == second_candidate;
       end
       if (slots[i].valid && slots[i].addr == wb_addr) begin
         wb_hit = 1'b1;
       end
     end
   end
+
+  // Match the candidates a stage early, with the slot taken in that cycle. A slot freed before the
+  // decision is masked by its valid bit there.
+  always_ff @(posedge clk) begin
+    if (candidate_load) begin
+      first_held  <= first_held_next;
+      second_held <= second_held_next;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      candidate_busy_each[i] = slots[i].valid && (use_second ? second_held[i] : first_held[i]);
+    end
+  end
+
+  assign candidate_busy = |candidate_busy_each;
 
   // Filter updates in slot order
   sp_rr_arb #(
