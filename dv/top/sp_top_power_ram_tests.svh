@@ -23,10 +23,39 @@ bind sp_ram_1r1w sp_top_ram_watch #(
 localparam int OFF_WATCH_CYCLES = 3000;
 
 class sp_top_power_ram_tests extends sp_top_power_tests;
-  // RAMs of a node outside the home agent belong to the cache domain
+  static function automatic bit node_ram(int id, int node);
+    return name_has(sp_top_ram_watch_pkg::watch_name[id], $sformatf("nodes[%0d].", node));
+  endfunction
+
+  // Select by the unit instances of each power domain in sp_node. The cache agent is split between
+  // the domains, so a RAM placed in it must first be given to one of them here.
   static function automatic bit cache_ram(int id, int node);
     string name = sp_top_ram_watch_pkg::watch_name[id];
-    return name_has(name, $sformatf("nodes[%0d].", node)) && !name_has(name, ".u_home.");
+    return node_ram(id, node) && (name_has(name, ".u_core_ports.") ||
+                                  name_has(name, ".u_bank.") ||
+                                  name_has(name, ".u_wb_buffer.") ||
+                                  name_has(name, ".u_snoop_handler.") ||
+                                  name_has(name, ".u_coherence_engine."));
+  endfunction
+
+  static function automatic bit always_on_ram(int id, int node);
+    string name = sp_top_ram_watch_pkg::watch_name[id];
+    return node_ram(id, node) && (name_has(name, ".u_ring_stop.") ||
+                                  name_has(name, ".u_router.") ||
+                                  name_has(name, ".u_home.") ||
+                                  name_has(name, ".u_mem_port.") ||
+                                  name_has(name, ".u_io_port.") ||
+                                  name_has(name, ".u_regs.") ||
+                                  name_has(name, ".u_power.") ||
+                                  name_has(name, ".u_snoop_responder."));
+  endfunction
+
+  // Fail on a RAM of the node that belongs to neither domain, or to both
+  static function automatic void check_ram_domains(int node);
+    foreach (sp_top_ram_watch_pkg::watch_name[id])
+    if (node_ram(id, node) && cache_ram(id, node) == always_on_ram(id, node))
+      tb_error($sformatf("%s is in %s power domain", sp_top_ram_watch_pkg::watch_name[id],
+                         pick(cache_ram(id, node), "more than one", "no known")));
   endfunction
 
   // The reset walker writes the tag, directory and replacement RAMs of the tag pipeline
@@ -81,6 +110,7 @@ class sp_top_power_ram_tests extends sp_top_power_tests;
     bit active_early;
 
     start_complex();
+    check_ram_domains(node);
     cache_rams = count_rams(node, 0);
     walked_rams = count_rams(node, 1);
     $display("[%0d] node %0d: %0d RAMs in the cache domain, %0d of them walked at cache on", cycle,
