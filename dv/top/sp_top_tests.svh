@@ -894,6 +894,11 @@ class sp_top_tests;
   static task automatic test_clean_victim_core();
     line_addr_t victim = make_line(1, 0, 50, 1800);
     start_complex();
+
+    // Keep both copies through the SnpShared that the second read sends to the first holder,
+    // because the case needs the line in node 0's core and node 2's Upgrade needs its own copy
+    snoop_keeps_shared[slot_of(0, 3)] = 1;
+    snoop_keeps_shared[slot_of(2, 0)] = 1;
     issue(0, 3, CMD_RD_SHARED, victim);
     issue(2, 0, CMD_RD_SHARED, victim);
     wait_idle();
