@@ -829,6 +829,16 @@ package sp_top_tb_pkg;
       return io_write_seen_masked(addr, data, unpoisoned(poison));
     endfunction
 
+    // A Comp leaving the home orders the oldest pending write of its port to the line
+    function void io_write_comp(int node, line_addr_t addr);
+      foreach (io_pending[i]) begin
+        if (io_pending[i].node == node && io_pending[i].addr == addr) begin
+          io_write_commit(i, "Comp at the home");
+          return;
+        end
+      end
+    endfunction
+
     // The write response of a burst orders every line of it, in burst order
     function void io_burst_response(int node, logic [IO_ID_BITS-1:0] id, int serial);
       for (int i = 0; i < io_pending.size(); i++) begin

@@ -14,8 +14,8 @@ TOP_TB_FILES += dv/top/sp_top_gate_probe.sv
 # The register tests read the offsets from the C header
 TOP_TB_FILES := dv/regs/regs_tb.vlt $(BUILD_DIR)/gen/sp_node_regs_pkg.sv $(TOP_TB_FILES)
 
-# Probe bound into the snoop responder
-TOP_TB_FILES := $(TOP_TB_FILES) dv/top/sp_top_snoop_probe.sv
+# Probes bound into the snoop responder and the home agent
+TOP_TB_FILES := $(TOP_TB_FILES) dv/top/sp_top_snoop_probe.sv dv/top/sp_top_home_probe.sv
 
 # Probes of the cases that the coverage tests drive, ahead of the tests that read them
 TOP_TB_FILES := dv/top/sp_top_cover_probe.sv $(TOP_TB_FILES)
