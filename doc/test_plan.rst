@@ -128,11 +128,15 @@ read beat must be answered SLVERR when its half of the line was poisoned both
 when the read was issued and when it completed, and OKAY when it was clean at
 both times, unless an I/O write of the line is in flight.
 
-An I/O write becomes part of a line's order when a reader first sees its data
-or when its write response arrives, whichever comes first, and every older
-write of the same port and AXI ID is ordered ahead of it. So is every older
-write of the same port to the same line, whatever its ID, because a port
-sends the operations of one line in the order it opened them. An I/O read must
+An I/O write becomes part of a line's order when a reader first sees its data,
+when its Comp leaves the home, or when its write response arrives, whichever
+comes first, and every older write of the same port and AXI ID is ordered
+ahead of it. So is every older write of the same port to the same line,
+whatever its ID, because a port sends the operations of one line in the order
+it opened them. A probe on the response output of every home agent
+(``sp_top_home_probe``) reports each Comp to an I/O agent. The Comp is what
+orders writes of different ports to one line, because their write responses
+can reach the ports in the other order. An I/O read must
 return the value the line had when the read was issued or a later one.
 
 I/O model
@@ -160,7 +164,8 @@ phase it sends and takes at full rate.
 
 The model splits each burst into line operations exactly as the I/O port
 specification does. Every write operation with a strobed byte enters the
-reference model when its address is issued, and its write response orders it.
+reference model when its address is issued, and its Comp or its write
+response orders it.
 A read beat carries the whole half line that holds its address, so every read
 operation is checked on every byte of the halves it touched.
 
@@ -170,8 +175,7 @@ the older writes of its port, that gives the data, and orders that run. Two
 pending writes of different ports to one line can be ordered either way, and a
 reader that sees only the younger cannot tell which way they went, so the
 random generator never starts a write burst on a line that already has a
-pending or queued write. Directed tests that put several writes on one line
-use one port.
+pending or queued write.
 
 A failure prints the line's recent history. After a reset of the complex the
 model restarts from the memory contents.
@@ -1058,9 +1062,12 @@ read at the ``gate_enable`` output of each bank.
      - Node 0 has dirty lines while every core and I/O port runs random
        traffic, and its cache is turned off through ``POWER_CTRL``. A
        watcher bound into every RAM model (``sp_top_ram_watch``) shows every
-       RAM of node 0 outside the home agent in shutdown and not accessed in
-       any of the 3,000 cycles that follow, while the other nodes and the
-       I/O ports use its memory. After cache on, every row of every tag,
+       RAM of node 0's cache domain in shutdown and not accessed in any of
+       the 3,000 cycles that follow, while the other nodes and the I/O ports
+       use its memory. The RAMs of the always-on units (the ring stop's slots
+       and the snoop filter) are not watched, because those units keep
+       serving the other nodes, and a RAM of node 0 that lies in no unit of
+       either domain fails the test. After cache on, every row of every tag,
        directory and replacement RAM must be written before any of them is
        read and before ``core_active`` rises, and the read queued at each
        port must leave with the first request credit.
