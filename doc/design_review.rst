@@ -44,10 +44,11 @@ shows the fix, and the row gives the reason.
      - Each request carries its own retry count. The home keeps one
        reservation per requester agent and grants the reservations of a line
        in the order taken.
-     - Open, because ``top_retry_starvation`` (three nodes and their I/O
-       ports on one line) fails with core fills of data that the line never
-       held (known issues). ``model`` (reservation order assertion) and
-       ``home_reserve`` with the reservation bound checker pass
+     - ``model`` (reservation order assertion), ``home_reserve`` with the
+       home agent's reservation bound checker, ``top_retry_starvation``
+       (three nodes and their I/O ports on one line, every reservation
+       granted with at most eight other answers of the line passing it, and
+       the cycles from reservation to grant printed)
    * - R3
      - Clean lines leave silently, so warm caches fill every filter set with
        stale entries and nearly every miss evicts one with SnpInv, about four
@@ -200,9 +201,7 @@ shows the fix, and the row gives the reason.
      - A request carries a victim only if no core-valid bit is set. Otherwise
        the address is queued after every core has acknowledged and the tag is
        invalid.
-     - Open, because ``top_clean_victim_core`` fails when the directed
-       Upgrade of the core that still shares the victim finds its copy
-       already invalid (known issues). ``model`` (counterexample C1) passes
+     - ``model`` (counterexample C1), ``top_clean_victim_core``
    * - R16
      - Standalone build: the home's writeback wait depends on the filter's
        owner field, which this build does not have. A WB waits behind a full
