@@ -118,7 +118,7 @@ layouts and the four-node coverage build.
 | `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run whole on this tree; 45 of the 51 rows were run by selection, 40 killed and 5 proved equivalent (test plan, Mutants) |
 | `make equiv` | The eqy proofs alone (`make equiv-M006` for one) | each of the five proofs passed alone |
 | `make formal` | The SymbiYosys proofs (Formal proofs) | all eleven tasks pass |
-| `make model` | The Murphi models with rumur | 12 of 15 runs passed, and the other three reached their time limit |
+| `make model` | The Murphi models with rumur | all 15 runs passed |
 | `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent | not finished (see the known issues) |
 | `make model-scale` | The protocol model at one line and two or three cache nodes | |
 | `make synth` | Synthesis and timing on ASAP7 of the node at full size, or of one unit with `SP_TOP=<module> SP_TOP_PARAMS="..."`, and at layout size with `SYNTH_SIZE=layout` | per unit (Implementation, Synthesis) |
@@ -189,9 +189,9 @@ Not built, run or met:
 - `make pnr` lays out units at layout size, not the node, because the node is far past 40,000 cells and does not fit in the build machine's memory, and none of the unit layouts has finished on this tree.
 - `make mutants` and `make coverage` have no whole result on this tree, so the 90% line and branch aim is not shown and 4 of the 51 mutant rows (M021 to M024) have no result.
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
-- In the last whole `make model`, `ring_errors`, `pipeline_one_line` and `pipeline_two_lines` reached the 600 s limit in their liveness pass, and each passes alone with a limit of 1,800 s.
 - The gate flop counts in `dv/top/sp_top_gate_flops.svh` were generated before the data array and the home agent gained registers, and `make gate_flops` has not checked them on this tree.
 - The home checker's filter eviction strobe rises twice per eviction, so the tests' figure of filter evictions per remote miss is doubled.
+- A directory write corrects a single-bit error in another way of its group word without reporting it, because only a lookup of that way reports its errors.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 
 Failing tests, each listed in `dv/known_issues.txt` with its reason:
