@@ -821,6 +821,78 @@ the latest copy, unless an array error lost the line.
 A copy of the RTL whose tag pipeline writes WbDirty data without its poison
 fails ``bank_poison``, where the bank checker flags the write.
 
+Home agent race tests
+---------------------
+
+These tests make a request, a WB, a snoop response and the filter meet on one
+line or one filter set at a home. The four-node forms (``top_home_race_*``)
+run on ``top_ring`` and the standalone forms (``top_sa_home_race_*``) on
+``top_sa``, which has no ``filter_set`` form. Each test prints the cases it
+reached with a count, fails when a required case was never reached, and ends
+by reading its lines through an I/O port and comparing memory with the
+reference model.
+
+A request passes a WB of the same line only while the WB waits on the
+response path, so the WB tests hold the home's memory writes
+(``mem_write_hold``) and first push 14 dirty victims of one node towards the
+home, or 28 from a node two hops away. These take the home's four writeback
+slots and the eight lines of the memory port, and the node's later WBs wait in
+the home's response input, the router or the response slots of the ring
+stops. Its requests travel in the request class and go by them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Stimulus
+     - Required cases
+   * - ``top_home_race_wb_reread``, ``top_sa_home_race_wb_reread``
+     - A node's misses push dirty victims out of a set, and spare cores read
+       each victim again right after its WB leaves, with and without held
+       writes. Then the cores hold a set dirty, eight misses evict from it
+       behind a backlog, and each victim is read again from a core of its own
+       as soon as its back-invalidation is seen.
+     - A reread served with no memory read, because its own WB merged into
+       it (rule 4), and a reread served from memory after its WB
+   * - ``top_home_race_wb_snoop``
+     - Node 0 or 1 owns a set of dirty lines of home 2, and node 3 reads or
+       takes each victim a fixed delay after its WB leaves the owner, swept
+       over 0 to 30 cycles. Then the same behind a backlog, with node 3
+       asking as soon as the WB leaves.
+     - The request at the home's links ahead of the WB and behind it, the
+       owner's SnpRsp I after its merged WB (rule 5), and a request served
+       with the WB data
+   * - ``top_sa_home_race_wb_snoop``
+     - I/O reads of a set while a miss pushes out its victim. Then the cores
+       hold a set dirty, eight misses evict from it behind a backlog, and
+       I/O reads of the eight newest victims follow 300 cycles later.
+     - A WB merged into an I/O read that snooped its node. Victims served
+       without a memory read count as merged, less the snoops that the
+       writeback buffer checker counts as taking an unsent entry (S3).
+   * - ``top_home_race_rsp_burst``, ``top_sa_home_race_rsp_burst``
+     - Three nodes push WBs and snoop responses at one home together, with
+       its memory writes held for 0 to 600 cycles or not at all.
+     - Responses of two nodes one cycle apart at the home, and WBs that
+       arrive while the writes are held
+   * - ``top_home_race_io_merge``, ``top_sa_home_race_io_merge``
+     - I/O writes with seven byte masks, from none to all, to a line that an
+       owner holds dirty, alone or with a full write and reads behind them,
+       and partial writes that meet the owner's WB.
+     - The written bytes merged with the owner's data, a full write, a write
+       with no byte strobed, and (four-node) a partial write merged with the
+       owner's WB
+   * - ``top_home_race_filter_set``
+     - Nodes 0 to 2 hold 16 dirty lines of one filter set of home 1, and node
+       3 holds 16 clean ones. Node 3 turns its cache off and on, which drops
+       its lines without a message, and reads 16 new lines of the set. After
+       a second round, the set holds more entries than its 64 ways and the
+       16 overflow entries of its bank, so every new line evicts one. Rounds
+       of misses and WBs of every node with held writes follow.
+     - Eviction snoops in the set with stale entries, and Retries. The test
+       also fails if the home evicts in the first round, while the overflow
+       entries still have room.
+
 Tests that need the I/O port
 ----------------------------
 

@@ -5,6 +5,11 @@ localparam int HOME_RACE_WB_WAIT = 400;
 localparam int HOME_RACE_NEAR = 4;
 localparam int HOME_RACE_SET = 44;
 localparam int HOME_RACE_TAG = 20000;
+localparam int HOME_RACE_SETTLE = 300;
+localparam int HOME_RACE_BACKLOG = 14;
+localparam int HOME_RACE_HOP_BACKLOG = 14;
+localparam int HOME_RACE_TARGETS = 8;
+localparam int HOME_RACE_BACKLOG_RELEASE = 500;
 
 // Tags handed out so far, so every line of these tests starts untouched
 int home_race_tags;
@@ -13,6 +18,9 @@ int home_race_tags;
 line_addr_t race_sets[MAX_NODES][$];
 line_addr_t race_held[MAX_NODES][$];
 line_addr_t race_fresh[MAX_NODES][$];
+
+// Lines of the sets that build a WB backlog at a home
+line_addr_t race_filler[$];
 
 class sp_top_home_race_tests extends sp_top_cover_tests;
   static function automatic line_addr_t race_line(int home, int bank, int set_free);
@@ -106,6 +114,33 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     if (gap <= 10) return "6 to 10 cycles";
     return "more than 10 cycles";
   endfunction
+
+  // Fill the home's writeback slots and the memory port with WBs of a node while memory writes
+  // are held, from misses into a set of dirty lines in bank 0. Later WBs of that node to the home
+  // then wait on the response path, where a request for their line can pass them. A node two hops
+  // away also fills the response slots of the home's input link, so that its later WBs wait
+  // before that link.
+  static task automatic push_backlog(int node, int home, int set_free);
+    int count = HOME_RACE_BACKLOG;
+    line_addr_t lines[$];
+    if (ring_on() && hops(node, home) == 2) count += HOME_RACE_HOP_BACKLOG;
+    for (int k = 0; k < WAYS; k++) lines.push_back(race_line(home, 0, set_free));
+    make_dirty(node, lines, NUM_CORES - 2, 0);
+    foreach (lines[k]) race_filler.push_back(lines[k]);
+    mem_write_hold[home] = 1;
+    for (int k = 0; k < count; k++) begin
+      line_addr_t fresh = race_line(home, 0, set_free);
+      int core = k % 4;
+      race_filler.push_back(fresh);
+      issue(node, core, CMD_RD_UNIQUE, fresh);
+      issue(node, core, CMD_STORE, fresh);
+      issue(node, core, CMD_WB_DIRTY, fresh);
+    end
+    tick(HOME_RACE_SETTLE);
+    progress_cycle = cycle;
+    $display("[%0d] node %0d: %0d victims pushed towards home %0d with its memory writes held",
+             cycle, node, count, home);
+  endtask
 
   // ---------------------------------------------------------------------
   // A node evicts dirty lines and reads each victim again (design review R4)
@@ -223,6 +258,72 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
         cycle, node, home, delay, release_after, merged + from_memory, merged, from_memory);
   endtask
 
+  // Victims of fresh misses leave behind a backlog of WBs at the home. The cores hold the set's
+  // lines dirty, so each victim shows as a back-invalidation at its core, and a spare core reads
+  // it again at once. The node sends that read right after the WB, which then waits on the
+  // response path while the read reaches the home.
+  static task automatic reread_backlog_trial(int node, int home, int backlog_set, int set_free,
+                                             ref line_addr_t used[$]);
+    line_addr_t lines[$];
+    line_addr_t victims[$];
+    longint unsigned start;
+    int read_mark;
+    int write_mark;
+    int merged = 0;
+    int from_memory = 0;
+    for (int k = 0; k < WAYS; k++) lines.push_back(race_line(home, 1, set_free));
+    make_dirty(node, lines, NUM_CORES - 2, 1);
+    foreach (lines[k]) used.push_back(lines[k]);
+
+    push_backlog(node, home, backlog_set);
+    start = cycle;
+    read_mark = mem_read_log[home].size();
+    write_mark = mem_write_log[home].size();
+    for (int k = 0; k < HOME_RACE_TARGETS; k++) begin
+      line_addr_t fresh = race_line(home, 1, set_free);
+      used.push_back(fresh);
+      issue(node, 6 + k % 2, CMD_RD_UNIQUE, fresh);
+      issue(node, 6 + k % 2, CMD_STORE, fresh);
+      issue(node, 6 + k % 2, CMD_WB_DIRTY, fresh);
+    end
+
+    // Read every victim again as soon as its core gives it up. A core waits for each fill before
+    // its next command, and a merged read is filled only after the release, so every read goes
+    // from a core of its own while there are cores left. Cores 4 and 5 go first, because the
+    // backlog's misses can still hold cores 0 to 3 where every request waits for its writeback
+    // count (the standalone build).
+    while (cycle < start + longint'(HOME_RACE_BACKLOG_RELEASE)) begin
+      line_addr_t found[$];
+      invalidated_since(node, lines, start, found);
+      for (int k = victims.size(); k < found.size(); k++) begin
+        victims.push_back(found[k]);
+        issue(node, (k + 4) % (NUM_CORES - 2), CMD_READ, found[k]);
+      end
+      tick();
+    end
+    mem_write_hold[home] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+
+    // A dirty victim is written to memory, by a writeback slot or by the read it merged into
+    foreach (victims[k]) begin
+      if (!written_since(home, victims[k], write_mark))
+        tb_error($sformatf("line %h: dirty victim of node %0d never written to memory at home %0d",
+                           victims[k], node, home));
+      else if (read_since(home, victims[k], read_mark)) begin
+        from_memory++;
+        hit("R4 reread served from memory after its WB");
+      end else begin
+        merged++;
+        hit(ring_on() ? "R4 reread served with its own merged WB" :
+                        "R4 victim read again with no memory read");
+      end
+    end
+    $display("[%0d] node %0d home %0d, %0d victims read again behind a backlog: %0d merged, %0d from memory",
+             cycle, node, home, victims.size(), merged, from_memory);
+  endtask
+
+
   static task automatic test_home_race_wb_reread();
     int fast[$] = '{1};
     int mixed_cw[$] = '{12, 1, 12, 1};
@@ -242,9 +343,14 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
       line_addr_t checked[$];
       if (config_index == 0) restart_with_delays(fast, fast);
       else restart_with_delays(mixed_cw, mixed_ccw);
+      race_filler.delete();
       foreach (requesters[p]) begin
         line_addr_t used[$];
         int set_free = HOME_RACE_SET + p;
+        reread_backlog_trial(requesters[p], homes[p], HOME_RACE_SET - 4 + p,
+                             HOME_RACE_SET + 4 + p, used);
+        foreach (used[k]) checked.push_back(used[k]);
+        used.delete();
         for (int k = 0; k < WAYS; k++) used.push_back(race_line(homes[p], 1, set_free));
         make_dirty(requesters[p], used, NUM_CORES - 2, bit'(p % 2));
         foreach (delays[t])
@@ -252,6 +358,7 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
                      used);
         foreach (used[k]) checked.push_back(used[k]);
       end
+      foreach (race_filler[k]) checked.push_back(race_filler[k]);
       check_memory(ring_on() ? 1 : 0, checked);
     end
     report_rows();
@@ -278,9 +385,6 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     msg_type_e kind = unique_request ? MSG_RD_UNIQUE : MSG_RD_SHARED;
     line_addr_t victim;
     int left = -1;
-    int request;
-    int writeback;
-    int response;
 
     used.push_back(fresh);
     issue(owner, delay % (NUM_CORES - 2), CMD_RD_UNIQUE, fresh);
@@ -310,11 +414,18 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
       issue(requester, core, CMD_READ, victim);
     end
     wait_idle();
+    judge_wb_snoop(victim, owner, home, kind, start, read_mark);
+    used.push_back(victim);
+  endtask
 
-    // Order of the request, the WB and the owner's snoop response at the home's links
-    request   = find_event(victim, kind, home, 1, start);
-    writeback = find_event(victim, MSG_WB, home, 1, start);
-    response  = find_event(victim, MSG_SNP_RSP, home, 1, start);
+  // Order of the request, the WB and the owner's snoop response at the home's links, and where
+  // the data came from
+  static function automatic void judge_wb_snoop(line_addr_t victim, int owner, int home,
+                                                msg_type_e kind, longint unsigned start,
+                                                int read_mark);
+    int request = find_event(victim, kind, home, 1, start);
+    int writeback = find_event(victim, MSG_WB, home, 1, start);
+    int response = find_event(victim, MSG_SNP_RSP, home, 1, start);
     if (request >= 0 && writeback >= 0) begin
       longint gap = longint'(ring_log[writeback].cycle) - longint'(ring_log[request].cycle);
       if (gap > 0) begin
@@ -338,7 +449,65 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     end
     if (!read_since(home, victim, read_mark)) hit("rule 5 request served with the owner's WB data");
     else hit("rule 5 request served from memory");
-    used.push_back(victim);
+  endfunction
+
+  // The owner's victims leave behind a backlog of its WBs at the home, and the requester reads
+  // or takes each one as soon as its WB leaves the owner. The request then reaches the home while
+  // the WB waits on the response path.
+  static task automatic wb_snoop_backlog_trial(int owner, int home, int requester, int backlog_set,
+                                               int set_free, ref line_addr_t used[$]);
+    line_addr_t fresh[$];
+    line_addr_t victims[$];
+    bit unique_request[line_addr_t];
+    bit target[line_addr_t];
+    longint unsigned start;
+    int scan;
+    int read_mark;
+    int watch = HOME_RACE_WATCH;
+
+    push_backlog(owner, home, backlog_set);
+    start = cycle;
+    scan = ring_log.size();
+    read_mark = mem_read_log[home].size();
+    foreach (used[k]) target[used[k]] = 1;
+    for (int k = 0; k < HOME_RACE_TARGETS; k++) begin
+      line_addr_t line = race_line(home, 1, set_free);
+      fresh.push_back(line);
+      issue(owner, 4 + k % 2, CMD_RD_UNIQUE, line);
+      issue(owner, 4 + k % 2, CMD_STORE, line);
+      issue(owner, 4 + k % 2, CMD_WB_DIRTY, line);
+    end
+
+    // Send a request for every victim whose WB leaves the owner
+    for (int t = 0; t < watch && victims.size() < HOME_RACE_TARGETS; t++) begin
+      for (; scan < ring_log.size(); scan++) begin
+        ring_event_t seen = ring_log[scan];
+        line_addr_t line = seen.header.addr;
+        int core = victims.size() % NUM_CORES;
+        if (seen.at_input || seen.node != owner || seen.header.msg_type != MSG_WB) continue;
+        if (!target.exists(line) || unique_request.exists(line)) continue;
+        unique_request[line] = bit'(victims.size() % 2);
+        victims.push_back(line);
+        if (unique_request[line]) begin
+          issue(requester, core, CMD_RD_UNIQUE, line);
+          issue(requester, core, CMD_STORE, line);
+        end else begin
+          issue(requester, core, CMD_READ, line);
+        end
+      end
+      tick();
+    end
+    while (cycle < start + longint'(HOME_RACE_BACKLOG_RELEASE)) tick();
+    mem_write_hold[home] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+
+    foreach (victims[k])
+    judge_wb_snoop(victims[k], owner, home,
+                   unique_request[victims[k]] ? MSG_RD_UNIQUE : MSG_RD_SHARED, start, read_mark);
+    foreach (fresh[k]) used.push_back(fresh[k]);
+    $display("[%0d] owner %0d home %0d requester %0d: %0d victims requested behind a backlog",
+             cycle, owner, home, requester, victims.size());
   endtask
 
   // The owner is the local cache and the transactions that snoop it are I/O reads of every line
@@ -358,6 +527,64 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     hit("rule 5 I/O reads of a set while its victim leaves");
     foreach (lines[k]) used.push_back(lines[k]);
     used.push_back(fresh);
+  endtask
+
+  // The standalone form of the backlog trial. The cores hold a set of dirty lines, so each
+  // victim shows as a back-invalidation at its core. Every cache request waits for its writeback
+  // count here, so once the backlog fills the home the node's misses stop there, and the WBs of
+  // their victims wait in the home's response input. An I/O read does not wait for the count, so
+  // each I/O read of a victim snoops the cache and is served without a memory read, either from a
+  // WB that merged into it or from a writeback buffer entry not yet sent. The writeback buffer
+  // checker counts the latter, so the rest merged.
+  static task automatic wb_snoop_io_backlog_trial(int backlog_set, int set_free,
+                                                  ref line_addr_t used[$]);
+    line_addr_t lines[$];
+    line_addr_t victims[$];
+    line_addr_t reads[$];
+    longint unsigned start;
+    int read_mark;
+    int takes_before;
+    int from_node = 0;
+    int takes;
+    for (int k = 0; k < WAYS; k++) lines.push_back(race_line(0, 1, set_free));
+    make_dirty(0, lines, NUM_CORES - 2, 1);
+    foreach (lines[k]) used.push_back(lines[k]);
+
+    push_backlog(0, 0, backlog_set);
+    start = cycle;
+    for (int k = 0; k < HOME_RACE_TARGETS; k++) begin
+      line_addr_t fresh = race_line(0, 1, set_free);
+      used.push_back(fresh);
+      issue(0, 6 + k % 2, CMD_RD_UNIQUE, fresh);
+      issue(0, 6 + k % 2, CMD_STORE, fresh);
+      issue(0, 6 + k % 2, CMD_WB_DIRTY, fresh);
+    end
+    tick(HOME_RACE_SETTLE);
+    invalidated_since(0, lines, start, victims);
+
+    // Read the newest victims, newest first, so that their reads find free home trackers
+    for (int k = victims.size() - 1; k >= 0 && reads.size() < HOME_RACE_TARGETS; k--)
+      reads.push_back(victims[k]);
+    takes_before = int'(unsent_takes[0]);
+    read_mark = mem_read_log[0].size();
+    foreach (reads[k]) io_issue(0, IO_READ, k, reads[k], '0);
+    tick(HOME_RACE_SETTLE);
+    mem_write_hold[0] = 0;
+    progress_cycle = cycle;
+    wait_idle();
+
+    foreach (reads[k]) begin
+      if (read_since(0, reads[k], read_mark)) hit("rule 5 I/O read of a victim served from memory");
+      else from_node++;
+    end
+    takes = int'(unsent_takes[0]) - takes_before;
+    repeat (takes) hit("rule 5 I/O read took the data of an unsent WB");
+    repeat (from_node - takes) hit("rule 5 WB merged into an I/O read that snooped its node");
+    if (takes > from_node)
+      tb_error($sformatf("%0d snoop takes counted for %0d victims served without a memory read",
+                         takes, from_node));
+    $display("[%0d] %0d victims, %0d read by I/O behind a backlog: %0d from memory, %0d from unsent WBs, %0d merged",
+             cycle, victims.size(), reads.size(), reads.size() - from_node, takes, from_node - takes);
   endtask
 
   static task automatic test_home_race_wb_snoop();
@@ -380,9 +607,12 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
         endcase
         for (int k = 0; k < WAYS; k++) used.push_back(race_line(2, 1, set_free));
         make_dirty(owner, used, NUM_CORES - 2, bit'(config_index % 2));
+        race_filler.delete();
+        wb_snoop_backlog_trial(owner, 2, 3, HOME_RACE_SET + config_index, set_free, used);
         for (int delay = 0; delay < 32; delay += 2)
         wb_snoop_trial(owner, 2, 3, set_free, delay, bit'((delay / 2) % 2), used);
         foreach (used[k]) checked.push_back(used[k]);
+        foreach (race_filler[k]) checked.push_back(race_filler[k]);
         check_memory(1, checked);
       end
       report_rows();
@@ -395,9 +625,13 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
       restart_with_delays('{1}, '{1});
       for (int delay = 0; delay < 24; delay += 3)
       wb_snoop_io_trial(HOME_RACE_SET + 4 + delay / 3, delay, used);
+      race_filler.delete();
+      wb_snoop_io_backlog_trial(HOME_RACE_SET, HOME_RACE_SET + 1, used);
+      foreach (race_filler[k]) used.push_back(race_filler[k]);
       check_memory(0, used);
       report_rows();
-      require_rows('{"rule 5 I/O reads of a set while its victim leaves"});
+      require_rows('{"rule 5 I/O reads of a set while its victim leaves",
+                   "rule 5 WB merged into an I/O read that snooped its node"});
     end
   endtask
 
@@ -752,8 +986,67 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     for (int n = 0; n < NODES; n++) race_held[n] = race_fresh[n];
   endtask
 
+  // Snoops from the home for lines outside a list, which only a filter eviction sends
+  static function automatic int eviction_snoops(int home, bit requested[line_addr_t],
+                                                longint unsigned since);
+    int evictions = 0;
+    for (int i = first_at(since); i < ring_log.size(); i++) begin
+      msg_hdr_t header = ring_log[i].header;
+      if (ring_log[i].at_input && header.msg_type == MSG_SNP_INV && int'(header.src_node) == home &&
+          !requested.exists(header.addr))
+        evictions++;
+    end
+    return evictions;
+  endfunction
+
+  static task automatic cache_off_and_on(int node);
+    import sp_node_regs_pkg::*;
+    int waited;
+    power_write(node, SP_NODE_POWER_CTRL_OFFSET, SP_NODE_POWER_CTRL_CACHE_OFF_MASK, waited);
+    wait_cache_state(node, 1, 0);
+    power_write(node, SP_NODE_POWER_CTRL_OFFSET, 0, waited);
+    wait_cache_state(node, 0, 'hF);
+    wait_node_active(node);
+  endtask
+
+  // The set starts full, with clean lines at one node. Each cache-off drops that node's clean
+  // lines without a message, so their entries stay in the filter, and the node then reads as many
+  // new lines of the set. The first round fills the overflow entries of the set's bank, and the
+  // second needs an eviction for every new line.
+  static task automatic stale_entry_rounds(int node, int home, int set_free,
+                                           ref line_addr_t checked[$]);
+    for (int round = 0; round < 2; round++) begin
+      bit requested[line_addr_t];
+      longint unsigned start;
+      int evictions;
+      cache_off_and_on(node);
+      start = cycle;
+      race_held[node].delete();
+      for (int k = 0; k < WAYS; k++) begin
+        line_addr_t line = race_line(home, 1, set_free);
+        race_held[node].push_back(line);
+        checked.push_back(line);
+        requested[line] = 1;
+        issue(node, k % (NUM_CORES - 2), CMD_READ, line);
+      end
+      wait_idle();
+      evictions = eviction_snoops(home, requested, start);
+      repeat (evictions) hit("filter eviction snoop");
+      if (round > 0) repeat (evictions) hit("filter eviction in a set with stale entries");
+      else if (evictions > 0)
+        tb_error($sformatf(
+                 "home %0d evicted %0d filter entries while the overflow entries had room",
+                 home,
+                 evictions
+                 ));
+      $display("[%0d] node %0d read %0d lines after %0d cache-off rounds left stale entries: %0d eviction snoops",
+               cycle, node, WAYS, round + 1, evictions);
+    end
+  endtask
+
   static task automatic test_home_race_filter_set();
     int home = 1;
+    int stale_node = 3;
     int set_free = HOME_RACE_SET + 14;
     line_addr_t checked[$];
     int releases[$] = '{200, 500, 900};
@@ -764,15 +1057,24 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
       for (int k = 0; k < WAYS; k++) race_held[n].push_back(race_line(home, 1, set_free));
       for (int k = 0; k < race_held[n].size(); k++) checked.push_back(race_held[n][k]);
     end
+
+    // Dirty lines at every node but one, which holds its lines clean
     for (int n = 0; n < NODES; n++) begin
       for (int k = 0; k < race_held[n].size(); k++) begin
-        issue(n, k % (NUM_CORES - 2), CMD_RD_UNIQUE, race_held[n][k]);
-        issue(n, k % (NUM_CORES - 2), CMD_STORE, race_held[n][k]);
-        issue(n, k % (NUM_CORES - 2), CMD_WB_DIRTY, race_held[n][k]);
+        int core = k % (NUM_CORES - 2);
+        if (n == stale_node) begin
+          issue(n, core, CMD_READ, race_held[n][k]);
+        end else begin
+          issue(n, core, CMD_RD_UNIQUE, race_held[n][k]);
+          issue(n, core, CMD_STORE, race_held[n][k]);
+          issue(n, core, CMD_WB_DIRTY, race_held[n][k]);
+        end
       end
     end
     wait_idle();
-    $display("[%0d] %0d dirty lines of one filter set at each node", cycle, WAYS);
+    $display("[%0d] %0d lines of one filter set at each node, clean at node %0d", cycle, WAYS,
+             stale_node);
+    stale_entry_rounds(stale_node, home, set_free, checked);
     foreach (releases[r]) filter_set_round(home, set_free, releases[r], checked);
 
     // Read the last round's lines on two nodes, then check memory
@@ -785,6 +1087,7 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     wait_idle();
     check_memory(0, checked);
     report_rows();
-    require_rows('{"filter eviction snoop", "Retry from the home"});
+    require_rows('{"filter eviction snoop", "filter eviction in a set with stale entries",
+                   "Retry from the home"});
   endtask
 endclass
