@@ -838,7 +838,11 @@ response path, so the WB tests hold the home's memory writes
 home, or 28 from a node two hops away. These take the home's four writeback
 slots and the eight lines of the memory port, and the node's later WBs wait in
 the home's response input, the router or the response slots of the ring
-stops. Its requests travel in the request class and go by them.
+stops. Its requests travel in the request class and go by them. The
+standalone build pushes 8, because there every miss waits for its writeback
+count. The eight misses of the trial then still take their Data and send
+their victims' WBs, of which the first four fill the slots and the memory
+port and the last four wait.
 
 .. list-table::
    :header-rows: 1

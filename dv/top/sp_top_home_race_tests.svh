@@ -8,6 +8,7 @@ localparam int HOME_RACE_TAG = 20000;
 localparam int HOME_RACE_SETTLE = 300;
 localparam int HOME_RACE_BACKLOG = 14;
 localparam int HOME_RACE_HOP_BACKLOG = 14;
+localparam int HOME_RACE_SA_BACKLOG = 8;
 localparam int HOME_RACE_TARGETS = 8;
 localparam int HOME_RACE_BACKLOG_RELEASE = 500;
 
@@ -119,9 +120,12 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
   // are held, from misses into a set of dirty lines in bank 0. Later WBs of that node to the home
   // then wait on the response path, where a request for their line can pass them. A node two hops
   // away also fills the response slots of the home's input link, so that its later WBs wait
-  // before that link.
+  // before that link. The standalone build pushes fewer, because there every miss waits for its
+  // writeback count, and a miss whose count the home has not received never takes its Data or
+  // sends its victim's WB. Its trial misses then find the slots and the memory port still taking
+  // WBs, and the WBs of their last victims wait.
   static task automatic push_backlog(int node, int home, int set_free);
-    int count = HOME_RACE_BACKLOG;
+    int count = ring_on() ? HOME_RACE_BACKLOG : HOME_RACE_SA_BACKLOG;
     line_addr_t lines[$];
     if (ring_on() && hops(node, home) == 2) count += HOME_RACE_HOP_BACKLOG;
     for (int k = 0; k < WAYS; k++) lines.push_back(race_line(home, 0, set_free));
@@ -282,22 +286,20 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     for (int k = 0; k < HOME_RACE_TARGETS; k++) begin
       line_addr_t fresh = race_line(home, 1, set_free);
       used.push_back(fresh);
-      issue(node, 6 + k % 2, CMD_RD_UNIQUE, fresh);
-      issue(node, 6 + k % 2, CMD_STORE, fresh);
-      issue(node, 6 + k % 2, CMD_WB_DIRTY, fresh);
+      issue(node, k % NUM_CORES, CMD_RD_UNIQUE, fresh);
+      issue(node, k % NUM_CORES, CMD_STORE, fresh);
+      issue(node, k % NUM_CORES, CMD_WB_DIRTY, fresh);
     end
 
     // Read every victim again as soon as its core gives it up. A core waits for each fill before
     // its next command, and a merged read is filled only after the release, so every read goes
-    // from a core of its own while there are cores left. Cores 4 and 5 go first, because the
-    // backlog's misses can still hold cores 0 to 3 where every request waits for its writeback
-    // count (the standalone build).
+    // from a core of its own while there are cores left.
     while (cycle < start + longint'(HOME_RACE_BACKLOG_RELEASE)) begin
       line_addr_t found[$];
       invalidated_since(node, lines, start, found);
       for (int k = victims.size(); k < found.size(); k++) begin
         victims.push_back(found[k]);
-        issue(node, (k + 4) % (NUM_CORES - 2), CMD_READ, found[k]);
+        issue(node, k % NUM_CORES, CMD_READ, found[k]);
       end
       tick();
     end
@@ -530,12 +532,10 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
   endtask
 
   // The standalone form of the backlog trial. The cores hold a set of dirty lines, so each
-  // victim shows as a back-invalidation at its core. Every cache request waits for its writeback
-  // count here, so once the backlog fills the home the node's misses stop there, and the WBs of
-  // their victims wait in the home's response input. An I/O read does not wait for the count, so
-  // each I/O read of a victim snoops the cache and is served without a memory read, either from a
-  // WB that merged into it or from a writeback buffer entry not yet sent. The writeback buffer
-  // checker counts the latter, so the rest merged.
+  // victim shows as a back-invalidation at its core. Once the WBs have settled, an I/O read of
+  // each of the newest victims snoops the cache, and it is served without a memory read either
+  // from a WB that waited in the home's response input and merged, or from a writeback buffer
+  // entry not yet sent. The writeback buffer checker counts the latter, so the rest merged.
   static task automatic wb_snoop_io_backlog_trial(int backlog_set, int set_free,
                                                   ref line_addr_t used[$]);
     line_addr_t lines[$];
@@ -555,9 +555,9 @@ class sp_top_home_race_tests extends sp_top_cover_tests;
     for (int k = 0; k < HOME_RACE_TARGETS; k++) begin
       line_addr_t fresh = race_line(0, 1, set_free);
       used.push_back(fresh);
-      issue(0, 6 + k % 2, CMD_RD_UNIQUE, fresh);
-      issue(0, 6 + k % 2, CMD_STORE, fresh);
-      issue(0, 6 + k % 2, CMD_WB_DIRTY, fresh);
+      issue(0, k % NUM_CORES, CMD_RD_UNIQUE, fresh);
+      issue(0, k % NUM_CORES, CMD_STORE, fresh);
+      issue(0, k % NUM_CORES, CMD_WB_DIRTY, fresh);
     end
     tick(HOME_RACE_SETTLE);
     invalidated_since(0, lines, start, victims);
