@@ -746,95 +746,6 @@ reach a node while its tags are initialized: the filters are cleared by the
 same reset, a node enters a filter only through its own cache requests, which
 wait for ``core_active``, and the cache-off sequence is not built.
 
-Home agent race tests
----------------------
-
-These tests drive the races of the home agent from the ports of the node:
-WBs that meet rereads and snoops, bursts of responses at one home, partial
-I/O writes that meet an owner's dirty data, and one filter set under load.
-The four-node forms restart the complex with fixed link delays for each
-setting, sort every trial by the order in which its messages reached the
-home's links, and print how often each case was reached. A test fails when
-a case that it requires was never reached. Every test also reads its lines
-back through an I/O port at the end and compares memory with the newest
-value of the reference model. The standalone forms have no ring to watch,
-so ``top_sa_home_race_wb_snoop`` and ``top_sa_home_race_rsp_burst`` check
-data alone. The four-node forms have a limit of 2,400 s.
-
-Three four-node forms do not reach their case and are listed in
-``dv/known_issues.txt``: ``top_home_race_wb_reread``,
-``top_home_race_wb_snoop`` and ``top_home_race_filter_set``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 52 24
-
-   * - Test
-     - What it reaches and checks
-     - Serves
-   * - ``top_home_race_wb_reread``, ``top_sa_home_race_wb_reread``
-     - A node fills one set of bank 1 with dirty lines, in its array or in
-       its cores. In eight trials it misses into the set with fresh lines,
-       and two spare cores read each victim again 0 to 4 cycles after its
-       WB leaves the node. In four of the trials the home holds its memory
-       writes for 40 to 300 cycles, so WBs queue in front of it while the
-       rereads pass. The four-node form runs nodes 0 and 3 and the home's
-       own node 2 on home 2, with every link at 1 cycle and then at 1 and
-       12 cycles alternating. It must see a reread served from its own
-       merged WB (not reached) and one served from memory after its WB. The
-       standalone form reads back every line that the set held and must
-       see a victim read again with no memory read and one read from
-       memory after its WB.
-     - R4, Where requests meet (WB and a request of the same node)
-   * - ``top_home_race_wb_snoop``, ``top_sa_home_race_wb_snoop``
-     - The owner (node 0 or 1) misses into a set of home 2 full of dirty
-       lines, and node 3 reads or takes the victim 0 to 30 cycles after
-       its WB leaves the owner, in 16 trials under each of three link delay
-       settings that give the owner the longer path to the home. A SnpRsp
-       that reaches the home ahead of its node's earlier WB fails the test.
-       It must see the request reach the home ahead of the WB (not
-       reached), the owner's RspI after its merged WB, the WB ahead of the
-       request, and a request served with the WB's data. The standalone
-       form sends I/O reads of every line of a dirty set 0 to 21 cycles
-       after a miss pushes a victim out of it.
-     - H18, H20, Where requests meet (WB and a transaction that snoops its
-       node)
-   * - ``top_home_race_rsp_burst``, ``top_sa_home_race_rsp_burst``
-     - Nodes 1 to 3 each hold one set of home 0 dirty and share six lines
-       of home 0. In six rounds, with the home's memory writes held for 0
-       to 600 cycles or not at all, each node misses four times into its
-       set, node 0's cores take four of the shared lines and its I/O port
-       writes the other two. The test counts the WBs and SnpRsps that reach
-       the home, and must see responses of two nodes arrive one cycle apart
-       or less and a WB arrive while the writes were held. Two nodes then
-       read every line. The standalone form runs the rounds on node 0
-       alone, with I/O reads and writes of its own lines in place of the
-       snoops.
-     - H18, H19, Where requests meet (WBs wait in the response input)
-   * - ``top_home_race_io_merge``, ``top_sa_home_race_io_merge``
-     - Node 3's I/O port writes a line of home 1 that node 2 holds dirty in
-       a core or in its array, with seven strobe masks from none to all,
-       alone or followed by a full write and reads with other IDs. Cores of
-       two nodes then read the line. The test must see the WrPtl merged
-       with the owner's snoop data for the one-byte, scattered and low-half
-       masks, a WrFull over dirty data and a write with no byte strobed.
-       Node 3 then evicts dirty lines of home 1, node 0 writes part of each
-       victim 0 to 9 cycles after its WB leaves, and at least one WB must
-       merge into the WrPtl. The standalone form writes lines that the
-       node's cache holds dirty, with the same masks.
-     - R1, H13, H18
-   * - ``top_home_race_filter_set``
-     - Every node holds 16 dirty lines of one filter set of home 1. In
-       three rounds, with the home's memory writes held for 200, 500 and
-       900 cycles, each node requests 12 fresh lines of that set (two
-       thirds taken unique, stored and written back, one third read) and
-       reads two lines that the next node held. A SnpInv for a line that no
-       agent asked for in the round counts as a filter eviction. The test
-       must see a filter eviction (not reached) and a Retry from the home.
-       It has no standalone form, because that build has no filter.
-     - R3, Where requests meet (filter eviction and requests or WBs for
-       the evicted line)
-
 Bank tests of two snoop paths
 -----------------------------
 
@@ -945,6 +856,82 @@ class that is checked in every cycle.
        idle, and heads must have been taken both in the cycle they
        appeared and with the next message already stored.
      - ring stop slots in RAM, read-ahead head
+
+Home agent race tests
+---------------------
+
+These tests make a request, a WB, a snoop response and the filter meet on one
+line or one filter set at a home. The four-node forms (``top_home_race_*``)
+run on ``top_ring`` and the standalone forms (``top_sa_home_race_*``) on
+``top_sa``, which has no ``filter_set`` form. Each test prints the cases it
+reached with a count, fails when a required case was never reached, and ends
+by reading its lines through an I/O port and comparing memory with the
+reference model.
+
+A request passes a WB of the same line only while the WB waits on the
+response path, so the WB tests hold the home's memory writes
+(``mem_write_hold``) and first push 14 dirty victims of one node towards the
+home, or 28 from a node two hops away. These take the home's four writeback
+slots and the eight lines of the memory port, and the node's later WBs wait in
+the home's response input, the router or the response slots of the ring
+stops. Its requests travel in the request class and go by them. The
+standalone build pushes 8, because there every miss waits for its writeback
+count. The eight misses of the trial then still take their Data and send
+their victims' WBs, of which the first four fill the slots and the memory
+port and the last four wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Stimulus
+     - Required cases
+   * - ``top_home_race_wb_reread``, ``top_sa_home_race_wb_reread``
+     - A node's misses push dirty victims out of a set, and spare cores read
+       each victim again right after its WB leaves, with and without held
+       writes. Then the cores hold a set dirty, eight misses evict from it
+       behind a backlog, and each victim is read again from a core of its own
+       as soon as its back-invalidation is seen.
+     - A reread served with no memory read, because its own WB merged into
+       it (rule 4), and a reread served from memory after its WB
+   * - ``top_home_race_wb_snoop``
+     - Node 0 or 1 owns a set of dirty lines of home 2, and node 3 reads or
+       takes each victim a fixed delay after its WB leaves the owner, swept
+       over 0 to 30 cycles. Then the same behind a backlog, with node 3
+       asking as soon as the WB leaves.
+     - The request at the home's links ahead of the WB and behind it, the
+       owner's SnpRsp I after its merged WB (rule 5), and a request served
+       with the WB data
+   * - ``top_sa_home_race_wb_snoop``
+     - I/O reads of a set while a miss pushes out its victim. Then the cores
+       hold a set dirty, eight misses evict from it behind a backlog, and
+       I/O reads of the eight newest victims follow 300 cycles later.
+     - A WB merged into an I/O read that snooped its node. Victims served
+       without a memory read count as merged, less the snoops that the
+       writeback buffer checker counts as taking an unsent entry (S3).
+   * - ``top_home_race_rsp_burst``, ``top_sa_home_race_rsp_burst``
+     - Three nodes push WBs and snoop responses at one home together, with
+       its memory writes held for 0 to 600 cycles or not at all.
+     - Responses of two nodes one cycle apart at the home, and WBs that
+       arrive while the writes are held
+   * - ``top_home_race_io_merge``, ``top_sa_home_race_io_merge``
+     - I/O writes with seven byte masks, from none to all, to a line that an
+       owner holds dirty, alone or with a full write and reads behind them,
+       and partial writes that meet the owner's WB.
+     - The written bytes merged with the owner's data, a full write, a write
+       with no byte strobed, and (four-node) a partial write merged with the
+       owner's WB
+   * - ``top_home_race_filter_set``
+     - Nodes 0 to 2 hold 16 dirty lines of one filter set of home 1, and node
+       3 holds 16 clean ones. Node 3 turns its cache off and on, which drops
+       its lines without a message, and reads 16 new lines of the set. After
+       a second round, the set holds more entries than its 64 ways and the
+       16 overflow entries of its bank, so every new line evicts one. Rounds
+       of misses and WBs of every node with held writes follow.
+     - Eviction snoops in the set with stale entries, and Retries. The test
+       also fails if the home evicts in the first round, while the overflow
+       entries still have room.
 
 Tests that need the I/O port
 ----------------------------

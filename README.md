@@ -196,4 +196,3 @@ Not built, run or met:
 
 Failing tests, each listed in `dv/known_issues.txt` with its reason:
 - The ring-message, miss-bandwidth and `_layout` tests named in the issues above.
-- `top_home_race_wb_snoop`, `top_home_race_wb_reread` and `top_home_race_filter_set`, whose stimulus does not reach the race that each one targets.
