@@ -1562,7 +1562,7 @@ selection of units and row ids.
    * - Result
      - Rows
    * - Killed by its test
-     - M001, M003, M014, M015, M016, M033, M053
+     - M001, M003, M014, M015, M016, M033, M053, M054
    * - Proved equivalent with eqy
      - M006 and M008 (waived), M047, M049, M051
    * - No result
