@@ -218,7 +218,9 @@ writes and answers are each chosen round-robin. A chosen tracker answer or
 memory write reads its line from the line buffer and is loaded into its output
 register in the next cycle, or later while that register is full. Tracker
 answers and tracker memory writes take turns at the read port, and a WrPtl
-merge goes ahead of both. A tracker sends its snoops one
+merge goes ahead of both. A merge that finds an answer waiting for ``rsp_out``
+in the read stage takes the port, and the tracker offers that answer again,
+so that no response on ``rsp_in`` waits for ``rsp_out``. A tracker sends its snoops one
 node at a time, to the nodes of the protocol row, lowest node first. Answers
 leave in any order across trackers.
 

@@ -944,11 +944,13 @@ module sp_home_agent
   assign write_load = !mem.write_valid || mem.write_ready;
 
   // Empty the read stage into its output register. The RAM output holds until the stage is
-  // emptied, so no other read is made while the stage is full.
+  // emptied, so no other read is made while the stage is full. A merge drops an answer that
+  // rsp_out cannot take, because a response must never wait for rsp_out. The tracker keeps its
+  // answer and offers it again.
   assign line_answer_out = line_read_valid && line_read_kind == LINE_READ_ANSWER;
   assign line_write_out = line_read_valid && line_read_kind == LINE_READ_WRITE;
   assign merge_done = line_read_valid && line_read_kind == LINE_READ_MERGE;
-  assign line_read_done = merge_done || (line_answer_out && rsp_load) ||
+  assign line_read_done = merge_done || (line_answer_out && (rsp_load || merge_want)) ||
       (line_write_out && write_load);
   assign line_read_free = !line_read_valid || line_read_done;
 
