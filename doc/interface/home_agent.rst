@@ -49,8 +49,8 @@ three cycles apart at the filter, and the second one sees the first one's
 tracker. While ``rsp_in`` holds a WB back for an operation of its line (see
 Writebacks and snoop responses), the ingress issues no request or victim
 operation, so that a stream of requests for one line cannot hold the WB off.
-While two WrFull or WrPtl requests are in the read, match or decide stage or
-in the line buffer's queue, the ingress issues no further WrFull or WrPtl,
+While three WrFull or WrPtl requests are in the read, match or decide stage
+or in the line buffer's queue, the ingress issues no further WrFull or WrPtl,
 because memory data can hold the buffer's write port for as long as it
 arrives. These are the only stalls in the pipeline.
 
@@ -64,7 +64,7 @@ The trackers keep their lines in a line buffer (``sp_home_line_buffer``), a
 ASAP7 flow maps to register-file macros. Poison and the rest of the tracker
 state stay in flops. The buffer has one write port, which memory read data
 takes in its arrival cycle. Snoop data and merged writebacks wait for it in a
-response register, and the data of WrFull and WrPtl in a two-entry queue, in
+response register, and the data of WrFull and WrPtl in a three-entry queue, in
 that order of priority. A tracker offers no memory write or answer while its
 line waits there. The one read port serves tracker answers, tracker memory
 writes and WrPtl merges through a read stage in front of the output registers.

@@ -895,7 +895,7 @@ module sp_home_agent
       .busy          (line_buffer_busy)
   );
 
-  // Hold I/O writes at the ingress while two lines are on their way to the buffer, because
+  // Hold I/O writes at the ingress while the buffer's queue could not take another line, because
   // memory data may keep its write port busy
   function automatic logic writes_line(logic valid, op_kind_e kind, msg_type_e msg_type);
     return valid && kind == OP_REQUEST && (msg_type == MSG_WR_FULL || msg_type == MSG_WR_PTL);
@@ -907,7 +907,7 @@ module sp_home_agent
     writes_line(s1.valid, s1.kind, s1.req.msg_type)
   };
   assign line_requests_ahead = 3'($countones(stage_writes_line)) + 3'(line_request_count);
-  assign line_hold = line_requests_ahead >= 3'd2;
+  assign line_hold = line_requests_ahead >= 3'(REQUEST_LINES);
 
   // Retries and failed-request answers
   logic     answer_out_valid;

@@ -86,7 +86,7 @@ module sp_home_line_buffer
   assign request_line.data  = request_data;
 
   sp_fifo #(
-      .DEPTH (2),
+      .DEPTH (REQUEST_LINES),
       .data_t(line_write_t)
   ) u_requests (
       .clk      (pipe_clk),

@@ -180,7 +180,8 @@ module sp_home_trackers
         rsp_target = TRACKER_BITS'(i);
         rsp_target_mask = trackers[i].mask;
         if (trackers[i].valid && rsp_has_data && trackers[i].kind != TRK_WR_FULL &&
-            ((trackers[i].owned && trackers[i].owner == rsp_node) || trackers[i].owner_unknown)) begin
+            (trackers[i].owner_unknown ||
+             (trackers[i].owned && trackers[i].owner == rsp_node))) begin
           rsp_takes_line = 1'b1;
           rsp_merge = trackers[i].kind == TRK_WR_PTL;
         end
