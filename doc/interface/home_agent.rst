@@ -220,9 +220,9 @@ register in the next cycle, or later while that register is full. Tracker
 answers and tracker memory writes take turns at the read port, and a WrPtl
 merge goes ahead of both. A merge that finds an answer waiting for ``rsp_out``
 in the read stage takes the port, and the tracker offers that answer again,
-so that no response on ``rsp_in`` waits for ``rsp_out``. A tracker sends its snoops one
-node at a time, to the nodes of the protocol row, lowest node first. Answers
-leave in any order across trackers.
+so that no response on ``rsp_in`` waits for ``rsp_out``. A tracker sends its
+snoops one node at a time, to the nodes of the protocol row, lowest node
+first. Answers leave in any order across trackers.
 
 A tracker sends its answer only after every snoop response, the writeback count
 and the memory data it needs, after its completion write, and after its memory
@@ -350,9 +350,9 @@ four pipeline stages, the
 snoop filter RAMs with their reset walker, the overflow entries, the
 unknown-set bits, the eviction pointers, the reservation table, the writeback
 slots, the answer queue, the line buffer's response register, queue and read
-stage, and the output registers of ``snp_out``, ``rsp_out`` and ``mem``. It is enabled (``pipe_gate_enable``) in every cycle in which any
-of the following holds, and for ``cfg.home_idle`` cycles after the last of
-them:
+stage, and the output registers of ``snp_out``, ``rsp_out`` and ``mem``. It
+is enabled (``pipe_gate_enable``) in every cycle in which any of the following
+holds, and for ``cfg.home_idle`` cycles after the last of them:
 
 - ``rst`` is high or the filter walk is running
 - ``wake`` is high, or ``req_in`` or ``rsp_in`` is valid
@@ -378,9 +378,10 @@ The writeback counts per node, the error report register, the gate's own
 idle counter and the line buffer RAM stay on the free-running clock. Every
 request is compared against the writeback counts, a report is held for
 exactly one cycle, which a closing gate would stretch, and memory data is
-written to the RAM in its arrival cycle, when the gate may be closed. The wake and every enable term come from
-the always-on domain, and the power manager gates none of them, so the home
-keeps serving the other dies and I/O while the cache is off.
+written to the RAM in its arrival cycle, when the gate may be closed. The wake
+and every enable term come from the always-on domain, and the power manager
+gates none of them, so the home keeps serving the other dies and I/O while the
+cache is off.
 
 Each tracker entry has its own ``sp_idle_gate``, enabled in the cycles in which
 the entry changes (allocation, a snoop sent, a response or writeback for it,
