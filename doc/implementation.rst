@@ -490,10 +490,10 @@ carried counts differ from the elaborated ones.
      - Measured
      - Make target
    * - Flops counted at full size
-     - 212,056
+     - 204,255
      - ``make gate_flops``
    * - Of those, flops on the free-running clock
-     - 1,470
+     - 1,471
      - ``make gate_flops``
 
 No layout has finished, so no power figure has been measured, and the ASAP7

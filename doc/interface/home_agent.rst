@@ -388,11 +388,11 @@ the entry changes (allocation, a snoop sent, a response or writeback for it,
 its writeback count reached, its memory read, completion write, memory write or
 answer, and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them.
 
-At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
+At full size an entry holds 161 flops, 10,304 for the 64 entries. The tracker
 file keeps 576 more flops on the free-running clock. The pipeline gate clocks
-21,408 flops, and 161 flops of the home agent stay on the free-running
-clock. ``make gate_flops`` counts them in
-the elaborated design.
+27,158 flops, and 162 flops of the home agent stay on the free-running clock.
+``make gate_flops`` counts them in the elaborated design, where the line
+buffer is a set of macros and counts no flops.
 
 Pipeline model
 --------------
