@@ -121,6 +121,12 @@ module sp_core_port_checker
   assert property (@(posedge clk) disable iff (rst) core_snp_valid |-> snoop_held != '0)
   else $error("snoop sent without a snoop credit");
 
+  // Nothing leaves the node in reset
+  quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !core_active && !core_snp_valid && !core_fill_valid &&
+      !core_req_credit && !core_wdata_credit && !core_rsp_credit)
+  else $error("core port active, valid or credit in reset");
+
   // Nothing moves while the port is inactive
   credit_only_active :
   assert property (@(posedge clk) disable iff (rst)

@@ -48,6 +48,10 @@ module sp_mem_port_checker
   assert property (@(posedge clk) rst |-> !read_ready && !write_ready)
   else $error("memory port ready in reset");
 
+  quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !awvalid && !wvalid && !arvalid)
+  else $error("memory port valid in reset");
+
   // AXI channels hold until taken
   aw_stable :
   assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(

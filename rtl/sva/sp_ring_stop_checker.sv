@@ -119,6 +119,12 @@ module sp_ring_stop_checker
       else $error("link %0d class %0d urgent injection not sent", link, c);
     end
 
+    // Nothing leaves the stop in reset
+    quiet_in_reset :
+    assert property (@(posedge clk) rst |-> !out_valid[link] && out_credit[link] == '0 &&
+        !out_wake[link])
+    else $error("link %0d valid, credit or wake in reset", link);
+
     // The neighbour sends a header only into a slot it was given
     header_has_slot :
     assert property (@(posedge clk) disable iff (rst)
