@@ -13,7 +13,7 @@ module sp_top_link_model
   // Start the stages empty, because the simulator's random reset would otherwise put flits on the
   // link before the stops leave reset, and a stray one that is not last would leave the fault
   // hook below waiting for the end of a message that never comes
-  link_bundle_t stage[MAX_LINK_DELAY] = '{default: '0};
+  link_bundle_t stage[MAX_LINK_DELAY] = '{default: link_bundle_t'('0)};
 
   // Shift the whole bundle, so every signal sees the same delay
   always_ff @(posedge clk) begin
