@@ -10,6 +10,14 @@ task=$3
 prefix=$4
 start=$(date +%s)
 
+# Refuse to start beside another run of this target, because sby -f would delete that run's work
+# folder and each run could then report the other's verdict
+exec 9> "$prefix.lock"
+if ! flock -n 9; then
+  echo "FAIL $name: another run of $name is in progress"
+  exit 1
+fi
+
 echo "$name: task $task of $sby_file"
 
 # Show the engine verdicts and keep the full log in the work folder
