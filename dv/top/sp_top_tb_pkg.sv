@@ -727,13 +727,16 @@ package sp_top_tb_pkg;
            "I/O write ordered (%s), version %0d", why, versions[write.addr].size() - 1));
     endfunction
 
-    // Order a pending I/O write, and before it every older write of the same port with the same
-    // ID or to the same line, because a port sends the operations of one line in opening order
+    // Order a pending I/O write, and before it every older write of the same port to the same
+    // line or of an older burst with the same ID. A port sends the operations of one line in
+    // opening order, and a burst only after the Comps of the older bursts of its ID, but the lines
+    // of one burst are in flight together.
     function void io_write_commit(int index, string why);
       io_write_t write = io_pending[index];
       for (int i = 0; i < index; i++) begin
         if (io_pending[i].node == write.node &&
-            (io_pending[i].id == write.id || io_pending[i].addr == write.addr)) begin
+            ((io_pending[i].id == write.id && io_pending[i].serial != write.serial) ||
+             io_pending[i].addr == write.addr)) begin
           apply_io_write(io_pending[i], pick(
                          io_pending[i].id == write.id,
                          "ahead of a younger write with its ID",

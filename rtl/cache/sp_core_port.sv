@@ -106,17 +106,33 @@ module sp_core_port
   localparam int BANK_BITS = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
 
   // Port state
+  logic active;
   logic active_next;
+  logic fill_valid_raw;
+  logic snp_valid_raw;
+  logic req_credit_raw;
+  logic wdata_credit_raw;
+  logic rsp_credit_raw;
 
   assign active_next = !rst && init_done;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      core_active <= 1'b0;
+      active <= 1'b0;
     end else begin
-      core_active <= active_next;
+      active <= active_next;
     end
   end
+
+  // Hold the outputs low in reset
+  // The registers behind them clear only at the first clock edge of a reset, so they are gated
+  // with the reset itself to keep them low from its first cycle.
+  assign core_active       = active && !rst;
+  assign core_fill_valid   = fill_valid_raw && !rst;
+  assign core_snp_valid    = snp_valid_raw && !rst;
+  assign core_req_credit   = req_credit_raw && !rst;
+  assign core_wdata_credit = wdata_credit_raw && !rst;
+  assign core_rsp_credit   = rsp_credit_raw && !rst;
 
   // Register quiesce for the request path
   // The credit hold below still takes quiesce directly, so no credit leaves in the cycle that
@@ -267,7 +283,7 @@ module sp_core_port
       .local_valid  (local_grant),
       .local_room   (local_room),
       .local_txn    (local_txn),
-      .fill_valid   (core_fill_valid),
+      .fill_valid   (fill_valid_raw),
       .fill_kind    (core_fill_kind),
       .fill_txn     (core_fill_txn),
       .fill_beat    (core_fill_beat),
@@ -307,7 +323,7 @@ module sp_core_port
       .alloc_valid     (alloc_valid),
       .alloc_txn       (core_req_txn),
       .alloc_addr      (core_req_addr),
-      .snp_valid       (core_snp_valid),
+      .snp_valid       (snp_valid_raw),
       .snp_op          (core_snp_op),
       .snp_id          (core_snp_id),
       .snp_addr        (core_snp_addr),
@@ -333,7 +349,7 @@ module sp_core_port
       .active_next  (active_next),
       .hold         (quiesce),
       .release_count(req_release),
-      .credit       (core_req_credit)
+      .credit       (req_credit_raw)
   );
 
   sp_core_credit #(
@@ -345,7 +361,7 @@ module sp_core_port
       .active_next  (active_next),
       .hold         (1'b0),
       .release_count(wb_release),
-      .credit       (core_wdata_credit)
+      .credit       (wdata_credit_raw)
   );
 
   sp_core_credit #(
@@ -357,7 +373,7 @@ module sp_core_port
       .active_next  (active_next),
       .hold         (1'b0),
       .release_count(core_rsp_valid && core_active),
-      .credit       (core_rsp_credit)
+      .credit       (rsp_credit_raw)
   );
 
 endmodule

@@ -231,14 +231,14 @@ module sp_mem_port
   assign write_head_ready = write_head_valid && !(|write_wait_reads[write_head]) &&
       !(|write_wait_writes[write_head]);
 
-  assign m_axi_awvalid = write_head_ready && !aw_done;
+  assign m_axi_awvalid = write_head_ready && !aw_done && !rst;
   assign m_axi_awid = MEM_ID_BITS'(write_head);
   assign m_axi_awaddr = channel_addr(write_addr[write_head]);
   assign m_axi_awlen = '0;
   assign m_axi_awsize = AXI_SIZE_LINE;
   assign m_axi_awburst = AXI_BURST_INCR;
 
-  assign m_axi_wvalid = write_head_ready && !w_done;
+  assign m_axi_wvalid = write_head_ready && !w_done && !rst;
   assign m_axi_wdata = write_data_head;
   assign m_axi_wstrb = write_line_head.mask;
   assign m_axi_wlast = 1'b1;
@@ -360,7 +360,7 @@ module sp_mem_port
   end
 
   assign read_pick_entry = read_queue[read_pick];
-  assign m_axi_arvalid = read_hold || (|read_oldest);
+  assign m_axi_arvalid = (read_hold || (|read_oldest)) && !rst;
   assign m_axi_arid = read_pick_entry.id;
   assign m_axi_araddr = channel_addr(read_pick_entry.addr);
   assign m_axi_arlen = '0;
