@@ -7,9 +7,11 @@ module sp_snoop_filter_overflow
     input logic clk,
     input logic rst,
 
-    // Lookup for the op in the decision stage
+    // Set of the op in the decision stage, and the lookup of the op a stage before it
     input filter_set_t set,
-    input filter_tag_t tag,
+    input logic        next_load,
+    input filter_set_t next_set,
+    input filter_tag_t next_tag,
 
     output logic                              hit,
     output logic          [OVERFLOW_BITS-1:0] hit_index,
@@ -44,6 +46,9 @@ module sp_snoop_filter_overflow
   for (genvar b = 0; b < FILTER_BANKS; b++) begin : gen_bank
     overflow_entry_t [OVERFLOW_ENTRIES-1:0] entries;
     logic            [OVERFLOW_ENTRIES-1:0] same_set;
+    logic            [OVERFLOW_ENTRIES-1:0] same_tag;
+    logic            [OVERFLOW_ENTRIES-1:0] next_same_set;
+    logic            [OVERFLOW_ENTRIES-1:0] next_same_tag;
     logic            [OVERFLOW_ENTRIES-1:0] insert;
     logic            [OVERFLOW_ENTRIES-1:0] oldest;
     logic                                   bank_write;
@@ -60,9 +65,22 @@ module sp_snoop_filter_overflow
       end
     end
 
+    // Match the next op a stage early, against each entry as this cycle's write leaves it
     for (genvar i = 0; i < OVERFLOW_ENTRIES; i++) begin : gen_entry
-      assign same_set[i] = entries[i].valid && (entries[i].set == set);
-      assign insert[i]   = bank_write && write_new && (write_index == OVERFLOW_BITS'(i));
+      overflow_entry_t after_write;
+
+      assign after_write = (bank_write && write_index == OVERFLOW_BITS'(i)) ? write_entry :
+          entries[i];
+      assign next_same_set[i] = after_write.valid && (after_write.set == next_set);
+      assign next_same_tag[i] = after_write.entry.tag == next_tag;
+      assign insert[i] = bank_write && write_new && (write_index == OVERFLOW_BITS'(i));
+    end
+
+    always_ff @(posedge clk) begin
+      if (next_load) begin
+        same_set <= next_same_set;
+        same_tag <= next_same_tag;
+      end
     end
 
     // Age order for moving the oldest entry of a set into a freed way
@@ -84,7 +102,7 @@ module sp_snoop_filter_overflow
       bank_free_index[b] = '0;
       bank_oldest_index[b] = '0;
       for (int i = OVERFLOW_ENTRIES - 1; i >= 0; i--) begin
-        if (same_set[i] && (entries[i].entry.tag == tag)) begin
+        if (same_set[i] && same_tag[i]) begin
           bank_hit[b] = 1'b1;
           bank_hit_index[b] = OVERFLOW_BITS'(i);
         end
