@@ -1704,9 +1704,7 @@ clock enable of a home tracker entry. The entry then never takes its
 allocation, the request is not answered, and the port watchdog of
 ``home_table`` catches it. M056 stops a message
 that is committed to an empty ring buffer from becoming the head in the
-next cycle, and ``ring_input_head`` catches it. M057 inverts the priority of
-the home line buffer's response register over its I/O write queue, and
-``home_random`` catches a memory write of data that is not the line's latest.
+next cycle, and ``ring_input_head`` catches it.
 
 A row whose line moves no longer applies, so run ``make mutants`` again after
 every RTL change. ``scripts/mutants.sh relocate <revision>`` follows each
@@ -1733,9 +1731,9 @@ proof fails.
      - Count
      - Rows
    * - Killed by its test
-     - 41
+     - 40
      - M001 to M004, M007, M009 to M020, M025, M026, M030 to M033, M035 to
-       M046, M048, M050, M052, M053, M056, M057
+       M046, M048, M050, M052, M053, M056
    * - Killed when drawn, not run again
      - 2
      - M054, M055

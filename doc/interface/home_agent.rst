@@ -49,27 +49,12 @@ three cycles apart at the filter, and the second one sees the first one's
 tracker. While ``rsp_in`` holds a WB back for an operation of its line (see
 Writebacks and snoop responses), the ingress issues no request or victim
 operation, so that a stream of requests for one line cannot hold the WB off.
-While three WrFull or WrPtl requests are in the read, match or decide stage
-or in the line buffer's queue, the ingress issues no further WrFull or WrPtl,
-because memory data can hold the buffer's write port for as long as it
-arrives. These are the only stalls in the pipeline.
+These are the only stalls in the pipeline.
 
 Each accepted request takes a home tracker, which sends the snoops, reads
 memory, merges writebacks and snoop data, writes memory and sends the answer.
 The tracker index is the ``home_txn`` of its snoops and the read ID on the
 memory interface.
-
-The trackers keep their lines in a line buffer (``sp_home_line_buffer``), a
-1R1W RAM behind ``sp_ram_1r1w`` with one 512-bit row per tracker, which the
-ASAP7 flow maps to register-file macros. Poison and the rest of the tracker
-state stay in flops. The buffer has one write port, which memory read data
-takes in its arrival cycle. Snoop data and merged writebacks wait for it in a
-response register, and the data of WrFull and WrPtl in a three-entry queue, in
-that order of priority. A tracker offers no memory write or answer while its
-line waits there. The one read port serves tracker answers, tracker memory
-writes and WrPtl merges through a read stage in front of the output registers.
-The macros have no write mask, so a WrPtl merge reads the line and writes it
-back whole.
 
 Ports
 -----
@@ -148,9 +133,6 @@ Resources
    * - Answer queue (Retry and failed-request Comp)
      - 8
      - 8
-   * - Line buffer (one line per tracker)
-     - 64 x 512 bits
-     - 16 x 512 bits
 
 The filter bank is the low two bits of the filter set index, and the row within
 the bank is the rest. A filter entry holds the tag (PA[45:18] at full size,
@@ -214,15 +196,9 @@ Answers and snoops
 
 Tracker answers and queued answers share ``rsp_out`` and take turns when both
 are waiting. Among trackers, snoops, memory reads, memory writes, completion
-writes and answers are each chosen round-robin. A chosen tracker answer or
-memory write reads its line from the line buffer and is loaded into its output
-register in the next cycle, or later while that register is full. Tracker
-answers and tracker memory writes take turns at the read port, and a WrPtl
-merge goes ahead of both. A merge that finds an answer waiting for ``rsp_out``
-in the read stage takes the port, and the tracker offers that answer again,
-so that no response on ``rsp_in`` waits for ``rsp_out``. A tracker sends its
-snoops one node at a time, to the nodes of the protocol row, lowest node
-first. Answers leave in any order across trackers.
+writes and answers are each chosen round-robin. A tracker sends its snoops one
+node at a time, to the nodes of the protocol row, lowest node first. Answers
+leave in any order across trackers.
 
 A tracker sends its answer only after every snoop response, the writeback count
 and the memory data it needs, after its completion write, and after its memory
@@ -263,14 +239,6 @@ to the response stage, where the line is matched against the home trackers,
 and the message takes effect in the next cycle, two cycles after ``rsp_in``
 took it when the stage is free. Messages take effect in the order taken, so a
 SnpRsp never passes a WB of the same node.
-
-A message whose data replaces a tracker's line (a SnpRsp with data from the
-owner, or a merged WB) also waits while the line buffer's response register
-holds the previous such line. That line is written in the cycle after its
-message takes effect, or later while memory data arrives. For a WrPtl tracker
-the stage first reads the tracker's line and keeps the bytes of ``byte_mask``
-from it and the rest from the message, so the message takes effect two cycles
-later.
 
 A SnpRsp takes effect in any cycle. A WB waits in the response stage, holding
 the messages behind it, while an operation for the same line is in the read,
@@ -349,10 +317,10 @@ The pipeline gate clocks the ingress queue, the response queue and stage, the
 four pipeline stages, the
 snoop filter RAMs with their reset walker, the overflow entries, the
 unknown-set bits, the eviction pointers, the reservation table, the writeback
-slots, the answer queue, the line buffer's response register, queue and read
-stage, and the output registers of ``snp_out``, ``rsp_out`` and ``mem``. It
-is enabled (``pipe_gate_enable``) in every cycle in which any of the following
-holds, and for ``cfg.home_idle`` cycles after the last of them:
+slots, the answer queue and the output registers of ``snp_out``, ``rsp_out``
+and ``mem``. It is enabled (``pipe_gate_enable``) in every cycle in which any
+of the following holds, and for ``cfg.home_idle`` cycles after the last of
+them:
 
 - ``rst`` is high or the filter walk is running
 - ``wake`` is high, or ``req_in`` or ``rsp_in`` is valid
@@ -362,8 +330,6 @@ holds, and for ``cfg.home_idle`` cycles after the last of them:
 - a tracker offers a completion write, snoop, memory read, memory write or
   answer
 - the answer queue or an output register holds a message
-- the line buffer holds a line that is not yet written, or its read stage is
-  full
 
 The router raises ``wake`` in every cycle in which one of its sources offers a
 message steered to ``req_in`` or ``rsp_in``. The sources are the ring stop's
@@ -374,25 +340,23 @@ enabled from the cycle before the message is offered to the home. Because
 waited in the router also finds it open. The gate therefore never delays a
 message, and waking adds no cycle to a request that finds the home idle.
 
-The writeback counts per node, the error report register, the gate's own
-idle counter and the line buffer RAM stay on the free-running clock. Every
-request is compared against the writeback counts, a report is held for
-exactly one cycle, which a closing gate would stretch, and memory data is
-written to the RAM in its arrival cycle, when the gate may be closed. The wake
-and every enable term come from the always-on domain, and the power manager
-gates none of them, so the home keeps serving the other dies and I/O while the
-cache is off.
+The writeback counts per node, the error report register and the gate's own
+idle counter stay on the free-running clock. Every request is compared
+against the writeback counts, and a report is held for exactly one cycle,
+which a closing gate would stretch. The wake and every enable term come from
+the always-on domain, and the power manager gates none of them, so the home
+keeps serving the other dies and I/O while the cache is off.
 
 Each tracker entry has its own ``sp_idle_gate``, enabled in the cycles in which
 the entry changes (allocation, a snoop sent, a response or writeback for it,
 its writeback count reached, its memory read, completion write, memory write or
 answer, and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them.
 
-At full size an entry holds 161 flops, 10,304 for the 64 entries. The tracker
+At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
 file keeps 576 more flops on the free-running clock. The pipeline gate clocks
-27,158 flops, and 162 flops of the home agent stay on the free-running clock.
-``make gate_flops`` counts them in the elaborated design, where the line
-buffer is a set of macros and counts no flops.
+21,408 flops, and 161 flops of the home agent stay on the free-running
+clock. ``make gate_flops`` counts them in
+the elaborated design.
 
 Pipeline model
 --------------

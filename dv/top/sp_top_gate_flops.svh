@@ -3,17 +3,17 @@
 // Do not edit, run make gate_flops GATE_FLOPS_UPDATE=1 instead.
 
 localparam int BANK_FREE_FLOPS = 12;
-localparam int BANK_GATED_FLOPS = 17589;
+localparam int BANK_GATED_FLOPS = 15187;
 localparam int ENGINE_ANSWER_FLOPS = 514;
 localparam int ENGINE_ENTRY_FLOPS = 72;
 localparam int ENGINE_ENTRY_GATES = 16;
 localparam int ENGINE_FREE_FLOPS = 637;
 localparam int ENGINE_LINE_FLOPS = 514;
 localparam int ENGINE_LINE_GATES = 16;
-localparam int HOME_ENTRY_FLOPS = 161;
+localparam int HOME_ENTRY_FLOPS = 673;
 localparam int HOME_ENTRY_GATES = 64;
 localparam int HOME_FILE_FREE_FLOPS = 576;
-localparam int HOME_FREE_FLOPS = 162;
-localparam int HOME_PIPE_FLOPS = 27158;
+localparam int HOME_FREE_FLOPS = 161;
+localparam int HOME_PIPE_FLOPS = 21408;
 localparam int MISS_ENTRY_FLOPS = 230;
 localparam int MISS_ENTRY_GATES = 8;

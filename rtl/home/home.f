@@ -7,10 +7,8 @@ rtl/home/sp_home_decide.sv
 rtl/home/sp_home_resv.sv
 rtl/home/sp_home_tracker_entry.sv
 rtl/home/sp_home_trackers.sv
-rtl/home/sp_home_line_buffer.sv
 rtl/home/sp_home_wb_slots.sv
 rtl/home/sp_home_agent.sv
 rtl/home/sp_mem_port.sv
 rtl/sva/sp_home_agent_checker.sv
-rtl/sva/sp_home_line_buffer_checker.sv
 rtl/sva/sp_mem_port_checker.sv

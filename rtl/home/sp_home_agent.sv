@@ -167,37 +167,6 @@ module sp_home_agent
   logic ingress_busy;
   logic slots_busy;
 
-  // Line buffer and its read stage
-  typedef enum logic [1:0] {
-    LINE_READ_ANSWER = 2'd0,
-    LINE_READ_WRITE  = 2'd1,
-    LINE_READ_MERGE  = 2'd2
-  } line_read_e;
-
-  logic           [TRACKERS-1:0] line_pending;
-  logic           [         1:0] line_request_count;
-  logic           [         2:0] line_requests_ahead;
-  logic                          line_hold;
-  logic           [         2:0] stage_writes_line;
-  logic                          line_response_room;
-  logic                          line_buffer_busy;
-  logic                          line_read;
-  tracker_index_t                line_read_index_next;
-  line_data_t                    line_read_data;
-  logic                          line_read_valid;
-  line_read_e                    line_read_kind;
-  tracker_index_t                line_read_index;
-  msg_hdr_t                      line_read_hdr;
-  line_addr_t                    line_read_addr;
-  byte_mask_t                    line_read_mask;
-  poison_t                       line_read_poison;
-  logic                          line_read_done;
-  logic                          line_read_free;
-  logic                          line_answer_out;
-  logic                          line_write_out;
-  logic                          rsp_load;
-  logic                          write_load;
-
   sp_home_ingress #(
       .RING_EN(RING_EN),
       .SIZE   (SIZE)
@@ -225,7 +194,6 @@ module sp_home_agent
       .complete_addr (complete_addr),
       .complete_take (complete_take),
       .wb_waiting    (wb_waiting),
-      .line_hold     (line_hold),
       .issue         (issue),
       .issue_data    (issue_data),
       .drop_valid    (drop_valid),
@@ -594,19 +562,6 @@ module sp_home_agent
 
   assign rsp_head_take = rsp_head_valid && (!rsp_valid || rsp_accept);
 
-  // Line buffer use of the response
-  logic tracker_rsp;
-  logic rsp_line;
-  logic rsp_takes_line;
-  logic rsp_merge;
-  logic rsp_merged;
-  tracker_index_t rsp_target;
-  logic rsp_target_pending;
-  byte_mask_t rsp_target_mask;
-  logic merge_want;
-  logic merge_done;
-  line_data_t merged_line;
-
   always_ff @(posedge pipe_clk) begin
     if (rst) begin
       rsp_valid <= 1'b0;
@@ -620,23 +575,6 @@ module sp_home_agent
   always_ff @(posedge pipe_clk) begin
     if (rsp_head_take) begin
       rsp_message <= rsp_head;
-    end else if (merge_done) begin
-      rsp_message.data <= merged_line;
-    end
-  end
-
-  always_ff @(posedge pipe_clk) begin
-    if (rst || rsp_head_take) begin
-      rsp_merged <= 1'b0;
-    end else if (merge_done) begin
-      rsp_merged <= 1'b1;
-    end
-  end
-
-  // Keep the written bytes of the WrPtl and take the rest from the response
-  always_comb begin
-    for (int i = 0; i < LINE_BYTES; i++) begin
-      merged_line[i*8+:8] = line_read_mask[i] ? line_read_data[i*8+:8] : rsp_message.data[i*8+:8];
     end
   end
 
@@ -674,23 +612,7 @@ module sp_home_agent
       slot_free_valid;
   assign wb_waiting = rsp_valid && rsp_is_wb && wb_in_flight;
 
-  // A response whose data goes to the line buffer waits for the buffer's response register.
-  // For a WrPtl it first reads the line and merges it into the held message.
-  assign tracker_rsp = (rsp_is_snoop && snoop_expected) || wb_merge;
-  assign rsp_line = tracker_rsp && rsp_takes_line;
-  assign rsp_accept = rsp_valid && ready && (!rsp_is_wb || wb_merge || wb_take_slot) &&
-      (!rsp_line || (line_response_room && (rsp_merged || !rsp_merge)));
-  assign merge_want = rsp_valid && rsp_line && rsp_merge && !rsp_merged && !rsp_target_pending &&
-      !(line_read_valid && line_read_kind == LINE_READ_MERGE);
-
-  always_comb begin
-    rsp_target_pending = 1'b0;
-    for (int i = 0; i < TRACKERS; i++) begin
-      if (rsp_target == TRACKER_BITS'(i)) begin
-        rsp_target_pending = line_pending[i];
-      end
-    end
-  end
+  assign rsp_accept = rsp_valid && ready && (!rsp_is_wb || wb_merge || wb_take_slot);
 
   assign snoop_expected = tracker_expects && (int'(rsp_hdr.home_txn) < TRACKERS);
   assign rsp_protocol_error = rsp_accept &&
@@ -723,15 +645,15 @@ module sp_home_agent
   logic           read_take;
   logic           trk_write_valid;
   line_addr_t     trk_write_addr;
+  line_data_t     trk_write_data;
   byte_mask_t     trk_write_mask;
   poison_t        trk_write_poison;
   logic           trk_write_take;
   tracker_index_t trk_write_index;
   logic           trk_answer_valid;
   msg_hdr_t       trk_answer_hdr;
-  tracker_index_t trk_answer_index;
+  line_data_t     trk_answer_data;
   logic           trk_answer_take;
-  logic           read_data_used;
 
   sp_home_trackers #(
       .TRACKERS(TRACKERS)
@@ -744,6 +666,7 @@ module sp_home_agent
       .alloc_valid           (alloc_valid),
       .alloc_index           (alloc_index),
       .alloc                 (alloc),
+      .alloc_data            (s3_data),
       .evict_valid           (evict_valid),
       .evict_index           (evict_index),
       .evict                 (evict),
@@ -766,12 +689,8 @@ module sp_home_agent
       .rsp_node              (rsp_hdr.src_node),
       .rsp_shared            (rsp_hdr.state == STATE_S),
       .rsp_has_data          (rsp_hdr.has_data),
+      .rsp_data              (rsp_message.data),
       .rsp_poison            (rsp_hdr.poison),
-      .rsp_takes_line        (rsp_takes_line),
-      .rsp_merge             (rsp_merge),
-      .rsp_target            (rsp_target),
-      .rsp_target_mask       (rsp_target_mask),
-      .line_pending          (line_pending),
       .wb_received           (wb_received),
       .snoop_valid           (snoop_valid),
       .snoop_hdr             (snoop_hdr),
@@ -782,9 +701,9 @@ module sp_home_agent
       .read_take             (read_take),
       .read_data_valid       (mem.read_data_valid),
       .read_data_index       (tracker_index_t'(mem.read_data_id)),
+      .read_data             (mem.read_data),
       .read_poison           (mem.read_data_poison),
       .read_error            (mem.read_data_error),
-      .read_data_used        (read_data_used),
       .complete_valid        (complete_valid),
       .complete_index        (complete_index),
       .complete_addr         (complete_addr),
@@ -797,6 +716,7 @@ module sp_home_agent
       .rsp_expected          (tracker_expects),
       .write_valid           (trk_write_valid),
       .write_addr            (trk_write_addr),
+      .write_data            (trk_write_data),
       .write_mask            (trk_write_mask),
       .write_poison          (trk_write_poison),
       .write_index           (trk_write_index),
@@ -805,11 +725,8 @@ module sp_home_agent
       .write_done_index      (write_tracker),
       .answer_valid          (trk_answer_valid),
       .answer_hdr            (trk_answer_hdr),
-      .answer_index          (trk_answer_index),
-      .answer_take           (trk_answer_take),
-      .answer_held           (line_answer_out),
-      .answer_held_index     (line_read_index),
-      .answer_loaded         (line_answer_out && rsp_load)
+      .answer_data           (trk_answer_data),
+      .answer_take           (trk_answer_take)
   );
 
   // Writeback slots
@@ -878,46 +795,6 @@ module sp_home_agent
   assign snoop_take   = snoop_valid && (!snp_out.valid || snp_out.ready);
   assign snp_out.data = '0;
 
-  // Line buffer behind the trackers
-  sp_home_line_buffer #(
-      .TRACKERS(TRACKERS)
-  ) u_lines (
-      .clk           (clk),
-      .pipe_clk      (pipe_clk),
-      .rst           (rst),
-      .fill_valid    (mem.read_data_valid),
-      .fill_write    (read_data_used),
-      .fill_index    (tracker_index_t'(mem.read_data_id)),
-      .fill_data     (mem.read_data),
-      .request_valid (alloc_valid && alloc.has_data),
-      .request_index (alloc_index),
-      .request_data  (s3_data),
-      .request_count (line_request_count),
-      .response_room (line_response_room),
-      .response_valid(rsp_accept && rsp_line),
-      .response_index(rsp_target),
-      .response_data (rsp_message.data),
-      .pending       (line_pending),
-      .read_valid    (line_read),
-      .read_index    (line_read_index_next),
-      .read_data     (line_read_data),
-      .busy          (line_buffer_busy)
-  );
-
-  // Hold I/O writes at the ingress while the buffer's queue could not take another line, because
-  // memory data may keep its write port busy
-  function automatic logic writes_line(logic valid, op_kind_e kind, msg_type_e msg_type);
-    return valid && kind == OP_REQUEST && (msg_type == MSG_WR_FULL || msg_type == MSG_WR_PTL);
-  endfunction
-
-  assign stage_writes_line = {
-    writes_line(s3.valid, s3.kind, s3.req.msg_type),
-    writes_line(s2.valid, s2.kind, s2.req.msg_type),
-    writes_line(s1.valid, s1.kind, s1.req.msg_type)
-  };
-  assign line_requests_ahead = 3'($countones(stage_writes_line)) + 3'(line_request_count);
-  assign line_hold = line_requests_ahead >= 3'(REQUEST_LINES);
-
   // Retries and failed-request answers
   logic     answer_out_valid;
   msg_hdr_t answer_out_hdr;
@@ -942,115 +819,38 @@ module sp_home_agent
       .count    (answer_count)
   );
 
+  // Responses out: tracker answers and Retries take turns
+  logic rsp_load;
   logic prefer_answer_queue;
-  logic prefer_slot;
-  logic prefer_write_read;
-  logic retry_first;
-  logic answer_read_want;
-  logic write_read_want;
 
   assign rsp_load = !rsp_out.valid || rsp_out.ready;
-  assign write_load = !mem.write_valid || mem.write_ready;
-
-  // Empty the read stage into its output register. The RAM output holds until the stage is
-  // emptied, so no other read is made while the stage is full. A merge drops an answer that
-  // rsp_out cannot take, because a response must never wait for rsp_out. The tracker keeps its
-  // answer and offers it again.
-  assign line_answer_out = line_read_valid && line_read_kind == LINE_READ_ANSWER;
-  assign line_write_out = line_read_valid && line_read_kind == LINE_READ_WRITE;
-  assign merge_done = line_read_valid && line_read_kind == LINE_READ_MERGE;
-  assign line_read_done = merge_done || (line_answer_out && (rsp_load || merge_want)) ||
-      (line_write_out && write_load);
-  assign line_read_free = !line_read_valid || line_read_done;
-
-  // Responses out: tracker answers and Retries take turns
-  assign retry_first = answer_out_valid && (prefer_answer_queue || !trk_answer_valid);
-  assign answer_out_take = rsp_load && retry_first && !line_answer_out;
-  assign answer_read_want = rsp_load && trk_answer_valid && !retry_first;
-
-  // Memory writes: trackers and writeback slots take turns
-  assign slot_write_take = write_load && slot_write_valid && !line_write_out &&
-      (prefer_slot || !trk_write_valid);
-  assign write_read_want = write_load && trk_write_valid && !slot_write_take;
-
-  // Share the read port: a merge first, then writes and answers in turn
-  assign trk_write_take = write_read_want && line_read_free && !merge_want &&
-      (prefer_write_read || !answer_read_want);
-  assign trk_answer_take = answer_read_want && line_read_free && !merge_want && !trk_write_take;
-  assign line_read = (merge_want && line_read_free) || trk_write_take || trk_answer_take;
-
-  always_comb begin
-    line_read_index_next = trk_answer_index;
-    if (merge_want) begin
-      line_read_index_next = rsp_target;
-    end else if (trk_write_take) begin
-      line_read_index_next = trk_write_index;
-    end
-  end
+  assign answer_out_take = rsp_load && answer_out_valid &&
+      (prefer_answer_queue || !trk_answer_valid);
+  assign trk_answer_take = rsp_load && trk_answer_valid && !answer_out_take;
 
   always_ff @(posedge pipe_clk) begin
     if (rst) begin
-      line_read_valid <= 1'b0;
+      rsp_out.valid <= 1'b0;
       prefer_answer_queue <= 1'b0;
-      prefer_slot <= 1'b0;
-      prefer_write_read <= 1'b0;
     end else begin
-      if (line_read) begin
-        line_read_valid <= 1'b1;
-      end else if (line_read_done) begin
-        line_read_valid <= 1'b0;
+      if (rsp_load) begin
+        rsp_out.valid <= answer_out_valid || trk_answer_valid;
       end
       if (answer_out_take) begin
         prefer_answer_queue <= 1'b0;
       end else if (trk_answer_take) begin
         prefer_answer_queue <= 1'b1;
       end
-      if (slot_write_take) begin
-        prefer_slot <= 1'b0;
-      end else if (trk_write_take) begin
-        prefer_slot <= 1'b1;
-      end
-      if (trk_write_take) begin
-        prefer_write_read <= 1'b0;
-      end else if (trk_answer_take) begin
-        prefer_write_read <= 1'b1;
-      end
     end
   end
 
   always_ff @(posedge pipe_clk) begin
-    if (line_read) begin
-      line_read_index <= line_read_index_next;
-      line_read_hdr <= trk_answer_hdr;
-      line_read_addr <= trk_write_addr;
-      line_read_mask <= trk_write_mask;
-      line_read_poison <= trk_write_poison;
-      if (merge_want) begin
-        line_read_kind <= LINE_READ_MERGE;
-        line_read_mask <= rsp_target_mask;
-      end else if (trk_write_take) begin
-        line_read_kind <= LINE_READ_WRITE;
-      end else begin
-        line_read_kind <= LINE_READ_ANSWER;
-      end
-    end
-  end
-
-  always_ff @(posedge pipe_clk) begin
-    if (rst) begin
-      rsp_out.valid <= 1'b0;
-    end else if (rsp_load) begin
-      rsp_out.valid <= line_answer_out || answer_out_take;
-    end
-  end
-
-  always_ff @(posedge pipe_clk) begin
-    if (line_answer_out && rsp_load) begin
-      rsp_out.hdr  <= line_read_hdr;
-      rsp_out.data <= line_read_hdr.has_data ? line_read_data : '0;
-    end else if (answer_out_take) begin
+    if (answer_out_take) begin
       rsp_out.hdr  <= answer_out_hdr;
       rsp_out.data <= '0;
+    end else if (trk_answer_take) begin
+      rsp_out.hdr  <= trk_answer_hdr;
+      rsp_out.data <= trk_answer_data;
     end
   end
 
@@ -1072,34 +872,31 @@ module sp_home_agent
 
   assign read_take = read_valid && (!mem.read_valid || mem.read_ready);
 
-  // Memory writes
+  // Memory writes: trackers and writeback slots take turns
+  logic write_load;
+  logic prefer_slot;
+
+  assign write_load = !mem.write_valid || mem.write_ready;
+  assign slot_write_take = write_load && slot_write_valid && (prefer_slot || !trk_write_valid);
+  assign trk_write_take = write_load && trk_write_valid && !slot_write_take;
+
   always_ff @(posedge pipe_clk) begin
     if (rst) begin
       mem.write_valid <= 1'b0;
-    end else if (write_load) begin
-      mem.write_valid <= line_write_out || slot_write_take;
+      prefer_slot <= 1'b0;
+    end else begin
+      if (write_load) begin
+        mem.write_valid <= slot_write_valid || trk_write_valid;
+      end
+      if (slot_write_take) begin
+        prefer_slot <= 1'b0;
+      end else if (trk_write_take) begin
+        prefer_slot <= 1'b1;
+      end
     end
   end
 
   assign write_accepted = mem.write_valid && mem.write_ready;
-
-  always_ff @(posedge pipe_clk) begin
-    if (line_write_out && write_load) begin
-      write_from_slot  <= 1'b0;
-      write_tracker    <= line_read_index;
-      mem.write_addr   <= line_read_addr;
-      mem.write_data   <= line_read_data;
-      mem.write_mask   <= line_read_mask;
-      mem.write_poison <= line_read_poison;
-    end else if (slot_write_take) begin
-      write_from_slot  <= 1'b1;
-      write_slot       <= slot_write_index;
-      mem.write_addr   <= slot_write_addr;
-      mem.write_data   <= slot_write_data;
-      mem.write_mask   <= '1;
-      mem.write_poison <= slot_write_poison;
-    end
-  end
 
   // Open the pipeline gate ahead of arriving messages and while any stage, slot, tracker output
   // or output register holds work. The walker of the filter runs on this clock, so the gate
@@ -1108,8 +905,25 @@ module sp_home_agent
       rsp_valid || ingress_busy ||
       s1.valid || s2.valid || s3.valid || s4_write || slots_busy || complete_valid ||
       snoop_valid || read_valid || trk_write_valid || trk_answer_valid || answer_out_valid ||
-      line_buffer_busy || line_read_valid ||
       snp_out.valid || rsp_out.valid || mem.read_valid || mem.write_valid;
+
+  always_ff @(posedge pipe_clk) begin
+    if (slot_write_take) begin
+      write_from_slot  <= 1'b1;
+      write_slot       <= slot_write_index;
+      mem.write_addr   <= slot_write_addr;
+      mem.write_data   <= slot_write_data;
+      mem.write_mask   <= '1;
+      mem.write_poison <= slot_write_poison;
+    end else if (trk_write_take) begin
+      write_from_slot  <= 1'b0;
+      write_tracker    <= trk_write_index;
+      mem.write_addr   <= trk_write_addr;
+      mem.write_data   <= trk_write_data;
+      mem.write_mask   <= trk_write_mask;
+      mem.write_poison <= trk_write_poison;
+    end
+  end
 
   // Error reports of the cycle, merged into one
   err_report_t report;

@@ -45,9 +45,6 @@ module sp_home_ingress
     // A writeback held back by an op for its line
     input logic wb_waiting,
 
-    // No room for another I/O write line on its way to the line buffer
-    input logic line_hold,
-
     output home_op_t   issue,
     output line_data_t issue_data,
 
@@ -118,10 +115,6 @@ module sp_home_ingress
     )));
   endfunction
 
-  function automatic logic writes_line(msg_type_e msg_type);
-    return (msg_type == MSG_WR_FULL) || (msg_type == MSG_WR_PTL);
-  endfunction
-
   // Next op of the held request: victims, then the request itself
   home_op_t held_op;
   logic     held_is_request;
@@ -167,11 +160,7 @@ module sp_home_ingress
         issue.kind = OP_COMPLETE;
         issue.addr = complete_addr;
         issue.tracker = complete_index;
-      end else if (held_valid && !wb_waiting && !stalled(
-              held_op.addr
-          ) && !(line_hold && held_is_request && writes_line(
-              held.req.msg_type
-          ))) begin
+      end else if (held_valid && !wb_waiting && !stalled(held_op.addr)) begin
         held_take = 1'b1;
         issue = held_op;
       end

@@ -15,9 +15,6 @@ package sp_home_pkg;
   localparam int RETRY_SLOTS = 8;
   localparam int ANSWER_COUNT_BITS = $clog2(RETRY_SLOTS) + 1;
 
-  // I/O write lines on their way to the line buffer, three so that one can enter every other cycle
-  localparam int REQUEST_LINES = 3;
-
   typedef logic [TRACKER_BITS-1:0] tracker_index_t;
   typedef logic [SLOT_BITS-1:0] slot_index_t;
   typedef logic [FILTER_SET_BITS-1:0] filter_set_t;

@@ -12,27 +12,30 @@ module sp_home_tracker_entry
     // Allocation by the decision stage
     input logic           alloc_valid,
     input tracker_alloc_t alloc,
+    input line_data_t     alloc_data,
 
     // Snoop sent to one node
     input logic       snoop_sent,
     input node_mask_t snoop_node,
 
     // Snoop response or merged writeback for this tracker
-    input logic     rsp_valid,
-    input logic     rsp_wb,
-    input node_id_t rsp_node,
-    input logic     rsp_shared,
-    input logic     rsp_has_data,
-    input poison_t  rsp_poison,
+    input logic       rsp_valid,
+    input logic       rsp_wb,
+    input node_id_t   rsp_node,
+    input logic       rsp_shared,
+    input logic       rsp_has_data,
+    input line_data_t rsp_data,
+    input poison_t    rsp_poison,
 
     // Writeback counts received per node
     input wb_count_t [NUM_NODES-1:0] wb_received,
 
     // Memory read
-    input logic    read_issued,
-    input logic    read_data_valid,
-    input poison_t read_poison,
-    input logic    read_error,
+    input logic       read_issued,
+    input logic       read_data_valid,
+    input line_data_t read_data,
+    input poison_t    read_poison,
+    input logic       read_error,
 
     // Completion write through the pipeline
     input logic   complete_sent,
@@ -44,22 +47,25 @@ module sp_home_tracker_entry
     input logic write_done,
     input logic answer_taken,
 
-    output tracker_t tracker,
-    output logic     want_snoop,
-    output logic     want_read,
-    output logic     want_complete,
-    output logic     want_write,
-    output logic     want_answer
+    output tracker_t   tracker,
+    output line_data_t data,
+    output logic       want_snoop,
+    output logic       want_read,
+    output logic       want_complete,
+    output logic       want_write,
+    output logic       want_answer
 );
 
-  tracker_t next;
-  logic     write;
-  logic     entry_clk;
-  logic     inputs_done;
-  logic     finished;
-  logic     need_write;
-  logic     owner_data;
-  logic     wait_over;
+  tracker_t   next;
+  line_data_t data_next;
+  logic       data_write;
+  logic       write;
+  logic       entry_clk;
+  logic       inputs_done;
+  logic       finished;
+  logic       need_write;
+  logic       owner_data;
+  logic       wait_over;
 
   assign inputs_done = tracker.valid && !tracker.wb_wait && !(|tracker.todo) && !(|tracker.pending);
   assign finished = inputs_done && (tracker.mem_read == READ_NONE) &&
@@ -90,6 +96,8 @@ module sp_home_tracker_entry
 
   always_comb begin
     next = tracker;
+    data_next = data;
+    data_write = 1'b0;
 
     if (alloc_valid) begin
       next = '0;
@@ -111,6 +119,8 @@ module sp_home_tracker_entry
       next.grant = alloc.grant;
       next.poison = alloc.poison;
       next.mask = alloc.mask;
+      data_next = alloc_data;
+      data_write = alloc.has_data;
     end else if (tracker.valid) begin
       if (snoop_sent) begin
         next.todo = tracker.todo & ~snoop_node;
@@ -131,17 +141,23 @@ module sp_home_tracker_entry
         end
       end
 
-      // The line buffer already holds the merged bytes of a partial write
       if (owner_data && tracker.kind != TRK_WR_FULL) begin
         next.has_data = 1'b1;
         next.dirty = 1'b1;
         next.error = 1'b0;
+        data_write = 1'b1;
         if (tracker.kind == TRK_WR_PTL) begin
+          for (int i = 0; i < LINE_BYTES; i++) begin
+            if (!tracker.mask[i]) begin
+              data_next[i*8+:8] = rsp_data[i*8+:8];
+            end
+          end
           for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
             next.poison[beat] = tracker.poison[beat] ||
                 (rsp_poison[beat] && !(&tracker.mask[beat*BEAT_BYTES+:BEAT_BYTES]));
           end
         end else begin
+          data_next   = rsp_data;
           next.poison = rsp_poison;
         end
       end
@@ -161,6 +177,8 @@ module sp_home_tracker_entry
           next.has_data = 1'b1;
           next.poison = read_poison | {BEATS_PER_LINE{read_error}};
           next.error = read_error;
+          data_next = read_data;
+          data_write = 1'b1;
         end
       end
 
@@ -215,6 +233,13 @@ module sp_home_tracker_entry
       tracker <= '0;
     end else begin
       tracker <= next;
+    end
+  end
+
+  // The line of data has no reset and is written only with new data
+  always_ff @(posedge entry_clk) begin
+    if (data_write) begin
+      data <= data_next;
     end
   end
 

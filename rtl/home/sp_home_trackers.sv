@@ -16,6 +16,7 @@ module sp_home_trackers
     input logic           alloc_valid,
     input tracker_index_t alloc_index,
     input tracker_alloc_t alloc,
+    input line_data_t     alloc_data,
     input logic           evict_valid,
     input tracker_index_t evict_index,
     input tracker_alloc_t evict,
@@ -43,16 +44,8 @@ module sp_home_trackers
     input node_id_t                      rsp_node,
     input logic                          rsp_shared,
     input logic                          rsp_has_data,
+    input line_data_t                    rsp_data,
     input poison_t                       rsp_poison,
-
-    // Line buffer use of the response: its data replaces the line, merged first for WrPtl
-    output logic           rsp_takes_line,
-    output logic           rsp_merge,
-    output tracker_index_t rsp_target,
-    output byte_mask_t     rsp_target_mask,
-
-    // Trackers whose line is still on its way to the line buffer
-    input logic [TRACKERS-1:0] line_pending,
 
     input wb_count_t [NUM_NODES-1:0] wb_received,
 
@@ -68,9 +61,9 @@ module sp_home_trackers
     input  logic           read_take,
     input  logic           read_data_valid,
     input  tracker_index_t read_data_index,
+    input  line_data_t     read_data,
     input  poison_t        read_poison,
     input  logic           read_error,
-    output logic           read_data_used,
 
     // Completion write
     output logic           complete_valid,
@@ -87,6 +80,7 @@ module sp_home_trackers
     // Memory write
     output logic           write_valid,
     output line_addr_t     write_addr,
+    output line_data_t     write_data,
     output byte_mask_t     write_mask,
     output poison_t        write_poison,
     output tracker_index_t write_index,
@@ -95,21 +89,15 @@ module sp_home_trackers
     input  tracker_index_t write_done_index,
 
     // Answer to the requester
-    output logic           answer_valid,
-    output msg_hdr_t       answer_hdr,
-    output tracker_index_t answer_index,
-    input  logic           answer_take,
-
-    // Answer read from the line buffer, freed once it is loaded into the output register
-    input logic           answer_held,
-    input tracker_index_t answer_held_index,
-    input logic           answer_loaded
+    output logic       answer_valid,
+    output msg_hdr_t   answer_hdr,
+    output line_data_t answer_data,
+    input  logic       answer_take
 );
 
   tracker_t   [TRACKERS-1:0] trackers;
+  line_data_t [TRACKERS-1:0] lines;
   logic       [TRACKERS-1:0] want_snoop;
-  logic       [TRACKERS-1:0] entry_wants_write;
-  logic       [TRACKERS-1:0] entry_wants_answer;
   logic       [TRACKERS-1:0] want_read;
   logic       [TRACKERS-1:0] want_complete;
   logic       [TRACKERS-1:0] want_write;
@@ -130,6 +118,7 @@ module sp_home_trackers
         .alloc_valid    ((alloc_valid && alloc_index == TRACKER_BITS'(i)) ||
                          (evict_valid && evict_index == TRACKER_BITS'(i))),
         .alloc((evict_valid && evict_index == TRACKER_BITS'(i)) ? evict : alloc),
+        .alloc_data(alloc_data),
         .snoop_sent(snoop_take && snoop_grant[i]),
         .snoop_node(snoop_node),
         .rsp_valid(rsp_valid && (rsp_wb ? rsp_wb_select[i] : rsp_index == TRACKER_BITS'(i))),
@@ -137,10 +126,12 @@ module sp_home_trackers
         .rsp_node(rsp_node),
         .rsp_shared(rsp_shared),
         .rsp_has_data(rsp_has_data),
+        .rsp_data(rsp_data),
         .rsp_poison(rsp_poison),
         .wb_received(wb_received),
         .read_issued(read_take && read_grant[i]),
         .read_data_valid(read_data_valid && read_data_index == TRACKER_BITS'(i)),
+        .read_data(read_data),
         .read_poison(read_poison),
         .read_error(read_error),
         .complete_sent(complete_take && complete_grant_mask[i]),
@@ -148,55 +139,17 @@ module sp_home_trackers
         .complete_grant(complete_grant),
         .write_loaded(write_take && write_grant[i]),
         .write_done(write_done && write_done_index == TRACKER_BITS'(i)),
-        .answer_taken(answer_loaded && answer_held_index == TRACKER_BITS'(i)),
+        .answer_taken(answer_take && answer_grant[i]),
         .tracker(trackers[i]),
+        .data(lines[i]),
         .want_snoop(want_snoop[i]),
         .want_read(want_read[i]),
         .want_complete(want_complete[i]),
-        .want_write(entry_wants_write[i]),
-        .want_answer(entry_wants_answer[i])
+        .want_write(want_write[i]),
+        .want_answer(want_answer[i])
     );
 
     assign valid[i] = trackers[i].valid;
-  end
-
-  // Hold the write and the answer until the line is in the buffer, and offer no answer twice
-  always_comb begin
-    for (int i = 0; i < TRACKERS; i++) begin
-      want_write[i] = entry_wants_write[i] && !line_pending[i];
-      want_answer[i] = entry_wants_answer[i] && !line_pending[i] &&
-          !(answer_held && answer_held_index == TRACKER_BITS'(i));
-    end
-  end
-
-  // Response target and its use of the line buffer
-  always_comb begin
-    rsp_takes_line  = 1'b0;
-    rsp_merge       = 1'b0;
-    rsp_target      = '0;
-    rsp_target_mask = '0;
-    for (int i = 0; i < TRACKERS; i++) begin
-      if (rsp_wb ? rsp_wb_select[i] : (rsp_index == TRACKER_BITS'(i))) begin
-        rsp_target = TRACKER_BITS'(i);
-        rsp_target_mask = trackers[i].mask;
-        if (trackers[i].valid && rsp_has_data && trackers[i].kind != TRK_WR_FULL &&
-            (trackers[i].owner_unknown ||
-             (trackers[i].owned && trackers[i].owner == rsp_node))) begin
-          rsp_takes_line = 1'b1;
-          rsp_merge = trackers[i].kind == TRK_WR_PTL;
-        end
-      end
-    end
-  end
-
-  // Memory data is dropped once the owner's data is in
-  always_comb begin
-    read_data_used = 1'b0;
-    for (int i = 0; i < TRACKERS; i++) begin
-      if (read_data_index == TRACKER_BITS'(i)) begin
-        read_data_used = trackers[i].mem_read == READ_ISSUED && !trackers[i].dirty;
-      end
-    end
   end
 
   // Free trackers
@@ -392,10 +345,12 @@ module sp_home_trackers
   always_comb begin
     tracker_t chosen;
     chosen = '0;
+    write_data = '0;
     write_index = '0;
     for (int i = 0; i < TRACKERS; i++) begin
       if (write_grant[i]) begin
         chosen = trackers[i];
+        write_data = lines[i];
         write_index = TRACKER_BITS'(i);
       end
     end
@@ -422,11 +377,11 @@ module sp_home_trackers
   always_comb begin
     tracker_t chosen;
     chosen = '0;
-    answer_index = '0;
+    answer_data = '0;
     for (int i = 0; i < TRACKERS; i++) begin
       if (answer_grant[i]) begin
         chosen = trackers[i];
-        answer_index = TRACKER_BITS'(i);
+        answer_data = lines[i];
       end
     end
     answer_valid = |want_answer;
@@ -461,6 +416,8 @@ module sp_home_trackers
       answer_hdr.has_data = 1'b1;
       answer_hdr.poison = chosen.poison;
       answer_hdr.error = chosen.error;
+    end else begin
+      answer_data = '0;
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
