@@ -737,11 +737,12 @@ package sp_top_tb_pkg;
         if (io_pending[i].node == write.node &&
             ((io_pending[i].id == write.id && io_pending[i].serial != write.serial) ||
              io_pending[i].addr == write.addr)) begin
-          apply_io_write(io_pending[i], pick(
-                         io_pending[i].id == write.id,
-                         "ahead of a younger write with its ID",
-                         "ahead of a younger write of its port to the line"
-                         ));
+          apply_io_write(io_pending[i], $sformatf(
+                         "%s (line %h of burst %0d, %s)",
+                         pick(io_pending[i].addr != write.addr,
+                              "ahead of a younger write with its ID",
+                              "ahead of a younger write of its port to the line"),
+                         write.addr, write.serial, why));
           io_pending.delete(i);
           index--;
           i--;

@@ -259,6 +259,7 @@ module sp_home_agent
         .clk         (pipe_clk),
         .rst         (rst),
         .set         (s3_set),
+        .tag         (filter_tag(s3.addr, SIZE)),
         .next_load   (s2.valid),
         .next_set    (s2_set),
         .next_tag    (filter_tag(s2.addr, SIZE)),

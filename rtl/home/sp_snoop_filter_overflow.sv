@@ -7,8 +7,9 @@ module sp_snoop_filter_overflow
     input logic clk,
     input logic rst,
 
-    // Set of the op in the decision stage, and the lookup of the op a stage before it
+    // Op in the decision stage, and the lookup of the op a stage before it
     input filter_set_t set,
+    input filter_tag_t tag,
     input logic        next_load,
     input filter_set_t next_set,
     input filter_tag_t next_tag,
@@ -65,14 +66,22 @@ module sp_snoop_filter_overflow
       end
     end
 
-    // Match the next op a stage early, against each entry as this cycle's write leaves it
-    for (genvar i = 0; i < OVERFLOW_ENTRIES; i++) begin : gen_entry
-      overflow_entry_t after_write;
+    // Match the next op a stage early, against each entry as this cycle's write leaves it. A
+    // written entry holds the set and tag of the op in the decision stage, or is cleared, so only
+    // the choice of the entry and its valid bit come late in the cycle.
+    logic write_same_set;
+    logic write_same_tag;
 
-      assign after_write = (bank_write && write_index == OVERFLOW_BITS'(i)) ? write_entry :
-          entries[i];
-      assign next_same_set[i] = after_write.valid && (after_write.set == next_set);
-      assign next_same_tag[i] = after_write.entry.tag == next_tag;
+    assign write_same_set = set == next_set;
+    assign write_same_tag = tag == next_tag;
+
+    for (genvar i = 0; i < OVERFLOW_ENTRIES; i++) begin : gen_entry
+      logic written;
+
+      assign written = bank_write && write_index == OVERFLOW_BITS'(i);
+      assign next_same_set[i] = written ? (write_entry.valid && write_same_set) :
+          (entries[i].valid && entries[i].set == next_set);
+      assign next_same_tag[i] = written ? write_same_tag : (entries[i].entry.tag == next_tag);
       assign insert[i] = bank_write && write_new && (write_index == OVERFLOW_BITS'(i));
     end
 
