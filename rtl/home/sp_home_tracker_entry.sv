@@ -206,12 +206,14 @@ module sp_home_tracker_entry
     end
   end
 
-  // Clock the entry only in cycles that change it
-  assign write = rst || alloc_valid || snoop_sent || rsp_valid || wait_over || read_issued ||
+  // Clock the entry only in cycles that can change it
+  // The entry's own requests stand in for the grants that answer them, because a grant comes
+  // through a 64-way arbiter and a port handshake too late in the cycle for the gate.
+  assign write = rst || alloc_valid || want_snoop || rsp_valid || wait_over || want_read ||
       (read_data_valid && tracker.mem_read == READ_ISSUED) ||
       (tracker.mem_read == READ_AFTER && inputs_done && tracker.has_data) ||
       (tracker.mem_read == READ_NOW && tracker.has_data) ||
-      complete_sent || complete_done || write_loaded || write_done || answer_taken ||
+      want_complete || complete_done || want_write || write_done || want_answer ||
       (tracker.kind == TRK_EVICT && finished);
 
   /* verilator lint_off PINCONNECTEMPTY */
