@@ -142,12 +142,21 @@ usage report, macros included.
      -
      - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Home agent and snoop filter
-     - not measured on this tree
-     -
-     -
-     - −209.0 ps, failing
-     - not measured on this tree
+     - 652,000
+     - 68,039
+     - 44 ``fakeram7_256x256``
+     - −47.6 ps, failing
+     - ``s3_set[0]`` through the decision stage to an overflow entry
+       (``gen_bank[2].entries[565]``)
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
+   * - Home agent, standalone build
+     - 524,841
+     - 57,451
+     - none
+     - +22.8 ps, below the 10% margin
+     - a tracker's valid bit to the output ``pipe_gate_enable``, which
+       ``sp_node`` leaves unused. The worst path between flops has +144.2 ps.
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 0" SP_BUILD=standalone``
    * - Memory port
      - 108,107
      - 19,726
@@ -203,20 +212,41 @@ trackers drive ``trackers`` from their own flops.
 
 .. list-table:: Timing of the home agent before placement
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 15 15 15 15 40
 
-   * - Corner
+   * - Build
+     - Corner
      - Worst setup slack
      - Worst hold slack
      - Make target
-   * - Slow (WC)
-     - −209.0 ps
+   * - Ring
+     - Slow (WC)
+     - −47.6 ps
      - +24.4 ps
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
-   * - Fast (BC)
-     - +914.2 ps
+   * - Ring
+     - Fast (BC)
+     - +847.0 ps
      - −17.0 ps
      - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 1"``
+   * - Standalone
+     - Slow (WC)
+     - +22.8 ps
+     - +24.4 ps
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 0" SP_BUILD=standalone``
+   * - Standalone
+     - Fast (BC)
+     - +856.2 ps
+     - −1.1 ps
+     - ``make synth SP_TOP=sp_home_agent SP_TOP_PARAMS="RING_EN 0" SP_BUILD=standalone``
+
+The decision stage of the home agent takes the reservation, writeback slot and
+tracker matches of both eviction candidates, the overflow entries' match and
+the free tracker count and picks from registers loaded a stage earlier, with
+the allocations and writes of the cycle in between taken into account. Its
+remaining failing path is its own decision logic into the write of an overflow
+entry. The hold figures at the fast corner are before placement, where the
+flow's hold repair has not run.
 
 The home agent registers its request and response ``ready`` outputs and
 matches eviction candidates and writebacks against its trackers a cycle
@@ -553,4 +583,7 @@ Six cycles beyond the miss remain in every hold:
        merge into the tracker until the decide stage.
 
 With a 150-cycle miss, 64 trackers therefore carry at most 64 lines of 64
-bytes per 156 cycles, which is 26.3 bytes per cycle.
+bytes per 156 cycles, which is 26.3 bytes per cycle. On this tree
+``make perf_sa_miss_bandwidth`` measured 30.4 cycles on average from the
+Data being offered to the tracker being freed, far above these six, and 22.0
+bytes per cycle. The cause of the longer hold has not been found.

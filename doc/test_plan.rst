@@ -1712,12 +1712,8 @@ row's line through the changes since that revision and lists every row whose
 text is gone or ambiguous. ``scripts/mutants.sh run core_port,M042`` runs a
 selection of units and row ids.
 
-``make mutants`` has not run whole on this tree. Every row except the six of
-the home agent (M021 to M024, M054 and M055) was run in three selections of
-``scripts/mutants.sh run``, two rows at a time. The home agent rows were left
-out because a change to the home agent moves their lines. M054 and M055 were
-killed by their tests when they were drawn, and M021 to M024 have no result
-on this tree. Each of the five proofs also passed alone under
+``make mutants`` has not run whole on this tree. Every row was run in
+selections of ``scripts/mutants.sh run`` after the last change to its line. Each of the five proofs also passed alone under
 ``make equiv-<row>``. The M006 proof maps the data array's hold registers
 (``group_held``) to flops. Left as a memory, their read address makes
 ``held_group`` a partition of its own, which differs after reset, and the
@@ -1731,18 +1727,12 @@ proof fails.
      - Count
      - Rows
    * - Killed by its test
-     - 40
-     - M001 to M004, M007, M009 to M020, M025, M026, M030 to M033, M035 to
-       M046, M048, M050, M052, M053, M056
-   * - Killed when drawn, not run again
-     - 2
-     - M054, M055
+     - 46
+     - M001 to M004, M007, M009 to M026, M030 to M033, M035 to M046, M048,
+       M050, M052 to M056
    * - Survived, proved equivalent with eqy
      - 5
      - M006 and M008 (waived), M047, M049, M051
-   * - Not run
-     - 4
-     - M021 to M024
 
 Formal results
 --------------

@@ -115,7 +115,7 @@ layouts and the four-node coverage build.
 | `make <test>` | One test by name (`make help` lists them) | |
 | `make perf` | The figures of the results table, closing with `N passed, N failed` | not run on this tree |
 | `make coverage` | Every test again in coverage builds under `build/coverage`, then `make coverage-report` for the figures per unit | not run on this tree |
-| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run whole on this tree; 45 of the 51 rows were run by selection, 40 killed and 5 proved equivalent (test plan, Mutants) |
+| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run whole on this tree; every row was run by selection, 46 killed and 5 proved equivalent (test plan, Mutants) |
 | `make equiv` | The eqy proofs alone (`make equiv-M006` for one) | each of the five proofs passed alone |
 | `make formal` | The SymbiYosys proofs (Formal proofs) | all eleven tasks pass |
 | `make model` | The Murphi models with rumur | all 15 runs passed |
@@ -140,7 +140,7 @@ CI (`.ci/run`) installs its Debian packages, checks the tools and runs
 `make -k -j 3 lint elab test`, so that the three steps run side by side. It
 prints the time of each step and closes with one `N passed, N failed` line.
 A test listed in `dv/known_issues.txt` still runs and is reported, but it
-does not fail `make test`. The CI time has not been measured on this tree.
+does not fail `make test`. Its last run on this tree took 1,350 s on 8 cores, and 220 tests passed. It has not been timed on two cores.
 
 Coverage, formal, mutants and `make elab-full` are outside CI, because on a
 two-core machine they would take CI far past its time limit. Run
@@ -154,7 +154,7 @@ the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | not measured on this tree | `make perf_hit_latency` |
+| Unloaded local hit, request acceptance to first fill beat, ring build | at most 14 cycles | 11 cycles, met | `make perf_hit_latency` |
 | Unloaded local hit, standalone build | at most 14 cycles | 11 cycles, met | `make perf_sa_hit_latency` |
 | Eight cores streaming random read hits over the banks, 20,000 cycles | at least 80% of 256 bytes per cycle | not measured on this tree | `make perf_stream` |
 | I/O whole-line write and read streams, ring build | reported | not measured on this tree | `make perf_io_bandwidth` |
@@ -165,7 +165,7 @@ the row says otherwise.
 | The same at layout size, at 0, 10, 25 and 49% stores | at most 2.5 | not measured on this tree | `make perf_ring_messages_stores<N>_layout` |
 | Fill bytes per cycle per node at a 150-cycle average miss, four nodes, clean and dirty victims | 27, the trackers' sizing | not measured, because `perf_complex` has not been built | `make perf_miss_bandwidth`, `make perf_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers a node | 27 | not measured on this tree | `make perf_miss_bandwidth_layout`, `make perf_miss_bandwidth_dirty_layout` |
-| Fill bytes per cycle at a 150-cycle average miss, one standalone node, clean and dirty victims | 27, the trackers' sizing | not measured on this tree | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
+| Fill bytes per cycle at a 150-cycle average miss, one standalone node, clean and dirty victims | 27, the trackers' sizing | 22.0 with clean victims, missed; dirty not measured on this tree | `make perf_sa_miss_bandwidth`, `make perf_sa_miss_bandwidth_dirty` |
 | The same at layout size, 16 miss trackers | 27 | not measured on this tree | `make perf_sa_miss_bandwidth_layout`, `make perf_sa_miss_bandwidth_dirty_layout` |
 | Link utilization, response-heavy traffic, 12-cycle links | reported | 80.2% to 82.1% of cycles per link direction | `make ring_util` |
 
@@ -181,13 +181,14 @@ a miss tracker is held are given in Implementation, Miss tracker hold.
 
 Not built, run or met:
 - `perf_complex`, four full-size nodes in one build, has not been built because its compile has never finished, so `perf_ring_messages`, `perf_miss_bandwidth` and `perf_miss_bandwidth_dirty` have not run and the layout-size forms stand in.
-- A miss tracker is held at least 6 cycles past its miss, so 64 trackers carry at most 26.3 bytes per cycle at a 150-cycle miss, below the 27 of the trackers' sizing.
+- The standalone node fills 22.0 bytes per cycle against 27 (`make perf_sa_miss_bandwidth`), because a miss tracker stays busy 30.4 cycles on average after its Data is offered, and the cause of that hold is not found.
 - At 25% and 49% stores the four-node workload is expected to exceed 2.5 ring messages per remote miss, because the writeback of each dirty victim adds a message to the two of a clean miss.
 - The `_layout` miss-bandwidth tests cannot reach 27 bytes per cycle, because a node at layout size has 16 miss trackers and all of them are busy.
-- The home agent with its snoop filter misses setup at full size by 209.0 ps at the slow corner before placement, and the failing paths of that run have not been recorded. Its standalone build (`RING_EN 0`) has not been synthesized on this tree.
+- The home agent misses its +222 ps setup margin before placement after two attempts: −47.6 ps in the ring build (decision stage into an overflow entry) and +22.8 ps in the standalone build (an unused gate enable output), with `make synth SP_TOP=sp_home_agent`.
+- The home trackers keep their lines in flops, because a RAM line buffer that was built failed setup by 435 ps on its response path and was left out.
 - `make synth` of the whole node has no timing result on this tree, so the units are timed alone and across their joined ports.
 - `make pnr` lays out units at layout size, not the node, because the node is far past 40,000 cells and does not fit in the build machine's memory, and none of the unit layouts has finished on this tree.
-- `make mutants` and `make coverage` have no whole result on this tree, so the 90% line and branch aim is not shown and 4 of the 51 mutant rows (M021 to M024) have no result.
+- `make coverage` has no whole result on this tree, so the 90% line and branch aim is not shown, and `make mutants` has run only by selection.
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
 - The gate flop counts in `dv/top/sp_top_gate_flops.svh` were generated before the data array and the home agent gained registers, and `make gate_flops` has not checked them on this tree.
 - The home checker's filter eviction strobe rises twice per eviction, so the tests' figure of filter evictions per remote miss is doubled.
