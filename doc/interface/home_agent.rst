@@ -27,11 +27,14 @@ which takes one operation per cycle:
      - Reads the filter row of the operation's set (single-port bank by set)
    * - Match
      - Corrects the row (SECDED per entry), matches the line against the home
-       trackers and writeback slots, and matches the eviction candidates
-       against the home trackers
+       trackers and writeback slots, matches both eviction candidates against
+       the home trackers, the writeback slots and the reservations, and the
+       line against the overflow entries, each as the decision of this cycle
+       leaves them
    * - Decide
-     - Compares the tags and searches the overflow buffer, checks the
-       reservations and the free trackers, allocates trackers, builds the new
+     - Compares the tags, takes the overflow match, checks the reservations
+       and the free trackers (counted and picked in the cycle before, so a
+       tracker freed in that cycle is offered one cycle later), allocates trackers, builds the new
        row, pushes a Retry
    * - Write
      - Writes the new row back
@@ -348,9 +351,13 @@ the always-on domain, and the power manager gates none of them, so the home
 keeps serving the other dies and I/O while the cache is off.
 
 Each tracker entry has its own ``sp_idle_gate``, enabled in the cycles in which
-the entry changes (allocation, a snoop sent, a response or writeback for it,
-its writeback count reached, its memory read, completion write, memory write or
-answer, and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them.
+the entry can change (allocation, a response or writeback for it, its
+writeback count reached, memory read data or a completion write for it, a
+snoop, memory read, completion write, memory write or answer that it offers,
+and ``rst``) and for ``cfg.entry_idle`` cycles after the last of them. An
+offer enables the gate whether or not it is taken in that cycle, because the
+grant comes through a 64-way arbiter and a port handshake too late in the
+cycle to reach the gate.
 
 At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
 file keeps 576 more flops on the free-running clock. The pipeline gate clocks
