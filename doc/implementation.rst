@@ -520,16 +520,14 @@ carried counts differ from the elaborated ones.
      - Measured
      - Make target
    * - Flops counted at full size
-     - not measured on this tree
+     - 234,834
      - ``make gate_flops``
    * - Of those, flops on the free-running clock
-     - not measured on this tree
+     - 1,489
      - ``make gate_flops``
 
-The counts carried in ``dv/top/sp_top_gate_flops.svh`` were generated
-before the data array and the home agent gained registers. Run
-``make gate_flops GATE_FLOPS_UPDATE=1`` to write them again from this tree
-before you measure the gating figure.
+Run ``make gate_flops GATE_FLOPS_UPDATE=1`` to write the carried counts again
+after every change to the flops of these units.
 
 No layout has finished, so no power figure has been measured, and the ASAP7
 SRAM macros have no sleep pins, so RAM sleep and shutdown only block access

@@ -360,8 +360,8 @@ grant comes through a 64-way arbiter and a port handshake too late in the
 cycle to reach the gate.
 
 At full size an entry holds 673 flops, 43,072 for the 64 entries. The tracker
-file keeps 576 more flops on the free-running clock. The pipeline gate clocks
-21,408 flops, and 161 flops of the home agent stay on the free-running
+file keeps 595 more flops on the free-running clock. The pipeline gate clocks
+24,823 flops, and 161 flops of the home agent stay on the free-running
 clock. ``make gate_flops`` counts them in
 the elaborated design.
 

@@ -3,7 +3,7 @@
 // Do not edit, run make gate_flops GATE_FLOPS_UPDATE=1 instead.
 
 localparam int BANK_FREE_FLOPS = 12;
-localparam int BANK_GATED_FLOPS = 15187;
+localparam int BANK_GATED_FLOPS = 17605;
 localparam int ENGINE_ANSWER_FLOPS = 514;
 localparam int ENGINE_ENTRY_FLOPS = 72;
 localparam int ENGINE_ENTRY_GATES = 16;
@@ -12,8 +12,8 @@ localparam int ENGINE_LINE_FLOPS = 514;
 localparam int ENGINE_LINE_GATES = 16;
 localparam int HOME_ENTRY_FLOPS = 673;
 localparam int HOME_ENTRY_GATES = 64;
-localparam int HOME_FILE_FREE_FLOPS = 576;
+localparam int HOME_FILE_FREE_FLOPS = 595;
 localparam int HOME_FREE_FLOPS = 161;
-localparam int HOME_PIPE_FLOPS = 21408;
+localparam int HOME_PIPE_FLOPS = 24823;
 localparam int MISS_ENTRY_FLOPS = 230;
 localparam int MISS_ENTRY_GATES = 8;
