@@ -63,11 +63,10 @@ module sp_home_wb_slots
   logic        [SLOTS-1:0] first_held_next;
   logic        [SLOTS-1:0] second_held_next;
   logic        [SLOTS-1:0] candidate_busy_each;
+  logic        [SLOTS-1:0] take;
 
   for (genvar i = 0; i < SLOTS; i++) begin : gen_slot
-    logic take_here;
-
-    assign take_here = alloc_valid && (free_index == SLOT_BITS'(i));
+    assign take[i] = alloc_valid && (free_index == SLOT_BITS'(i));
     assign want_op[i] = slots[i].valid && !slots[i].op_sent;
     assign want_write[i] = slots[i].valid && slots[i].decided && slots[i].write &&
         !slots[i].write_loaded;
@@ -76,7 +75,7 @@ module sp_home_wb_slots
       if (rst) begin
         slots[i] <= '0;
       end else begin
-        if (take_here) begin
+        if (take[i]) begin
           slots[i].valid <= 1'b1;
           slots[i].addr <= alloc_addr;
           slots[i].node <= alloc_node;
@@ -107,7 +106,7 @@ module sp_home_wb_slots
 
     // Data has no reset and is written with the writeback
     always_ff @(posedge clk) begin
-      if (take_here) begin
+      if (take[i]) begin
         lines[i] <= alloc_data;
       end
     end
@@ -141,7 +140,7 @@ module sp_home_wb_slots
       if (slots[i].valid && slots[i].addr == match_addr) begin
         match_busy = 1'b1;
       end
-      if (alloc_valid && free_index == SLOT_BITS'(i)) begin
+      if (take[i]) begin
         first_held_next[i]  = alloc_addr == first_candidate;
         second_held_next[i] = alloc_addr == second_candidate;
       end else begin
