@@ -474,14 +474,14 @@ bank's offer.
      - request accepted at the port
    * - 1
      - request offered to the bank's queue
-   * - 2 to 7
+   * - 2 to 8
      - arbitration, lookup, data read and correction in the bank, line
-       offered to the response crossbar in cycle 7
-   * - 8
-     - crossbar grants the line to the port
+       offered to the response crossbar in cycle 8
    * - 9
-     - line moves into the port's return buffer
+     - crossbar grants the line to the port
    * - 10
+     - line moves into the port's return buffer
+   * - 11
      - first fill transfer
 
 Reset and cache off
