@@ -172,10 +172,11 @@ shows the fix, and the row gives the reason.
        also when its clean victim rides in ``victim0``. A tracker completes
        after its last reply and hands open fill acknowledgments to the
        per-core fill counts, unless it holds a snoop.
-     - Open, because ``perf_sa_miss_bandwidth`` and
-       ``perf_sa_miss_bandwidth_dirty`` fall short of 27 bytes per cycle with
-       a tracker held about six cycles past its miss, and
-       ``perf_miss_bandwidth`` has not run (known issues)
+     - Open, because ``perf_sa_miss_bandwidth`` measures 22.0 bytes per
+       cycle against 27, with a tracker held 30.4 cycles on average from its
+       Data being offered to its release, and the cause of that hold has not
+       been found. ``perf_sa_miss_bandwidth_dirty`` has not been measured on
+       this tree, and ``perf_miss_bandwidth`` has not run (known issues)
    * - R13
      - Credit slots were sized for the three classes together, but the
        response class carries three quarters of the flits.

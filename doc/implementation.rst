@@ -541,8 +541,7 @@ bandwidth tests time each step of every tracker that sent a request in the
 measured span: the writeback buffer entry reserved, the request leaving the
 bank, the victim handled, the Data offered at the bank and taken by the
 tracker, and the install pass that writes the fill, sends the first reply
-and frees the tracker. These step times have not been measured on this tree
-(``make perf_sa_miss_bandwidth`` and ``make perf_sa_miss_bandwidth_dirty``).
+and frees the tracker.
 
 The request leaves at allocation, with the victim's retire pass beside it. A
 dirty victim first needs its writeback buffer reservation, which the bank
@@ -584,4 +583,5 @@ With a 150-cycle miss, 64 trackers therefore carry at most 64 lines of 64
 bytes per 156 cycles, which is 26.3 bytes per cycle. On this tree
 ``make perf_sa_miss_bandwidth`` measured 30.4 cycles on average from the
 Data being offered to the tracker being freed, far above these six, and 22.0
-bytes per cycle. The cause of the longer hold has not been found.
+bytes per cycle. The cause of the longer hold has not been found, and
+``make perf_sa_miss_bandwidth_dirty`` has not been measured.
