@@ -64,10 +64,13 @@ Clock and resets
 ----------------
 
 There is one clock, ``clk``, at 450 MHz for the whole node, ring interface
-included. ``rst`` is synchronous and active high. It resets the whole node,
-and the four nodes of a complex must be reset together, because a node that
-resets alone loses the lines it owns. Their releases may differ by any number
-of cycles, and the ring link ``ready`` handshake covers the difference.
+included. ``rst`` is synchronous and active high. It must come synchronized to
+``clk``, for example through ``sp_reset_sync``, which delays both edges of its
+request by ``STAGES`` rising edges and is not part of ``sp_node``. ``rst``
+resets the whole node, and the four nodes of a complex must be reset together,
+because a node that resets alone loses the lines it owns. Their releases may
+differ by any number of cycles, and the ring link ``ready`` handshake covers
+the difference.
 
 The cache domain (core ports, banks, miss trackers, writeback buffer, snoop
 handler and coherence engine) has a second reset, held by the power manager

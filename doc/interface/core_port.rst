@@ -226,7 +226,8 @@ Fill channel, node to core:
      - out
      - 1
      - none
-     - The transaction failed
+     - The transaction failed, or its Data came with ``error`` (a memory
+       read error)
    * - ``core_fill_poison``
      - out
      - 1
@@ -346,7 +347,8 @@ no credit and changes no timing of the channel.
 
 EvictClean tells the node that the core has dropped a clean line. It is a
 hint that the node can drop, so the node may still count the core as a holder
-and snoop it later.
+and snoop it later. A core may also drop a line in S or E without sending
+EvictClean.
 
 An opcode outside the table is completed with one ``CORE_FILL_ERROR``
 transfer that has ``core_fill_error`` set, never reaches a bank and leaves the
@@ -420,8 +422,10 @@ Ordering and races
 Requests of one core are passed to the banks in arrival order, so requests of
 one core to one line are handled in arrival order. Requests to different lines
 complete in any order. Requests of different cores to one line are ordered by
-the line's bank, and the order is free. The table gives the outcome wherever a
-request, a fill and a snoop meet on one line of one core.
+the line's bank, and the order is free. The node sends no data or grant fill
+for a line to a core while a snoop of that line to the core is unanswered. The
+table gives the outcome wherever a request, a fill and a snoop meet on one line
+of one core.
 
 .. list-table::
    :header-rows: 1
@@ -494,12 +498,13 @@ it, because the node has lost its record of what they hold.
 
 Cache off takes three steps, in this order:
 
-1. Quiesce. The port stops returning request credits. Requests sent with the
-   credits the core still holds are kept at the port and not passed on.
-   Requests already passed on complete, and snoops are still sent and
-   answered. The port registers ``quiesce`` before it stops passing requests
-   on, so a request can still leave for its bank in the first cycle of
-   quiesce.
+1. Quiesce. From the first cycle of quiesce, the cycle after the write or SoC
+   request that starts cache off is granted, the port returns no request
+   credit. Requests sent with the credits the core still holds are kept at
+   the port and not passed on. Requests already passed on complete, and
+   snoops are still sent and answered. The port registers ``quiesce``
+   before it stops passing requests on, so a request can still leave for its
+   bank in the first cycle of quiesce.
 2. Flush. The cache writes back and invalidates every line and snoops the
    cores, which answer as usual and hold nothing afterwards.
 3. ``core_active`` falls, only after the flush has emptied the miss trackers,

@@ -302,8 +302,10 @@ the Registers section describes.
      - ``ERR_IO_EXCLUSIVE``
      - Line of the burst address
 
-Burst events are reported when the burst's first beat is taken on its AXI
-channel, so a write burst's event does not wait for the write data register.
+A write burst's event is reported in the cycle after its first beat is taken
+on W, so it does not wait for the write data register. A read burst has no
+beat on AR, and its event is reported in the cycle after its first line
+operation is taken, which can be later than the AR transfer.
 
 Reset
 -----

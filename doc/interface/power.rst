@@ -129,11 +129,11 @@ sequence.
    rises for the cleared groups in every bank and ``GROUP_ACTIVE`` loses
    their bits.
 4. Group wake (``STEP`` 6), for set bits only. ``group_sleep`` falls for the
-   set groups. The banks write the woken groups' tags and directory words
-   invalid, showing ``flush_busy`` from the cycle after ``group_sleep``
-   falls until they are done. Once no bank shows ``flush_busy``, the groups
-   open for allocation (``cfg.way_group_enable`` gains their bits) and
-   ``GROUP_ACTIVE`` shows them. A woken group holds no valid line.
+   set groups and ``GROUP_ACTIVE`` gains them. The banks write the woken
+   groups' tags and directory words invalid, showing ``flush_busy`` from the
+   cycle after ``group_sleep`` falls until they are done. Once no bank shows
+   ``flush_busy``, the groups open for allocation (``cfg.way_group_enable``
+   gains their bits). A woken group holds no valid line.
 
 When the last step ends, ``BUSY`` falls and ``IRQ_STATUS.POWER`` is set. A
 write that changes no bit, or a write of 0 (which is ignored), starts no

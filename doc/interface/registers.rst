@@ -262,7 +262,9 @@ Settings
 ~~~~~~~~
 
 Each field drives one member of ``cfg_t`` and its reset value is the member's
-value in ``CFG_DEFAULT``. A new value acts from the cycle after the write.
+value in ``CFG_DEFAULT``. A new value acts from the cycle after the write. A
+miss tracker takes ``BACKOFF`` when the Retry arrives, and the home compares
+``LIMIT`` when it decides a request.
 ``GATE_IDLE`` and ``SLEEP_IDLE`` apply to every bank, ``ENTRY_IDLE`` to every
 miss tracker, home tracker and coherence engine entry, ``RING_IDLE`` to the
 ring stop and ``HOME_IDLE`` to the home agent's pipeline gate. The Power manager section lists the gates.
