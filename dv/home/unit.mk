@@ -41,9 +41,14 @@ home_reset_RUN := ring +test=home_reset +seed=1
 home_standalone_RUN := standalone +test=home_standalone +seed=1
 home_reset_standalone_RUN := standalone +test=home_reset +seed=2
 
+# Every clock gate held open by test_enable, which must leave the outcome unchanged
+home_random_test_enable_RUN := ring +test=home_random +test_enable +length=100000 +seed=6
+home_standalone_test_enable_RUN := standalone +test=home_standalone +test_enable +seed=3
+
 HOME_TESTS := home_table home_counterexamples home_counterexamples_standalone home_random \
 	home_random_seed2 home_random_seed3 home_random_full home_random_stress home_reserve \
-	home_filter home_wb_merge home_io home_errors home_filter_errors home_reset home_reset_standalone home_standalone
+	home_filter home_wb_merge home_io home_errors home_filter_errors home_reset home_reset_standalone \
+	home_standalone home_random_test_enable home_standalone_test_enable
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define home_build
