@@ -63,8 +63,10 @@ cycles after the last of them. ``sp_node`` drives ``entry_idle`` from
 ``cfg.entry_idle``, whose default of 0 enables the clock only in the cycles
 that write the entry. The entry's line has
 a second gate, enabled only when dirty data arrives, and the register that
-stages an answer's line has one too. ``gate_enable`` is the OR of the entry
-enables, so it is low whenever the table is idle.
+stages an answer's line has one too. Each of these two registers is also
+loaded only in that cycle, so it keeps its line while ``test_enable`` holds
+its gate open. ``gate_enable`` is the OR of the entry enables, so it is low
+whenever the table is idle.
 
 At full size ``make gate_flops`` counts 72 flops behind each entry gate, 514
 behind each entry's line gate and 514 behind the answer line gate. The other
@@ -216,6 +218,11 @@ random beats.
        the table is empty
    * - ``engine_random_layout``
      - The random test at the layout size
+   * - ``engine_test_enable``
+     - ``test_enable`` high from reset on. Dirty answers are taken 17 cycles
+       ahead of the entry's last answer, and 16 requests of one bank whose
+       answers come 0 to 20 cycles after their snoops wait for the bank's
+       two entries. The random test then follows
 
 On seed 1, ``engine_random`` completes about 11,000 requests. At full rate the
 engine sends 6.9 snoops per cycle to the eight cores. The measured latency

@@ -102,7 +102,11 @@ module engine_core_model
       slot.state = ($urandom_range(1) == 1) ? STATE_S : STATE_I;
     end
     lines[snoop_addr].state[CORE] = slot.state;
-    slot.due = cycle + longint'($urandom_range(delay_max, delay_min));
+    if (CORE == slow_core) begin
+      slot.due = cycle + longint'(slow_delay);
+    end else begin
+      slot.due = cycle + longint'($urandom_range(delay_max, delay_min));
+    end
     slots.push_back(slot);
     snoop_history[CORE].push_back(cycle);
     snoops_sent++;

@@ -70,6 +70,8 @@ package engine_tb_pkg;
   int delay_min;
   int delay_max = 4;
   bit answer_hold;
+  int slow_core = -1;
+  int slow_delay;
 
   // Results
   longint cycle;

@@ -409,6 +409,47 @@ module tb_engine
     wait_idle(2000, "drain after reset");
   endtask
 
+  // Dirty answers that wait in the table, with every clock gate held open
+  task automatic run_test_enable();
+    line_addr_t addr;
+    state_e     states[NUM_CORES];
+
+    ready_percent = 100;
+    delay_min = 0;
+    delay_max = 0;
+    slow_delay = 17;
+
+    $display("[%0d] dirty answer 17 cycles ahead of the last answer", cycle);
+    for (int i = 0; i < 8; i++) begin
+      addr = bank_line(i % BANKS, 20 + i, BANKS);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        states[c] = STATE_I;
+      end
+      states[1] = STATE_M;
+      states[2] = STATE_S;
+      set_line(addr, states, random_line());
+      lines[addr].poison = poison_t'(i % 4);
+      slow_core = (i % 2 == 0) ? 2 : 1;
+      push_request(i % BANKS, i, (i % 4 < 2) ? CORE_SNP_SHARED : CORE_SNP_INV, addr, 8'b0000_0110);
+      wait_idle(100, "dirty answer ahead of the last answer");
+    end
+    slow_core = -1;
+
+    $display("[%0d] dirty answers held while the other entry of the bank finishes", cycle);
+    delay_min = 0;
+    delay_max = 20;
+    for (int i = 0; i < 16; i++) begin
+      addr = bank_line(0, 30 + i, BANKS);
+      scatter_line(addr);
+      push_request(0, i, (i % 2 == 0) ? CORE_SNP_SHARED : CORE_SNP_INV, addr,
+                   core_mask_t'($urandom_range((1 << NUM_CORES) - 1)));
+    end
+    wait_idle(2000, "dirty answers held");
+    $display("[%0d] %0d done, %0d dirty", cycle, dones, dirty_dones);
+
+    run_random();
+  endtask
+
   // Entry clocks stop once the table is empty
   task automatic check_gates_closed();
     wait_cycles(4);
@@ -428,6 +469,12 @@ module tb_engine
     $display("[0] %s: %0d banks, %0d table entries (%0d per bank)", test_name, BANKS, ENTRIES,
              ENTRIES_PER_BANK);
 
+    // Hold every clock gate open from reset on
+    test_enable = test_name == "engine_test_enable";
+    if (test_enable) begin
+      $display("[0] test_enable high");
+    end
+
     rst = 1'b1;
     wait_cycles(4);
     rst = 1'b0;
@@ -435,6 +482,8 @@ module tb_engine
 
     if (test_name == "engine_basic") begin
       run_basic();
+    end else if (test_name == "engine_test_enable") begin
+      run_test_enable();
     end else if (test_name == "engine_random" || test_name == "engine_random_layout") begin
       run_random();
     end else begin

@@ -1,6 +1,6 @@
 # Coherence engine tests
 
-ENGINE_TESTS := engine_basic engine_random engine_random_layout
+ENGINE_TESTS := engine_basic engine_random engine_random_layout engine_test_enable
 
 # Every engine test runs the one testbench, with the test and seed on the command line
 $(foreach t,$(ENGINE_TESTS),$(eval $(t)_TOP := tb_engine))

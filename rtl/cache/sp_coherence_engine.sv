@@ -242,6 +242,7 @@ module sp_coherence_engine
   end
 
   // Clock the line register only when a line arrives
+  // The load keeps its own enable, because test_enable holds the gate open in every cycle.
   sp_clock_gate u_data_gate (
       .clk        (clk),
       .enable     (data_taken),
@@ -250,8 +251,10 @@ module sp_coherence_engine
   );
 
   always_ff @(posedge answer_data_clk) begin
-    answer_data   <= granted_data;
-    answer_poison <= granted_poison;
+    if (data_taken) begin
+      answer_data   <= granted_data;
+      answer_poison <= granted_poison;
+    end
   end
 
   // Entry events

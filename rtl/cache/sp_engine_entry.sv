@@ -107,6 +107,7 @@ module sp_engine_entry
   end
 
   // Clock the line only when dirty data arrives, and give it no reset
+  // The load keeps its own enable, because test_enable holds the gate open in every cycle.
   sp_clock_gate u_data_gate (
       .clk        (clk),
       .enable     (data_valid),
@@ -115,8 +116,10 @@ module sp_engine_entry
   );
 
   always_ff @(posedge data_clk) begin
-    data   <= data_in;
-    poison <= poison_in;
+    if (data_valid) begin
+      data   <= data_in;
+      poison <= poison_in;
+    end
   end
 
   assign valid    = entry.valid;
