@@ -1207,6 +1207,15 @@ read at the ``gate_enable`` output of each bank.
        a value stored with the cache off, or ``HOLD_ON`` stored with no
        sequence.
      - register writes that meet a sequence
+   * - ``top_way_disjoint``
+     - Every node starts with group 2 alone. Each core then runs misses,
+       stores and WbDirty on one line in each of eight sets, so every set
+       holds twice the lines of one group, and ``WAY_ENABLE`` is moved on
+       every node to 0x1, then 0x8, then 0x2. The cores stop 80 cycles
+       after each write, while the old group is still being flushed, and
+       every request must then complete within the watchdog limit. Every
+       line is read back from another core at the end.
+     - way shutdown and group wake with no group in common
 
 Error tests
 -----------

@@ -395,6 +395,10 @@ initial begin
     test_matched = 1'b1;
     sp_top_home_race_tests::test_home_race_filter_set();
   end
+  if (test_name == "top_way_disjoint" || test_name == "top_sa_way_disjoint") begin
+    test_matched = 1'b1;
+    sp_top_way_tests::test_way_disjoint();
+  end
   if (!test_matched) begin
     tb_error($sformatf("unknown test %s", test_name));
   end

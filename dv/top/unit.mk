@@ -103,6 +103,9 @@ TOP_RING_TESTS += top_entry_gate_idle top_power_write_sequence
 TOP_SA_TESTS += top_sa_entry_gate_idle top_sa_power_write_sequence
 top_entry_gate_idle_TIMEOUT := 2400
 top_power_write_sequence_TIMEOUT := 2400
+# WAY_ENABLE moved between disjoint single groups under miss traffic
+TOP_RING_TESTS += top_way_disjoint
+TOP_SA_TESTS += top_sa_way_disjoint
 # Error tests
 TOP_RING_TESTS += top_err_poison top_err_data_ue top_err_dir_ue top_err_filter_ue top_err_tag_ue \
 	top_err_corrected top_err_mem_write top_err_same_cycle top_err_protocol
