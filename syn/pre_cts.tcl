@@ -34,9 +34,10 @@ if {$::env(DESIGN_NAME) ne "sp_node"} {
   }
   set unit_inputs [all_inputs -no_clocks]
   set unit_outputs [all_outputs]
-  foreach {limit value} {max 550 min 40} {
-    set_input_delay -clock clk -$limit $value -reference_pin $reference $unit_inputs
-    set_output_delay -clock clk -$limit $value -reference_pin $reference $unit_outputs
+  # Keep the minimums of syn/unit.sdc, 40 ps in and -20 ps out
+  foreach {limit in_value out_value} {max 550 550 min 40 -20} {
+    set_input_delay -clock clk -$limit $in_value -reference_pin $reference $unit_inputs
+    set_output_delay -clock clk -$limit $out_value -reference_pin $reference $unit_outputs
   }
   puts "pre_cts: ports are timed from [get_full_name $reference]"
 }

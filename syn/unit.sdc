@@ -20,12 +20,15 @@ set_load 2 [all_outputs]
 # period for the flop and the route, as at the core ports. Paths that the unit does not register
 # at its edge are therefore timed against three quarters of the period here, which is optimistic
 # for a path that crosses two units.
+# The minimums are those of the node's ports. An input changes no earlier than the neighbour's
+# clock-to-output time at the fast corner, 40 ps. The minimum output delay, -20 ps, makes an
+# output hold past the neighbour's hold time at the fast corner, with no route delay assumed.
 set unit_inputs [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
 set_input_delay -clock clk -max 550 $unit_inputs
 set_input_delay -clock clk -min 40 $unit_inputs
 set_output_delay -clock clk -max 550 $unit_outputs
-set_output_delay -clock clk -min 40 $unit_outputs
+set_output_delay -clock clk -min -20 $unit_outputs
 
 # Reset paths before placement
 # The reset net is not buffered until placement, so only data pins are timed here.
