@@ -6,6 +6,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lib/sp_lib_pkg.sv"
 
 // Field helpers take a whole line address and read only their own bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*"
-
-// The writeback buffer's take channel answers snoops, and the snoop handler that reads it is not wired in yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sp_wb_if.sv" -match "*take_*"
