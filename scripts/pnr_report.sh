@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Layout results as a table row
+# Layout results and verdict
 #
 # Usage: pnr_report.sh <layout-folder>...
 set -euo pipefail
@@ -14,8 +14,9 @@ fail() {
 command -v python3 >/dev/null || fail "python3 is not on PATH"
 
 # Keep the table until every folder has been read
-table="| Unit | Make target | Standard cells | Macros | Area (µm²) | Utilization | Worst setup slack, WC (ps) | Total negative setup slack, WC (ps) | Worst hold slack, BC (ps) | DRC violations after routing | Power, WC (mW) |
-|---|---|---|---|---|---|---|---|---|---|---|"
+table="| Unit | Make target | Standard cells | Macros | Area (µm²) | Utilization | Worst setup slack, WC (ps) | Total negative setup slack, WC (ps) | Worst hold slack, WC (ps) | Worst setup slack, BC (ps) | Worst hold slack, BC (ps) | DRC violations after routing | Power, WC (mW) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|"
+failed=()
 
 for folder in "$@"; do
   echo "pnr_report: reading $folder" >&2
@@ -38,6 +39,9 @@ for folder in "$@"; do
   fi
 
   # Read every figure and print the row
+  # The reader exits with 2 when it has the whole row but the layout fails its verdict, so the
+  # row is still shown.
+  status=0
   row=$(python3 - "$folder" "$logs" "$reports" <<'EOF'
 import json, math, os, re, sys
 
@@ -65,11 +69,15 @@ def one_line(pattern, what):
         fail(f"{path} has {len(found)} lines for {what}, not one")
     return found[0]
 
+def negative(value):
+    # A slack between -0.05 and 0 ps is written as -0.0 and still fails
+    return math.copysign(1.0, value) < 0
+
 def signed(value):
     text = f"{abs(value):,.1f}"
-    if text == "0.0":
+    if text == "0.0" and not negative(value):
         return "0"
-    return ("+" if value > 0 else "\u2212") + text
+    return ("\u2212" if negative(value) else "+") + text
 
 # Name the unit after the flow's design folder
 design = os.path.basename(os.path.dirname(logs))
@@ -88,13 +96,17 @@ drc = metric("5_2_route.json", "detailedroute__route__drc_errors")
 if cells <= 0 or area <= 0 or not 0 < utilization <= 1 or drc < 0:
     fail(f"{logs} gives cells {cells}, area {area}, utilization {utilization}, DRC {drc}")
 
-# Read slack by corner and power at WC from the final corner report
+# Read setup and hold at both corners and power at WC from the final corner report
 number = r"(-?[0-9]+\.[0-9]+)"
-setup = one_line(rf"corner WC setup worst {number} total {number}$", "setup at WC")
-hold = one_line(rf"corner BC hold worst {number} total {number}$", "hold at BC")
+worst = {}
+total = {}
+for corner in ("WC", "BC"):
+    for check in ("setup", "hold"):
+        found = one_line(rf"corner {corner} {check} worst {number} total {number}$",
+                         f"{check} at {corner}")
+        worst[corner, check] = float(found[1])
+        total[corner, check] = float(found[2])
 power = one_line(r"Total(?:\s+([-+0-9.eE]+)){3}\s+([-+0-9.eE]+)\s+100\.0%$", "total power")
-setup_worst, setup_total = float(setup[1]), float(setup[2])
-hold_worst = float(hold[1])
 try:
     power_watts = float(power[2])
 except ValueError:
@@ -103,12 +115,35 @@ if power_watts <= 0:
     fail(f"total power {power_watts} W is not positive")
 
 print(f"| `{unit}` | `{target}` | {cells:,.0f} | {macros:.0f} | {area:,.0f} | {utilization * 100:.0f}% "
-      f"| {signed(setup_worst)} | {signed(setup_total)} | {signed(hold_worst)} | {drc:,.0f} "
-      f"| {power_watts * 1000:.1f} |")
+      f"| {signed(worst['WC', 'setup'])} | {signed(total['WC', 'setup'])} "
+      f"| {signed(worst['WC', 'hold'])} | {signed(worst['BC', 'setup'])} "
+      f"| {signed(worst['BC', 'hold'])} | {drc:,.0f} | {power_watts * 1000:.1f} |")
+
+# Check the verdict once the row is out
+misses = []
+if drc > 0:
+    misses.append(f"{drc:,.0f} DRC violations after routing")
+for (corner, check), value in worst.items():
+    if negative(value):
+        misses.append(f"worst {check} slack at {corner} is {signed(value)} ps")
+for miss in misses:
+    print(f"pnr_report: {unit}: {miss}", file=sys.stderr)
+sys.exit(2 if misses else 0)
 EOF
-  ) || fail "$folder was not read"
+  ) || status=$?
+  case $status in
+    0) ;;
+    2) failed+=("$folder") ;;
+    *) fail "$folder was not read" ;;
+  esac
   table+=$'\n'$row
 done
 
 echo "$table"
 echo "pnr_report: $# layouts read" >&2
+
+# Fail when any layout misses its verdict
+if [ ${#failed[@]} -gt 0 ]; then
+  fail "FAIL ${failed[*]}, with the figures named above"
+fi
+echo "pnr_report: every layout routed with no DRC violation and no negative slack" >&2

@@ -3,16 +3,18 @@
 set corner_file $::env(REPORTS_DIR)/6_corners.rpt
 set corner_out [open $corner_file w]
 
-# Report setup at the slow corner and hold at the fast corner
-foreach {scene check delay} {WC setup max BC hold min} {
+# Report setup and hold at both corners
+foreach scene {WC BC} {
   if {[lsearch -exact [sta::scenes] $scene] < 0} {
     error "report_corners: no corner $scene"
   }
-  set worst [worst_slack -$delay -scene $scene]
-  set total [total_negative_slack -$delay -scene $scene]
-  set line [format "corner %s %s worst %.1f total %.1f" $scene $check $worst $total]
-  puts $corner_out $line
-  puts "report_corners: $line"
+  foreach {check delay} {setup max hold min} {
+    set worst [worst_slack -$delay -scene $scene]
+    set total [total_negative_slack -$delay -scene $scene]
+    set line [format "corner %s %s worst %.1f total %.1f" $scene $check $worst $total]
+    puts $corner_out $line
+    puts "report_corners: $line"
+  }
 }
 close $corner_out
 
