@@ -385,18 +385,24 @@ synth:
 	@grep -q '^units: done' $(SYNTH_DIR)/logs/asap7/$(SP_TOP)_$(or $(SP_BUILD),ring)_$(SYNTH_SIZE)/base/1_3_units.log || \
 		{ echo "synth: the unit report did not finish"; exit 1; }
 
-# Time units synthesized alone across their joined ports, with OpenSTA at the slow corner
+# Time units synthesized alone across their joined ports, with OpenSTA, setup at the slow corner
+# and hold at the fast one. Negative slack in either check fails, as under make pnr.
 SYNTH_JOIN_DIR = $(BUILD_DIR)/syn/join/$(JOIN)
+orfs_libs = $$($(MAKE) -s $(ORFS_FLAGS) SP_SIZE=full print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p')
 
 synth-join:
 	@test -n "$(JOIN)" || { echo "synth-join: set JOIN to a file name in syn/joins"; exit 1; }
 	@mkdir -p $(SYNTH_JOIN_DIR)
 	python3 syn/join_units.py syn/joins/$(JOIN).txt $(CURDIR)/$(BUILD_DIR)/syn $(SYNTH_JOIN_DIR)
-	cd $(SYNTH_JOIN_DIR) && SP_ROOT=$(CURDIR) SP_LIBS="$$($(MAKE) -s $(ORFS_FLAGS) SP_SIZE=full \
-		print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	cd $(SYNTH_JOIN_DIR) && SP_ROOT=$(CURDIR) SP_LIBS_WC="$(call orfs_libs,WC)" \
+		SP_LIBS_BC="$(call orfs_libs,BC)" \
 		sta -no_splash -exit $(CURDIR)/syn/time_joined.tcl | tee time_joined.log
 	@grep -q '^joined: done' $(SYNTH_JOIN_DIR)/time_joined.log || \
 		{ echo "synth-join: the timing script did not finish"; exit 1; }
+	@echo "synth-join: worst slack per joined group"
+	@grep -E '^joined: .*, (setup|hold) at ' $(SYNTH_JOIN_DIR)/time_joined.log | cut -d , -f 1-3
+	@if grep -q -E '^joined: .*, slack -' $(SYNTH_JOIN_DIR)/time_joined.log; then \
+		echo "synth-join: FAIL, negative slack in the groups above"; exit 1; fi
 
 # Lay out one unit at a time, because the whole node does not fit in memory
 pnr:

@@ -1,8 +1,11 @@
 # Timing of units joined at their ports
 
-# Read the slow corner and the joined netlists
-foreach lib $::env(SP_LIBS) {
-  read_liberty $lib
+# Read both corners and the joined netlists
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(SP_LIBS_$corner) {
+    read_liberty -corner $corner $lib
+  }
 }
 set listing [open netlists.txt]
 foreach netlist [split [string trim [read $listing]] "\n"] {
@@ -26,7 +29,9 @@ foreach port [get_ports -quiet *__ring_enable] {
 }
 puts "joined: [llength [get_cells -hierarchical *]] cells"
 
-# Report the worst register-to-register path across each joined interface
+# Report the worst register-to-register paths across each joined interface
+# Setup is checked at the slow corner and hold at the fast one. A negative slack is reported as
+# a figure, and make synth-join fails on it after this script is done.
 set groups [dict create]
 set listing [open joins.txt]
 while {[gets $listing line] >= 0} {
@@ -51,13 +56,16 @@ dict for {group nets} $groups {
       lappend pins $pin
     }
   }
-  set path [lindex [find_timing_paths -path_delay max -through $pins -group_path_count 1] 0]
-  if {$path eq ""} {
-    puts "joined: $group, no register-to-register path"
-    continue
+  foreach {check delay corner} {setup max WC hold min BC} {
+    set path [lindex [find_timing_paths -path_delay $delay -through $pins -scenes $corner \
+      -group_path_count 1] 0]
+    if {$path eq ""} {
+      error "time_joined: $group has no register-to-register $check path at $corner"
+    }
+    puts [format "joined: %s, %s at %s, slack %.1f ps, %s -> %s" $group $check $corner \
+      [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+    report_checks -path_delay $delay -through $pins -scenes $corner -format full
   }
-  puts [format "joined: %s, slack %.1f ps, %s -> %s" $group [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
-  report_checks -path_delay max -through $pins -format full
 }
 puts "joined: done"
