@@ -64,11 +64,15 @@ export ADDITIONAL_LEFS = $(foreach m,$(sp_macros),$(sp_platform)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(sp_macros),$(sp_platform)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Time the slow corner and check hold at the fast one
+# Time setup and hold at both corners, with the slow one as the default
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Repair hold to 10 ps above zero, because detailed routing can take a few picoseconds from a
+# path that met hold on the global routes
+export HOLD_SLACK_MARGIN = 10
 
 # The platform adder map does not suit this flow's front end, so adders map generically
 export ADDER_MAP_FILE :=
