@@ -89,6 +89,13 @@ ifeq ($(SP_TOP),sp_ring_output)
   export CORE_UTILIZATION = 15
 endif
 
+# The snoop responder has 3,112 ports on about 180 µm² of cells. Its die at the default
+# utilization has a perimeter of 105 µm against the 299 µm that the pin placer needs, so it is
+# sized for the ports too.
+ifeq ($(SP_TOP),sp_snoop_responder)
+  export CORE_UTILIZATION = 2
+endif
+
 # The data array's 144 macros take nearly all of its area, so at the default utilization its die
 # is about three times the macros' own area and every read row crosses it to the decoder. At 45%
 # with the default halo, detailed placement found no legal site for 272 resizer buffers between
