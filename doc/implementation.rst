@@ -40,10 +40,12 @@ the same clock, so each port group gives the outside the delay below.
      - Straps that are set before reset ends, and a reset driven from a flop
 
 The minimum input delay is 40 ps, a flop's clock-to-output time at the fast
-corner, and the minimum output delay is −20 ps. A unit alone is timed
-against ``syn/unit.sdc`` instead, with the same clock and a maximum of 550 ps
-and a minimum of 40 ps on every input and output. A unit below a clock gate
-also takes the gated clock as a port, with the same period.
+corner. The minimum output delay is −20 ps, so an output must hold 20 ps past
+the clock edge, beyond the neighbour's hold time at the fast corner with no
+route delay assumed. A unit alone is timed against ``syn/unit.sdc`` instead,
+with the same clock, a maximum of 550 ps on every input and output, and the
+node's minimums of 40 ps on inputs and −20 ps on outputs. A unit below a clock
+gate also takes the gated clock as a port, with the same period.
 
 Before placement the reset nets are not buffered, so only data pins are
 timed. From clock tree synthesis on, ``syn/pre_cts.tcl`` times the reset
@@ -264,109 +266,140 @@ The 550 ps budgets hold only for a path that is registered on one side of
 each unit boundary that it crosses. You time units across their ports with
 ``make synth-join JOIN=<name>``, which joins the netlists of the units listed
 in ``syn/joins/<name>.txt`` at their interface ports and times them with
-OpenSTA at the slow corner, with the clock of ``syn/unit.sdc``. It takes the
-netlists of the unit runs above, with no floorplan and no wire between the
-units, and its log is ``build/syn/join/<name>/time_joined.log``. Ports left
-open are not timed, so each row gives the worst path from a flop to a flop
-through the joined ports. The bank joins take the power manager synthesized
-with ``SP_TOP_PARAMS="BANKS 1"``, because a join takes whole ports and a bank
+OpenSTA, with the clock of ``syn/unit.sdc``. Setup is checked at the slow
+corner (WC) and hold at the fast corner (BC). It takes the netlists of the
+unit runs above, with no floorplan and no wire between the units, and its log
+is ``build/syn/join/<name>/time_joined.log``. Ports left open are not timed,
+so each row gives the worst paths from a flop to a flop through the joined
+ports. The bank joins take the power manager synthesized with
+``SP_TOP_PARAMS="BANKS 1"``, because a join takes whole ports and a bank
 drives one bit of ``flush_busy``.
+
+The log gives the worst setup and hold path of each interface that the join
+file connects, in each direction. ``make synth-join`` fails when one of them
+has no path between flops, when a joined net is not found, or when either
+check has negative slack, as ``make pnr`` does. Note that the clocks are ideal
+before placement, so the hold figure has no clock skew in it. It is the margin
+of the shortest path between two units over the capturing flop's hold time
+plus the 50 ps clock uncertainty, before the hold repair that the flow runs
+after clock tree synthesis. A negative figure is the delay that the repair
+must add on that path.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 24 12 20
+   :widths: 38 22 11 11 18
 
    * - Path
      - Units
-     - Slack
+     - Setup slack, WC
+     - Hold slack, BC
      - Make target
    * - A snoop take of one bank (``take_valid``, ``take_addr`` from the tag
        pipeline's flops) into the buffer's take registers
      - tag pipeline, writeback buffer
      - +1,885.2 ps
+     - not run on this tree
      - ``make synth-join JOIN=take``
    * - A bank's registered ``done`` into its conflict queue
      - writeback buffer, conflict queue
      - +1,649.3 ps
+     - not run on this tree
      - ``make synth-join JOIN=take``
    * - The take answer (``take_hit``, ``take_allow``, ``take_data``) back
        into the tag pipeline
      - writeback buffer, tag pipeline
      - +1,308.2 ps
+     - not run on this tree
      - ``make synth-join JOIN=take``
    * - The take request into the buffer's take arbiter
      - tag pipeline, writeback buffer
      - +1,540.8 ps
+     - not run on this tree
      - ``make synth-join JOIN=take``
    * - The power manager's ``quiesce`` into the core ports, which register
        it before their request path
      - power manager, core ports
      - +1,486.0 ps
+     - not run on this tree
      - ``make synth-join JOIN=core``
    * - The core ports' ``quiesced`` into the power manager
      - core ports, power manager
      - +984.5 ps
+     - not run on this tree
      - ``make synth-join JOIN=core``
    * - Core snoops and their answers between the coherence engine and the
        core ports (``snoop``)
      - coherence engine, core ports
      - +1,202.9 ps
+     - not run on this tree
      - ``make synth-join JOIN=core``
    * - WBs from the writeback buffer into the cache agent (``wb_out`` and
        its ``ready``)
      - writeback buffer, cache agent
-     - not run on this tree
+     - +630.9 ps
+     - +41.0 ps
      - ``make synth-join JOIN=messages``
    * - The cache agent's requests and responses through the router's
        steering and arbitration and back to their ``ready``
      - cache agent, message router
      - +1,227.4 ps
+     - +33.5 ps
      - ``make synth-join JOIN=messages``
    * - Responses and snoops from the router to the cache agent and the
        snoop responder, into the agent's answer queues
      - message router, cache agent, snoop responder
      - +1,312.2 ps
+     - +23.4 ps
      - ``make synth-join JOIN=messages``
    * - Snoops and answers between the snoop responder, the snoop handler and
        the cache agent, from the writeback buffer's entries through the
        agent's ``ready``
      - writeback buffer, cache agent, snoop responder, snoop handler
-     - not run on this tree
+     - +636.6 ps
+     - +14.7 ps
      - ``make synth-join JOIN=messages``
    * - The data array's decoded row through the response queue bypass
        (``rsp``) into the crossbar's output buffers
      - cache bank, core ports
+     - not run on this tree
      - not run on this tree
      - ``make synth-join JOIN=bank_core``
    * - The core ports' requests into a bank (``req``), to the miss
        trackers' ``hit_fills``
      - core ports, cache bank
      - not run on this tree
+     - not run on this tree
      - ``make synth-join JOIN=bank_core``
    * - A bank's request to the cache agent and its ``ready``
        (``home_req``)
      - cache bank, cache agent
      - not run on this tree
+     - not run on this tree
      - ``make synth-join JOIN=bank``
    * - The cache agent's answers back into the bank (``home_rsp``)
      - cache agent, cache bank
+     - not run on this tree
      - not run on this tree
      - ``make synth-join JOIN=bank``
    * - A bank's snoop answer and its ``ready`` (``snoop_rsp``). The
        handler's snoops into the bank have no path between flops.
      - cache bank, snoop handler
      - not run on this tree
+     - not run on this tree
      - ``make synth-join JOIN=bank``
    * - A bank's engine request and its ``ready`` (``engine``)
      - cache bank, coherence engine
+     - not run on this tree
      - not run on this tree
      - ``make synth-join JOIN=bank``
    * - A bank's ``flush_busy`` to the power manager's ``flush_req``
      - cache bank, power manager
      - not run on this tree
+     - not run on this tree
      - ``make synth-join JOIN=bank``
    * - The power manager's ``flush_groups`` into the bank
      - power manager, cache bank
+     - not run on this tree
      - not run on this tree
      - ``make synth-join JOIN=bank``
 
@@ -380,13 +413,21 @@ Layout
 
 ``make pnr SP_TOP=<unit> SP_TOP_PARAMS="..."`` lays out one unit at layout
 size with the stock flow, from ``syn/config.mk`` and ``syn/unit.sdc``, in a
-folder of its own (``build/syn/<unit>_layout``). Setup is timed at the slow
-corner (WC) and hold at the fast corner (BC), and the flow repairs both at
-both corners. It stops on an unrouted net, and its finish stage writes the
-slack by corner and the power at WC to ``6_corners.rpt``. ``make pnr``
-closes with the unit's row, and ``scripts/pnr_report.sh
-build/syn/<unit>_layout ...`` prints the rows of several finished layouts.
-The script fails on a missing report or an unparsed line.
+folder of its own (``build/syn/<unit>_layout``). The flow repairs setup and
+hold at both corners, and it repairs hold to a margin of 10 ps
+(``HOLD_SLACK_MARGIN``), because detailed routing can take a few picoseconds
+from a path that met hold on the global routes. Its finish stage writes the
+worst and total slack of setup and hold at the slow corner (WC) and the fast
+corner (BC), and the power at WC, to ``6_corners.rpt``. ``make pnr`` closes
+with the unit's row, and ``scripts/pnr_report.sh build/syn/<unit>_layout ...``
+prints the rows of several finished layouts.
+
+A layout passes when every net is routed, detailed routing leaves no DRC
+violation, and the worst setup and hold slack are not negative at either
+corner. The script prints every row first and then fails, naming the figure
+and its value, on any layout that misses one of these. It also fails on a
+missing report, an unparsed line or an unrouted net, so ``make pnr`` fails
+with it.
 
 .. list-table:: Columns of a layout row
    :header-rows: 1
@@ -399,11 +440,11 @@ The script fails on a missing report or an unparsed line.
        fill cells not
    * - Area, utilization
      - Cell and macro area, and its share of the core area
-   * - Worst and total negative setup slack
-     - WC corner, propagated clocks, parasitics extracted from the routed
+   * - Worst and total negative setup slack, worst hold slack, WC
+     - Slow corner, propagated clocks, parasitics extracted from the routed
        layout
-   * - Worst hold slack
-     - BC corner, likewise
+   * - Worst setup and hold slack, BC
+     - Fast corner, likewise
    * - DRC violations
      - Detailed routing, after its last pass
    * - Power
@@ -455,16 +496,55 @@ remaining cells are its two-deep injection queues, its snoop slots (4 by 740
 bits, below the RAM wrapper's macro threshold) and the input stage
 registers.
 
-Two units have their own floorplan setting in ``syn/config.mk``. The output
+Three units have their own floorplan setting in ``syn/config.mk``. The output
 link's die is sized at 15% utilization, because its 4,750 ports do not fit on
-the die edge at the default of 30%. The data array's 144 macros take nearly
-all of its area, so its die is sized at 35% with a macro halo of 5 µm to
-leave detailed placement legal sites for the resizer buffers between the
-macros. Every other unit keeps the default.
+the die edge at the default of 30%. The snoop responder's die is sized at 2%,
+because its 3,112 ports need a perimeter of about 300 µm and its cells take
+less than 300 µm². The data array's 144 macros take nearly all of its area, so
+its die is sized at 35% with a macro halo of 5 µm to leave detailed placement
+legal sites for the resizer buffers between the macros. Every other unit keeps
+the default.
 
-No layout has finished on this tree. The table gives the flow's metrics of
-the last finished stage of each, with timing as the worst over both
-corners.
+The power manager is the one layout that has finished on this tree, and it
+passes. Its row is that of ``scripts/pnr_report.sh``, with slack in ps, area in
+µm² and power in mW.
+
+.. list-table:: Finished layouts at layout size
+   :header-rows: 1
+   :widths: 9 17 7 6 6 6 7 7 7 7 7 7 7
+
+   * - Unit
+     - Make target
+     - Standard cells
+     - Macros
+     - Area
+     - Utilization
+     - Worst setup slack, WC
+     - Total negative setup slack, WC
+     - Worst hold slack, WC
+     - Worst setup slack, BC
+     - Worst hold slack, BC
+     - DRC violations
+     - Power, WC
+   * - ``sp_power``
+     - ``make pnr SP_TOP=sp_power SP_TOP_PARAMS="BANKS 2"``
+     - 506
+     - 0
+     - 50
+     - 37%
+     - +901.7
+     - 0
+     - +27.4
+     - +997.6
+     - +8.1
+     - 0
+     - 0.1
+
+The table below gives the flow's metrics of the last finished stage of each
+layout that has not finished, with timing as the worst over both corners. The
+output link and tag array rows were measured with a minimum output delay of
+40 ps on unit outputs, so their hold figures do not check the −20 ps of
+Constraints.
 
 .. list-table:: Layouts at layout size, not finished
    :header-rows: 1
@@ -494,6 +574,22 @@ corners.
      - −0.06 ps
      - 73.6 ps
      - ``make pnr SP_TOP=sp_tag_pipe_array``
+   * - Snoop responder
+     - detailed placement
+     - 3,994
+     - die of 96.3 µm square, 3%
+     - +425.9 ps
+     - −26.9 ps
+     - not built
+     - ``make pnr SP_TOP=sp_snoop_responder``
+
+The snoop responder passes snoops and their answers through to the snoop
+handler with no register, so alone it has 738 input-to-output paths (such as
+``snoop_in.data[169]`` to ``handler_snoop.data[169]``) that fail hold against
+the unit's port minimums. Hold repair in clock tree synthesis stops at the
+flow's buffer limit after 801 buffers, with −12.7 ps left, so the layout does
+not finish. In the node these paths run from the router's flops to the snoop
+handler's, and they are timed in the ``messages`` join.
 
 The data array registers each way group's macro outputs before the way select
 and has not been laid out since. The detailed routing of the tag arrays

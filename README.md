@@ -122,8 +122,8 @@ layouts and the four-node coverage build.
 | `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent | not finished (see the known issues) |
 | `make model-scale` | The protocol model at one line and two or three cache nodes | |
 | `make synth` | Synthesis and timing on ASAP7 of the node at full size, or of one unit with `SP_TOP=<module> SP_TOP_PARAMS="..."`, and at layout size with `SYNTH_SIZE=layout` | per unit (Implementation, Synthesis) |
-| `make synth-join JOIN=<name>` | Timing across the ports of units synthesized alone, joined as listed in `syn/joins/<name>.txt` | per join (Implementation, Paths across unit boundaries) |
-| `make pnr SP_TOP=<unit>` | Place and route of one unit at layout size | no layout finished |
+| `make synth-join JOIN=<name>` | Timing across the ports of units synthesized alone, joined as listed in `syn/joins/<name>.txt`, setup at WC and hold at BC, failing on negative slack | per join (Implementation, Paths across unit boundaries) |
+| `make pnr SP_TOP=<unit>` | Place and route of one unit at layout size, failing on an unrouted net, a DRC violation after routing, or negative setup or hold slack at WC or BC | `sp_power` passed, `sp_snoop_responder` did not finish (Implementation, Layout) |
 
 | Variable | Default | Effect |
 |---|---|---|
@@ -187,7 +187,8 @@ Not built, run or met:
 - The home agent misses its +222 ps setup margin before placement after two attempts: −47.6 ps in the ring build (decision stage into an overflow entry) and +22.8 ps in the standalone build (an unused gate enable output), with `make synth SP_TOP=sp_home_agent`.
 - The home trackers keep their lines in flops, because a RAM line buffer that was built failed setup by 435 ps on its response path and was left out.
 - `make synth` of the whole node has no timing result on this tree, so the units are timed alone and across their joined ports.
-- `make pnr` lays out units at layout size, not the node, because the node is far past 40,000 cells and does not fit in the build machine's memory, and none of the unit layouts has finished on this tree.
+- `make pnr` lays out units at layout size, not the node, because the node is far past 40,000 cells and does not fit in the build machine's memory, and of the unit layouts only the power manager's has finished on this tree.
+- `make pnr SP_TOP=sp_snoop_responder` does not finish, because hold repair in clock tree synthesis reaches the flow's buffer limit with −12.7 ps left (−26.9 ps before repair) on 738 input-to-output snoop paths, which the responder passes to the snoop handler without a register.
 - `make coverage` has no whole result on this tree, so the 90% line and branch aim is not shown, and `make mutants` has run only by selection.
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
 - The home checker's filter eviction strobe rises twice per eviction, so the tests' figure of filter evictions per remote miss is doubled.
