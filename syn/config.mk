@@ -64,11 +64,15 @@ export ADDITIONAL_LEFS = $(foreach m,$(sp_macros),$(sp_platform)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(sp_macros),$(sp_platform)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Time the slow corner and check hold at the fast one
+# Time setup and hold at both corners, with the slow one as the default
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Repair hold to 10 ps above zero, because detailed routing can take a few picoseconds from a
+# path that met hold on the global routes
+export HOLD_SLACK_MARGIN = 10
 
 # The platform adder map does not suit this flow's front end, so adders map generically
 export ADDER_MAP_FILE :=
@@ -83,6 +87,13 @@ export MACRO_PLACE_HALO = 2 2
 # utilization (the pin placer found 4,748 places), so its die is sized for the ports
 ifeq ($(SP_TOP),sp_ring_output)
   export CORE_UTILIZATION = 15
+endif
+
+# The snoop responder has 3,112 ports on about 180 µm² of cells. Its die at the default
+# utilization has a perimeter of 105 µm against the 299 µm that the pin placer needs, so it is
+# sized for the ports too.
+ifeq ($(SP_TOP),sp_snoop_responder)
+  export CORE_UTILIZATION = 2
 endif
 
 # The data array's 144 macros take nearly all of its area, so at the default utilization its die
