@@ -382,7 +382,8 @@ must add on that path.
      - not run on this tree
      - ``make synth-join JOIN=bank``
    * - A bank's snoop answer and its ``ready`` (``snoop_rsp``). The
-       handler's snoops into the bank have no path between flops.
+       handler's snoops into the bank are not joined, because the handler
+       passes them on from the responder without a flop.
      - cache bank, snoop handler
      - not run on this tree
      - not run on this tree
@@ -406,7 +407,9 @@ must add on that path.
 The messages of the home agent, the I/O port and the ring stop through the
 router back to their ``ready`` are not timed across, because no join holds
 them. The path from the writeback buffer's ``reserve_allow`` into the miss
-trackers is not timed across either.
+trackers is not timed across either, and neither is a snoop from the
+router's flops through the responder and the handler into a bank, which
+crosses three units without a flop.
 
 Layout
 ------
