@@ -326,7 +326,8 @@ victim register, by the snoop worker, or by an older request in the conflict
 queue. An entry is woken only by the event it waits for: the completion of
 its tracker, a ``wb.done`` for its line, or, when it found no free tracker or
 way or waits for the snoop worker, the completion of any tracker or of the
-worker's finish pass. Woken entries of one line replay oldest first, so
+worker's finish pass, or a group opening, seen one cycle after
+``cfg.way_group_enable`` gains a bit. Woken entries of one line replay oldest first, so
 requests to one line are served in their order of arrival at the bank. New
 requests are taken only while the conflict queue has room for every new
 request already in the pipeline.

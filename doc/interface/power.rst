@@ -114,7 +114,9 @@ Way shutdown and group wake
 A write to ``WAY_ENABLE`` while the cache is on and no sequence is running
 compares the new value with the old one. Groups whose bits are cleared are
 shut down, and groups whose bits are set are woken, in that order, as one
-sequence.
+sequence. When the new value keeps none of the open groups, no group is open
+for allocation from the close until the set groups open, and misses wait for
+them in the conflict queue.
 
 1. Close. From the cycle after the write is granted, no bank allocates into a
    cleared group (``cfg.way_group_enable`` loses its bit). Lines already in

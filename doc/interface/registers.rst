@@ -367,10 +367,12 @@ Power
 The power manager (``sp_power``) holds these registers and runs the
 sequences that their writes start. The Power manager section specifies the
 sequences, the SoC handshake and the arbiter that orders register writes
-against SoC requests. A write of 0 to ``WAY_ENABLE.GROUP`` is ignored, so at
-least one group always stays open for allocation. A cleared bit stops
-allocation into its group in every bank from the cycle after the write is
-applied, and the group is then flushed and put to sleep.
+against SoC requests. A write of 0 to ``WAY_ENABLE.GROUP`` is ignored. A
+cleared bit stops allocation into its group in every bank from the cycle after
+the write is applied, and the group is then flushed and put to sleep. A set
+bit opens its group only after the cleared groups are flushed and the group is
+woken, so a write that keeps none of the open groups (0x4 to 0x1) leaves no
+group open for allocation in between, and misses wait for the new groups.
 
 Errors
 ------

@@ -299,3 +299,125 @@ task automatic test_flush();
   check_capacity();
   report_counts();
 endtask
+
+// ---------------------------------------------------------------------
+// The only open group closes and a disjoint one opens after the flush, as a WAY_ENABLE write
+// from 0x4 to 0x1 does. Misses that meet no open group wait until it opens.
+
+int group_waits;
+bit count_group_waits;
+
+always @(posedge clk) begin
+  if (!rst && count_group_waits && (cfg.way_group_enable == '0) &&
+      (u_bank.tracker_busy == '0) && (u_bank.queue_valid != '0)) begin
+    group_waits++;
+  end
+end
+
+function automatic int outstanding();
+  int count;
+  count = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    for (int t = 0; t < TXNS; t++) begin
+      count += out_valid[c][t] ? 1 : 0;
+    end
+  end
+  return count;
+endfunction
+
+// Close the open groups, flush them, then wake and open the new ones
+task automatic swap_groups(logic [WAY_GROUPS-1:0] old_groups, logic [WAY_GROUPS-1:0] new_groups);
+  cfg.way_group_enable = '0;
+  pulse_flush(old_groups);
+  wait_flush(200000, 1'b0);
+  group_sleep = ~new_groups;
+  wait_flush(20000, 1'b0);
+  cfg.way_group_enable = new_groups;
+endtask
+
+task automatic test_group_wait();
+  int         txn;
+  line_addr_t late[2];
+
+  foreach (expect_err[k]) begin
+    expect_err.delete(k);
+  end
+  grant_m_pct      = 30;
+  write_pct        = 20;
+  writeback_pct    = 20;
+  unique_pct       = 40;
+  engine_delay_max = 40;
+  max_outstanding  = 8;
+  make_pool(0, 16, 4);
+
+  // Put the other groups to sleep, then run misses, stores and writebacks in group 2 alone
+  $display("[%0d] warming %0d lines in group 2", cycle, pool.size());
+  cfg.way_group_enable = 4'b0100;
+  pulse_flush(4'b1011);
+  wait_flush(20000, 1'b0);
+  group_sleep = 4'b1011;
+  issuing     = '1;
+  repeat (3000) @(posedge clk);
+  drain(20000);
+
+  // Close group 2 and flush it, leaving no group open
+  $display("[%0d] closing group 2 with no group open", cycle);
+  cfg.way_group_enable = '0;
+  pulse_flush(4'b0100);
+  wait_flush(200000, 1'b0);
+  for (int i = 0; (i < 20000) && (u_bank.tracker_busy != '0); i++) begin
+    @(posedge clk);
+  end
+  require(u_bank.tracker_busy == '0, "trackers idle after the flush");
+
+  // Send a read and a unique miss while no tracker is busy
+  late[0] = make_line(3, 'h700);
+  late[1] = make_line(9, 'h701);
+  count_group_waits = 1'b1;
+  start_request(0, CORE_RD_SHARED, late[0], 1'b0, txn);
+  start_request(1, CORE_RD_UNIQUE, late[1], 1'b0, txn);
+  repeat (300) @(posedge clk);
+  $display("[%0d] %0d misses wait, %0d cycles with a waiter and no tracker busy", cycle,
+           outstanding(), group_waits);
+  require(outstanding() == 2, "misses waiting for a group");
+  require(group_waits > 0, "waiter with no group open and no tracker busy");
+
+  // Wake group 0, clear it and open it
+  $display("[%0d] waking group 0", cycle);
+  group_sleep = 4'b1110;
+  wait_flush(20000, 1'b0);
+  require(outstanding() == 2, "misses still waiting while group 0 is closed");
+  cfg.way_group_enable = 4'b0001;
+  for (int i = 0; (i < 2000) && (outstanding() != 0); i++) begin
+    @(posedge clk);
+  end
+  if (outstanding() != 0) begin
+    fail("misses still waiting 2000 cycles after group 0 opened");
+    report_hang();
+  end
+  count_group_waits = 1'b0;
+  drain(20000);
+  foreach (late[i]) begin
+    if (!node_state.exists(late[i])) begin
+      fail($sformatf("miss %h not held after group 0 opened", late[i]));
+    end
+  end
+  check_ways_empty(0, 16, ways_of_groups(4'b1110), -1, -1);
+
+  // Move from group 0 back to group 2 under traffic
+  $display("[%0d] traffic in group 0", cycle);
+  group_waits       = 0;
+  count_group_waits = 1'b1;
+  issuing           = '1;
+  repeat (3000) @(posedge clk);
+  $display("[%0d] from group 0 to group 2 under traffic", cycle);
+  swap_groups(4'b0001, 4'b0100);
+  count_group_waits = 1'b0;
+  $display("[%0d] group 2 open, %0d cycles with a waiter and no tracker busy", cycle,
+           group_waits);
+  repeat (3000) @(posedge clk);
+  drain(20000);
+  check_ways_empty(0, 16, ways_of_groups(4'b1011), -1, -1);
+  check_capacity();
+  report_counts();
+endtask

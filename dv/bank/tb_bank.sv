@@ -1522,6 +1522,7 @@ module tb_bank;
       "bank_flush_ue_count":    test_flush_ue_count();
       "bank_flush_ue_two_sets": test_flush_ue_two_sets();
       "bank_dir_group_ue":      test_dir_group_ue();
+      "bank_group_wait":        test_group_wait();
       default:                  fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -40,6 +40,7 @@ bank_flush_noted_RUN := full +TEST=bank_flush_noted +SEED=1
 bank_flush_ue_count_RUN := full +TEST=bank_flush_ue_count +SEED=1
 bank_flush_ue_two_sets_RUN := full +TEST=bank_flush_ue_two_sets +SEED=1
 bank_dir_group_ue_RUN := full +TEST=bank_dir_group_ue +SEED=1
+bank_group_wait_RUN := full +TEST=bank_group_wait +SEED=1
 
 BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout \
 	bank_snoops
@@ -50,6 +51,7 @@ BANK_TESTS += bank_snoop_resend bank_snoop_release
 BANK_TESTS += bank_poison
 BANK_TESTS += bank_flush_sweep bank_flush_noted bank_flush_ue_count bank_flush_ue_two_sets
 BANK_TESTS += bank_dir_group_ue
+BANK_TESTS += bank_group_wait
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build

@@ -235,6 +235,7 @@ module sp_bank
       .snoop_complete  (worker_complete),
       .wb_done_valid   (wb.done_valid),
       .wb_done_addr    (wb.done_addr),
+      .group_enable    (cfg.way_group_enable),
       .entry_valid     (queue_valid),
       .entry_req       (queue_req),
       .entry_ready     (queue_ready),

@@ -30,10 +30,11 @@ module sp_bank_conflict_queue
     input  cq_index_t issue_index,
 
     // Wake events
-    input tracker_mask_t tracker_complete,
-    input logic          snoop_complete,
-    input logic          wb_done_valid,
-    input line_addr_t    wb_done_addr,
+    input tracker_mask_t                  tracker_complete,
+    input logic                           snoop_complete,
+    input logic                           wb_done_valid,
+    input line_addr_t                     wb_done_addr,
+    input logic          [WAY_GROUPS-1:0] group_enable,
 
     // Entries
     output cq_mask_t                    entry_valid,
@@ -90,12 +91,28 @@ module sp_bank_conflict_queue
       .oldest (select_oldest)
   );
 
+  // A miss that found no open way waits as WAIT_ANY until a group opens. The opening wakes it from
+  // flops a cycle late, which is safe because the compare stage read the same enables a cycle
+  // before the decide stage queued the miss.
+  logic [WAY_GROUPS-1:0] group_enable_q;
+  logic                  group_opened;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group_enable_q <= '0;
+      group_opened   <= 1'b0;
+    end else begin
+      group_enable_q <= group_enable;
+      group_opened   <= |(group_enable & ~group_enable_q);
+    end
+  end
+
   // Wake test for one waiting entry
   function automatic logic woken_by_event(wait_e wait_kind, tracker_index_t tracker,
                                           line_addr_t addr);
     case (wait_kind)
       WAIT_TRACKER: return tracker_complete[tracker];
-      WAIT_ANY:     return (|tracker_complete) || snoop_complete;
+      WAIT_ANY:     return (|tracker_complete) || snoop_complete || group_opened;
       WAIT_WB:      return wb_done_valid && (wb_done_addr == addr);
       default:      return 1'b1;
     endcase

@@ -73,6 +73,7 @@ module sp_bank_checker
     input logic                                        wb_done_valid,
     input line_addr_t                                  wb_done_addr,
     input logic                                        snoop_worker_active,
+    input logic           [       WAY_GROUPS-1:0]      group_enable,
 
     // Snoops bound to trackers and their answers
     input logic                                        snoop_rsp_valid,
@@ -248,6 +249,24 @@ module sp_bank_checker
       home_req_valid && home_req_hdr.victim0.valid |-> !victim0_tracked)
   else $error("request carries victim %h while a tracker requests it", home_req_hdr.victim0.addr);
 
+  // With every group closed a group must open, because WAY_ENABLE is never 0. The queue sees an
+  // opening one cycle late, so the two cycles after it still count.
+  logic [WAY_GROUPS-1:0] group_enable_q;
+  logic                  group_opened;
+  logic                  group_waking;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group_enable_q <= '0;
+      group_opened   <= 1'b0;
+    end else begin
+      group_enable_q <= group_enable;
+      group_opened   <= |(group_enable & ~group_enable_q);
+    end
+  end
+
+  assign group_waking = (group_enable == '0) || (|(group_enable & ~group_enable_q)) || group_opened;
+
   // Every waiting entry has something left that will wake it
   for (genvar e = 0; e < CQ_ENTRIES; e++) begin : gen_entry
     logic writeback_held;
@@ -270,7 +289,7 @@ module sp_bank_checker
     assert property (@(posedge clk) disable iff (rst)
         queue_valid[e] && (queue_state[e] == ENTRY_WAIT) |->
         ((queue_wait[e] == WAIT_TRACKER) && tracker_busy[queue_tracker[e]]) ||
-        ((queue_wait[e] == WAIT_ANY) && ((|tracker_busy) || snoop_worker_active)) ||
+        ((queue_wait[e] == WAIT_ANY) && ((|tracker_busy) || snoop_worker_active || group_waking)) ||
         ((queue_wait[e] == WAIT_WB) && writeback_held))
     else
       $error(
@@ -495,6 +514,7 @@ bind sp_bank sp_bank_checker u_sp_bank_checker (
     .wb_done_valid     (wb.done_valid),
     .wb_done_addr      (wb.done_addr),
     .snoop_worker_active(worker_active),
+    .group_enable      (cfg.way_group_enable),
     .snoop_rsp_valid   (snoop_rsp.valid),
     .snoop_rsp_ready   (snoop_rsp.ready),
     .snoop_rsp_addr    (snoop_rsp.hdr.addr),
