@@ -1386,6 +1386,33 @@ write fails all three cases. Its reads hit the failed line as if no core held
 it, and its walker reports the line as a clean victim while both cores hold
 it.
 
+Bank test of a miss with no open group
+--------------------------------------
+
+A ``WAY_ENABLE`` write that keeps none of the open groups leaves a bank with
+no group open for allocation until the set groups open. A miss that reaches
+the decide stage in that window must wait in the conflict queue and take a
+way once a group opens. The case needs the bank idle, with no tracker busy,
+so it runs in the bank testbench, which drives ``cfg.way_group_enable`` and
+the flush ports directly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Rows and cases
+   * - ``bank_group_wait``
+     - Group 2 alone is warmed with misses, stores and writebacks, then
+       closed and flushed with no group open. A read miss and a unique miss
+       are sent while no tracker is busy and must still wait 300 cycles
+       later. Group 0 is then woken and opened, and both misses must
+       complete into group 0. The bank then moves from group 0 to group 2
+       under traffic, with the data checked throughout. ``no_lost_wake``
+       checks every waiter.
+     - way shutdown and group wake, conflict queue wake events
+
 Coverage
 --------
 
