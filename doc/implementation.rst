@@ -94,18 +94,18 @@ usage report, macros included.
        (between flops +1,040.0 ps)
      - ``make synth SP_TOP=sp_msg_router SP_TOP_PARAMS="RING_EN 1"``
    * - Core ports and response crossbar
-     - 420,859
+     - 421,979
      - 68,794
      - none
-     - +719.1 ps
+     - +719.2 ps
      - ``quiesce`` to ``quiesced``, input to output
      - ``make synth SP_TOP=sp_core_ports``
    * - Coherence engine
-     - 35,990
+     - 57,595
      - 10,527
      - none
-     - +332.7 ps
-     - ``bank_engine[0].request_addr[39]`` to ``gate_enable``, which
+     - +301.7 ps
+     - ``bank_engine[0].request_addr[34]`` to ``gate_enable``, which
        ``sp_node`` leaves unused
      - ``make synth SP_TOP=sp_coherence_engine``
    * - Writeback buffer
@@ -319,19 +319,19 @@ must add on that path.
    * - The power manager's ``quiesce`` into the core ports, which register
        it before their request path
      - power manager, core ports
-     - +1,486.0 ps
-     - not run on this tree
+     - +1,497.7 ps
+     - +26.1 ps
      - ``make synth-join JOIN=core``
    * - The core ports' ``quiesced`` into the power manager
      - core ports, power manager
-     - +984.5 ps
-     - not run on this tree
+     - +996.2 ps
+     - +75.6 ps
      - ``make synth-join JOIN=core``
    * - Core snoops and their answers between the coherence engine and the
        core ports (``snoop``)
      - coherence engine, core ports
-     - +1,202.9 ps
-     - not run on this tree
+     - +1,195.5 ps
+     - +10.5 ps
      - ``make synth-join JOIN=core``
    * - WBs from the writeback buffer into the cache agent (``wb_out`` and
        its ``ready``)
