@@ -156,7 +156,7 @@ accepted SoC request to turn the cache off, starts the cache-off sequence.
    which it reads ``bank_idle``, counting only cycles after the first cycle
    in which the ports report ``quiesced``. The step ends in the first of
    those later cycles in which every bank is marked drained or reads idle and
-   the ports report ``quiesced``. No miss tracker is then busy.
+   the ports report ``quiesced``. No miss tracker then holds a core request.
 2. Flush (``STEP`` 2). Every group closes for allocation, and ``flush_req``
    is pulsed with ``flush_groups`` set to every awake group. The step ends
    when no bank shows ``flush_busy``. The cache and the cores now hold no
@@ -184,8 +184,10 @@ is turned on. ``group_sleep`` keeps its value while the cache is off.
 The drained marks keep both waits free of remote snoop traffic, which can
 keep some bank busy in every cycle. A bank that reads idle once the ports
 have stopped passing requests on holds no core request and no busy miss
-tracker, and it gets neither afterwards, because a snoop never allocates a
-miss tracker. The quiesce step therefore ends once the requests passed on
+tracker, and it gets no core request afterwards. A snoop allocates a miss
+tracker only to recover a line whose directory word has a double-bit error
+(Remote snoop handler, Outcomes of a snoop lookup), and the drain step waits
+for that tracker. The quiesce step therefore ends once the requests passed on
 before the ports stopped have completed and their fills have left the ports.
 In the drain step no bank takes a new snoop, so it ends once the banks have
 answered the snoops they took earlier and the writebacks of the flush have
