@@ -1208,6 +1208,47 @@ read at the ``gate_enable`` output of each bank.
        sequence.
      - register writes that meet a sequence
 
+Tests with every clock gate held open
+-------------------------------------
+
+Holding ``test_enable`` high opens every clock gate of the node, which may
+change when a register is clocked but must never change what the node does.
+These tests raise it on every node before reset and keep it high to the end,
+and the reference model checks the traffic as in any other test. Both run in
+the two builds, the ``top_sa_`` form in the standalone build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Serves
+   * - ``top_test_enable_shared``
+     - Cores 0 to 2 of each node run RdShared, RdUnique, WbDirty,
+       EvictClean, stores and loads (weights 30, 20, 15, 10, 80, 40) on
+       twelve lines of their own node, with homes on every node, for 3,000
+       cycles of random stalls (12,000 in the standalone build, which has
+       one node). Each core answers a snoop 0 to 20 cycles after it arrives
+       and acknowledges its fills at once, and core 3 then reads every line.
+       Every fill and every snoop answer with data must carry the value and
+       poison of the reference model, and no data fill beat may be 32 zero
+       bytes with poison clear, which no line of the testbench ever holds.
+       At least 20 snoops per node must be answered with data and at least
+       100 fills per node must complete.
+     - coherence engine with its gates open
+   * - ``top_test_enable_mixed``
+     - Every core and I/O port runs random traffic under the three
+       backpressure phases on 16 lines shared with the I/O ports, six lines
+       per core on every home, and 24 lines per node in one set of bank 0
+       at the next node's home (its own in the standalone build), so the
+       node evicts lines that its cores hold dirty. The I/O bursts include
+       partial writes. Every I/O line is then read from a core and from an
+       I/O port. The reference model checks every fill, load, I/O read and
+       memory write, and at least one write must reach memory.
+     - home agent, I/O port, ring stop and miss trackers with their gates
+       open
+
 Error tests
 -----------
 

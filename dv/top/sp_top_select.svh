@@ -395,6 +395,14 @@ initial begin
     test_matched = 1'b1;
     sp_top_home_race_tests::test_home_race_filter_set();
   end
+  if (test_name == "top_test_enable_shared" || test_name == "top_sa_test_enable_shared") begin
+    test_matched = 1'b1;
+    sp_top_enable_tests::test_test_enable_shared();
+  end
+  if (test_name == "top_test_enable_mixed" || test_name == "top_sa_test_enable_mixed") begin
+    test_matched = 1'b1;
+    sp_top_enable_tests::test_test_enable_mixed();
+  end
   if (!test_matched) begin
     tb_error($sformatf("unknown test %s", test_name));
   end

@@ -615,6 +615,7 @@ module sp_top_tb
   `include "sp_top_poison_tests.svh"
   `include "sp_top_cover_tests.svh"
   `include "sp_top_home_race_tests.svh"
+  `include "sp_top_enable_tests.svh"
 
   `include "sp_top_select.svh"
 

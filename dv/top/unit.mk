@@ -296,3 +296,15 @@ $(foreach t,$(HOME_RACE_RING_TESTS) $(HOME_RACE_SA_TESTS),$(eval $(call top_test
 TOP_RING_TESTS += $(HOME_RACE_RING_TESTS)
 TOP_SA_TESTS += $(HOME_RACE_SA_TESTS)
 TEST_TARGETS += $(HOME_RACE_RING_TESTS) $(HOME_RACE_SA_TESTS)
+
+# Shared-line and mixed traffic with test_enable holding every clock gate open
+ENABLE_RING_TESTS := top_test_enable_shared top_test_enable_mixed
+ENABLE_SA_TESTS := top_sa_test_enable_shared top_sa_test_enable_mixed
+$(foreach t,$(ENABLE_RING_TESTS),$(eval $(t)_BUILD := top_ring))
+$(foreach t,$(ENABLE_SA_TESTS),$(eval $(t)_BUILD := top_sa))
+$(foreach t,$(ENABLE_RING_TESTS) $(ENABLE_SA_TESTS),\
+	$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+$(foreach t,$(ENABLE_RING_TESTS) $(ENABLE_SA_TESTS),$(eval $(call top_test,$(t))))
+TOP_RING_TESTS += $(ENABLE_RING_TESTS)
+TOP_SA_TESTS += $(ENABLE_SA_TESTS)
+TEST_TARGETS += $(ENABLE_RING_TESTS) $(ENABLE_SA_TESTS)
