@@ -196,8 +196,8 @@ usage report, macros included.
      -
      - ``make synth SP_TOP=sp_tag_pipe SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Conflict queue of a bank
-     - 3,136
-     - 600
+     - 3,163
+     - 605
      - none
      - +937.0 ps
      - ``select_eligible[1]`` to ``select_oldest[1]``
@@ -619,7 +619,7 @@ carried counts differ from the elaborated ones.
      - Measured
      - Make target
    * - Flops counted at full size
-     - 234,834
+     - 234,874
      - ``make gate_flops``
    * - Of those, flops on the free-running clock
      - 1,489
@@ -628,8 +628,9 @@ carried counts differ from the elaborated ones.
 Run ``make gate_flops GATE_FLOPS_UPDATE=1`` to write the carried counts again
 after every change to the flops of these units.
 
-No layout has finished, so no power figure has been measured, and the ASAP7
-SRAM macros have no sleep pins, so RAM sleep and shutdown only block access
+No layout of a bank, the home agent or the coherence engine has finished, so
+no power figure of the gated units has been measured, and the ASAP7 SRAM
+macros have no sleep pins, so RAM sleep and shutdown only block access
 at the RAM wrappers.
 
 Miss tracker hold

@@ -3,7 +3,7 @@
 // Do not edit, run make gate_flops GATE_FLOPS_UPDATE=1 instead.
 
 localparam int BANK_FREE_FLOPS = 12;
-localparam int BANK_GATED_FLOPS = 17605;
+localparam int BANK_GATED_FLOPS = 17610;
 localparam int ENGINE_ANSWER_FLOPS = 514;
 localparam int ENGINE_ENTRY_FLOPS = 72;
 localparam int ENGINE_ENTRY_GATES = 16;
