@@ -111,7 +111,7 @@ layouts and the four-node coverage build.
 | `make lint` | Verilator `-Wall` and slang on both builds at both sizes, with the waivers and their reasons in `rtl/lint_waivers.vlt` | passed |
 | `make elab` | Yosys reads the synthesis view of both builds at layout size and fails on a latch outside the clock-gate wrapper, a combinational loop, or an undriven or multiply driven net | passed |
 | `make elab-full` | The same at full size | not run on this tree |
-| `make test` | Every unit and top-level test on fixed seeds, assertions on, from random initial state, closing with `N passed, N failed` | not run on this tree |
+| `make test` | Every unit and top-level test on fixed seeds, assertions on, from random initial state, closing with `N passed, N failed` | passed, 230 tests |
 | `make <test>` | One test by name (`make help` lists them) | |
 | `make perf` | The figures of the results table, closing with `N passed, N failed` | not run on this tree |
 | `make coverage` | Every test again in coverage builds under `build/coverage`, then `make coverage-report` for the figures per unit | not run on this tree |
@@ -140,7 +140,7 @@ CI (`.ci/run`) installs its Debian packages, checks the tools and runs
 `make -k -j 3 lint elab test`, so that the three steps run side by side. It
 prints the time of each step and closes with one `N passed, N failed` line.
 A test listed in `dv/known_issues.txt` still runs and is reported, but it
-does not fail `make test`. Its last run on this tree took 1,350 s on 8 cores, and 220 tests passed. It has not been timed on two cores.
+does not fail `make test`. Its last run on this tree took 1,673 s on 8 cores, and 230 tests passed. It has not been timed on two cores.
 
 Coverage, formal, mutants and `make elab-full` are outside CI, because on a
 two-core machine they would take CI far past its time limit. Run
