@@ -140,7 +140,7 @@ CI (`.ci/run`) installs its Debian packages, checks the tools and runs
 `make -k -j 3 lint elab test`, so that the three steps run side by side. It
 prints the time of each step and closes with one `N passed, N failed` line.
 A test listed in `dv/known_issues.txt` still runs and is reported, but it
-does not fail `make test`. Its last run on this tree took 1,673 s on 8 cores, and 230 tests passed. Pinned to two cores (`taskset -c 0,1`) on a clean clone, it had 174 of its 230 results after 69 minutes with no failure, so it is expected to take longer than the 90-minute aim there.
+does not fail `make test`. Its last run on this tree took 1,673 s on 8 cores, and 230 tests passed. Pinned to two cores (`taskset -c 0,1`) on a clean clone it passed all 230 tests in 6,282 s (105 minutes), which misses the 90-minute aim for two cores.
 
 Coverage, formal, mutants and `make elab-full` are outside CI, because on a
 two-core machine they would take CI far past its time limit. Run
