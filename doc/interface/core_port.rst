@@ -498,13 +498,14 @@ it, because the node has lost its record of what they hold.
 
 Cache off takes three steps, in this order:
 
-1. Quiesce. From the first cycle of quiesce, the cycle after the write or SoC
-   request that starts cache off is granted, the port returns no request
-   credit. Requests sent with the credits the core still holds are kept at
-   the port and not passed on. Requests already passed on complete, and
-   snoops are still sent and answered. The port registers ``quiesce``
-   before it stops passing requests on, so a request can still leave for its
-   bank in the first cycle of quiesce.
+1. Quiesce. The port returns no request credit from the second cycle of
+   quiesce on. A credit can still come back in the first, the cycle after
+   the write or SoC request that starts cache off is granted. Requests sent
+   with the credits the core still holds are kept at the port and not passed
+   on. Requests already passed on complete, and snoops are still sent and
+   answered. The port registers ``quiesce`` before it stops passing requests
+   on, so a request can still leave for its bank in the first cycle of
+   quiesce.
 2. Flush. The cache writes back and invalidates every line and snoops the
    cores, which answer as usual and hold nothing afterwards.
 3. ``core_active`` falls, only after the flush has emptied the miss trackers,
@@ -512,10 +513,10 @@ Cache off takes three steps, in this order:
    step 1 are dropped. The core sends the ones it still wants again after
    ``core_active`` rises.
 
-A core gets no new request credit from step 1 on, so a request that it has
-not sent by then waits until ``core_active`` rises again. By that time the
-flush has taken every line that the core held, so a WbDirty, store or
-Upgrade that it planned for such a line must start again from I.
+A core gets no new request credit after the first cycle of step 1, so a
+request that it has not sent by then waits until ``core_active`` rises again.
+By that time the flush has taken every line that the core held, so a WbDirty,
+store or Upgrade that it planned for such a line must start again from I.
 
 The power manager drives the ``quiesce`` input of ``sp_core_ports`` to start
 step 1 and reads ``quiesced``, which is high from the second cycle of
