@@ -29,14 +29,26 @@ module data_array_bench
     reset_sampled <= rst;
   end
 
+  // Gate the datapath clock, which stays open except in the stopped-clock sleep steps
+  logic gate_open;
+  logic gated_clk;
+
+  sp_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (gate_open),
+      .test_enable(1'b0),
+      .gated_clk  (gated_clk)
+  );
+
   sp_data_array_if port ();
 
   sp_data_array #(
       .SIZE(SIZE)
   ) u_dut (
-      .clk (clk),
-      .rst (rst),
-      .port(port)
+      .clk      (clk),
+      .gated_clk(gated_clk),
+      .rst      (rst),
+      .port     (port)
   );
 
   // Reference parity-check columns of the (72,64) Hsiao code, by weight and then by value
@@ -221,6 +233,25 @@ module data_array_bench
     endcase
   endfunction
 
+  function automatic logic group_macro_sleep(int group);
+    case (group)
+      0: return u_dut.gen_group[0].u_ram.sleep;
+      1: return u_dut.gen_group[1].u_ram.sleep;
+      2: return u_dut.gen_group[2].u_ram.sleep;
+      default: return u_dut.gen_group[3].u_ram.sleep;
+    endcase
+  endfunction
+
+  task automatic check_macro_sleep(logic [WAY_GROUPS-1:0] expected_sleep, string when);
+    for (int g = 0; g < WAY_GROUPS; g++) begin
+      logic seen;
+      seen = group_macro_sleep(g);
+      if (seen !== expected_sleep[g]) begin
+        fail($sformatf("way group %0d macro sleep %b %s", g, seen, when));
+      end
+    end
+  endtask
+
   task automatic flip_stored(int set, int way, int position);
     int row;
     row = set * WAY_GROUP_WAYS + way % WAY_GROUP_WAYS;
@@ -371,6 +402,43 @@ module data_array_bench
     end
   endtask
 
+  // Sleep and wake a group while the gated clock is stopped. The group wakes in the cycle of a
+  // read, as a bank does when a request ends its idle time.
+  task automatic sleep_gate_closed(int group);
+    int                    set;
+    int                    way;
+    logic [WAY_GROUPS-1:0] asleep;
+    set = $urandom_range(SETS - 1);
+    way = group * WAY_GROUP_WAYS + $urandom_range(WAY_GROUP_WAYS - 1);
+    asleep = '0;
+    asleep[group] = 1'b1;
+    write_line(set, way, random_line());
+    idle(DATA_READ_LATENCY + 1);
+
+    // Stop the clock, then sleep the group and wake it again
+    gate_open = 1'b0;
+    idle(2);
+    port.group_sleep[group] = 1'b1;
+    idle();
+    check_macro_sleep(asleep, "a cycle after sleep with the gate closed");
+    idle(40);
+    check_macro_sleep(asleep, "40 cycles later");
+    port.group_sleep[group] = 1'b0;
+    idle();
+    check_macro_sleep('0, "a cycle after wake with the gate closed");
+
+    // Sleep again, then wake with the gate and a read in one cycle
+    port.group_sleep[group] = 1'b1;
+    idle(20);
+    check_macro_sleep(asleep, "before the waking read");
+    read_line(set, way, '0, 1'b0, 1'b0);
+    port.group_sleep[group] = 1'b0;
+    gate_open = 1'b1;
+    idle();
+    check_macro_sleep('0, "when the macros take the waking read");
+    idle(DATA_READ_LATENCY);
+  endtask
+
   // Requests while in reset are ignored, and reads in flight are dropped
   task automatic reset_in_traffic();
     int set;
@@ -410,6 +478,7 @@ module data_array_bench
     port.request_poison = '0;
     port.group_sleep = '0;
     port.shutdown = 1'b0;
+    gate_open = 1'b1;
     idle(4);
     reset_request = 1'b0;
     idle(2);
@@ -437,6 +506,12 @@ module data_array_bench
       idle();
       port.group_sleep[group] = 1'b0;
       traffic(200);
+    end
+
+    $display("  %s: way group sleep with the gated clock stopped", NAME);
+    for (int group = 0; group < WAY_GROUPS; group++) begin
+      sleep_gate_closed(group);
+      traffic(100);
     end
 
     $display("  %s: shutdown", NAME);

@@ -39,12 +39,14 @@ module sp_data_array_flat
   assign read_corrected      = port.read_corrected;
   assign read_uncorrected    = port.read_uncorrected;
 
+  // One clock drives both clock inputs, because the proofs cover the datapath and not the gate
   sp_data_array #(
       .SIZE(SIZE)
   ) u_data_array (
-      .clk (clk),
-      .rst (rst),
-      .port(port)
+      .clk      (clk),
+      .gated_clk(clk),
+      .rst      (rst),
+      .port     (port)
   );
 
 endmodule

@@ -716,9 +716,10 @@ module sp_bank
   sp_data_array #(
       .SIZE(SIZE)
   ) u_data (
-      .clk (gated_clk),
-      .rst (rst),
-      .port(data_if)
+      .clk      (clk),
+      .gated_clk(gated_clk),
+      .rst      (rst),
+      .port     (data_if)
   );
 
   sp_bank_rsp_queue u_rsp_queue (

@@ -6,6 +6,7 @@ module sp_data_array
     parameter size_e SIZE = SIZE_FULL
 ) (
     input logic clk,
+    input logic gated_clk,
     input logic rst,
     sp_data_array_if.array port
 );
@@ -53,16 +54,14 @@ module sp_data_array
 
     assign selected = port.request_valid && (request_group == GROUP_BITS'(group));
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge gated_clk) begin
       if (rst) begin
         group_enable[group] <= 1'b0;
         group_write[group]  <= 1'b0;
-        group_asleep[group] <= 1'b0;
         group_row[group]    <= '0;
       end else begin
         group_enable[group] <= selected;
         group_write[group]  <= selected && port.request_write;
-        group_asleep[group] <= port.group_sleep[group];
         if (selected) begin
           group_row[group] <= request_row;
         end
@@ -70,9 +69,21 @@ module sp_data_array
     end
   end
 
+  // Register the sleep requests on the free-running clock
+  // The bank raises its idle sleep long after its clock gate has closed. While the gate is open
+  // these flops load at the same edge as the request flops, so a group's macros never see an
+  // access and a sleep in one cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group_asleep <= '0;
+    end else begin
+      group_asleep <= port.group_sleep;
+    end
+  end
+
   // Load the write data every cycle
   // An enable here would put one select net on every data flop.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     write_data   <= port.request_data;
     write_poison <= port.request_poison;
   end
@@ -117,7 +128,7 @@ module sp_data_array
         .DEPTH(ROWS),
         .WIDTH(ROW_BITS)
     ) u_ram (
-        .clk     (clk),
+        .clk     (gated_clk),
         .en      (enable && !port.shutdown),
         .we      (group_write[group]),
         .addr    (group_row[group]),
@@ -128,7 +139,7 @@ module sp_data_array
     );
 
     // Hold the row read by this group
-    always_ff @(posedge clk) begin
+    always_ff @(posedge gated_clk) begin
       if (rst) begin
         group_macro_read[group] <= 1'b0;
       end else begin
@@ -136,7 +147,7 @@ module sp_data_array
       end
     end
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge gated_clk) begin
       if (group_macro_read[group]) begin
         group_held[group] <= rdata;
       end
@@ -157,7 +168,7 @@ module sp_data_array
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gated_clk) begin
     if (rst) begin
       held_valid <= 1'b0;
       held_group <= '0;
