@@ -484,8 +484,12 @@ pipeline stage or output holds work, and in any cycle with ``req.wake``,
 ``wb.done``. It closes ``cfg.gate_idle`` cycles after the last such cycle.
 Because an incoming request opens the gate in the cycle it arrives, waking
 adds no cycle to a hit. Each tracker is also clocked only in cycles that
-change it and for ``cfg.entry_idle`` cycles after the last of them. The tag, directory and data RAMs sleep after ``cfg.sleep_idle``
-idle cycles.
+change it and for ``cfg.entry_idle`` cycles after the last of them. The tag,
+directory and data RAMs sleep after ``cfg.sleep_idle`` idle cycles. The idle
+count and the data array's sleep registers are on the free-running clock, so
+the RAMs go to sleep behind a closed gate at any ``cfg.gate_idle``. The wake
+that opens the gate also ends the sleep, and every RAM is awake before the
+first access of the woken bank.
 
 Each tracker's own gate is fed from the bank's gated clock, so a closed bank
 gate stops the trackers too. The flops of one bank at full size, counted in
@@ -498,11 +502,11 @@ count as flops), are split over the gates as follows:
    * - Clock
      - Flops
    * - Bank gate
-     - 17,610
+     - 17,606
    * - Miss tracker entry gate, behind the bank gate
      - 230 per entry, 1,840 for the eight entries
-   * - Free-running clock (gate control)
-     - 12
+   * - Free-running clock (gate control and data RAM sleep)
+     - 16
 
 The reset walker makes no access while ``rst`` is high. It writes set 0 in
 the second cycle with ``rst`` low and then one set per cycle, every tag,

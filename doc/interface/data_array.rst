@@ -39,6 +39,15 @@ Ports
    * - Signal
      - Direction
      - Meaning
+   * - ``clk``
+     - in
+     - Free-running clock of the sleep registers
+   * - ``gated_clk``
+     - in
+     - The bank's gated clock, for the requests, the macros and the read path
+   * - ``rst``
+     - in
+     - Synchronous reset
    * - ``request_valid``, ``request_write``
      - in
      - One access this cycle, and whether it writes
@@ -80,6 +89,10 @@ select and the SECDED decode, so you must register them before any further
 logic of length. A read in the cycle after a write to the same row returns the
 new data. ``read_data``, the flags and ``read_poison`` are zero whenever
 ``read_valid`` is low.
+
+Every register except the sleep registers is clocked by ``gated_clk``, which
+must run from the cycle of a request until its read data is returned. The
+bank's gate stays open that long, because a request keeps the bank busy.
 
 Each way group registers its own copy of the enable, write enable and row
 address, and its own copy of the row that its macros return, so that no
@@ -135,11 +148,16 @@ Sleep, shutdown and reset
 
 ``group_sleep[g]`` blocks every access to way group ``g`` and keeps its
 contents, because the ASAP7 macros have no sleep pins of their own. It is
-registered together with the request, so it takes effect one cycle later.
-``shutdown`` blocks every access and loses the contents, so you must treat
-every line as invalid after it. You must not send a request to a sleeping
-group or while ``shutdown`` is set. The bound checker asserts this, and the
-request is not performed.
+registered on ``clk``, so it reaches the macros one cycle later whether or not
+``gated_clk`` runs, as it must for the bank's idle sleep, which rises after the
+bank's gate has closed. While ``gated_clk`` runs, the sleep and request
+registers load at the same edge, so a request made in the cycle in which
+``group_sleep[g]`` falls is performed. ``shutdown`` blocks every access and
+loses the contents, so you must treat every line as invalid after it. You must
+not send a request to a group whose ``group_sleep`` bit is set, or while
+``shutdown`` is set. The bound checker asserts this, and the request is not
+performed. It also asserts that each group's macro sleep input equals its
+``group_sleep`` bit of the previous ``clk`` cycle.
 
 While ``rst`` is high every request is ignored, writes included. A request
 made in the cycle before ``rst`` rises is dropped as well, and a read whose
@@ -162,5 +180,10 @@ hierarchical references, and it checks:
 - poisoned writes read back poisoned, also after a further single error,
 - ``read_valid`` arrives exactly three cycles after every read and never
   otherwise, and only the addressed group is enabled,
-- sleep of each group in turn, shutdown, and a reset in mid-traffic followed
-  by a read in the first cycle after it.
+- sleep of each group in turn with ``gated_clk`` running,
+- sleep of each group in turn with ``gated_clk`` stopped, where the group's
+  macro sleep input follows ``group_sleep`` one cycle later and a read made
+  in the cycle that wakes the group and opens the gate returns the stored
+  line,
+- shutdown, and a reset in mid-traffic followed by a read in the first cycle
+  after it.
