@@ -1454,6 +1454,33 @@ the flush ports directly.
        checks every waiter.
      - way shutdown and group wake, conflict queue wake events
 
+Bank test of RAM sleep
+----------------------
+
+A bank's RAMs must sleep after ``cfg.sleep_idle`` idle cycles at any
+``cfg.gate_idle``, although the bank's clock gate closes first, and wake in
+time for the next hit. The RAMs' sleep inputs are read inside the bank, so
+this case runs in the bank testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Rows and cases
+   * - ``bank_data_sleep``
+     - Four cases: the reset counts (gate idle 8, sleep idle 256) with
+       ``test_enable`` low and high, sleep idle 4 under gate idle 8, and gate
+       idle 20 with sleep idle 64. In each, a miss and a hit are followed by
+       1,000 idle cycles. The bank's sleep must rise within 4 cycles of the
+       sleep idle count, every data RAM must sleep at most 2 cycles after it
+       and every tag and directory RAM with it, and all must stay asleep
+       until the next hit. That hit must take at most 2 cycles more than the
+       same hit in an awake bank, return the right data, and find every RAM
+       that it reads awake.
+     - Clock gating, bank RAM sleep
+
 Coverage
 --------
 

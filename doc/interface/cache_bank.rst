@@ -487,9 +487,11 @@ adds no cycle to a hit. Each tracker is also clocked only in cycles that
 change it and for ``cfg.entry_idle`` cycles after the last of them. The tag,
 directory and data RAMs sleep after ``cfg.sleep_idle`` idle cycles. The idle
 count and the data array's sleep registers are on the free-running clock, so
-the RAMs go to sleep behind a closed gate at any ``cfg.gate_idle``. The wake
-that opens the gate also ends the sleep, and every RAM is awake before the
-first access of the woken bank.
+the RAMs go to sleep behind a closed gate at any ``cfg.gate_idle``. The sleep
+inputs of the tag and directory RAMs follow the bank's sleep in the same
+cycle, and those of the data RAMs one cycle later. The wake that opens the
+gate also ends the sleep, and every RAM is awake before the first access of
+the woken bank.
 
 Each tracker's own gate is fed from the bank's gated clock, so a closed bank
 gate stops the trackers too. The flops of one bank at full size, counted in
