@@ -159,6 +159,7 @@ package sp_bank_pkg;
     way_t            victim_way;
     logic            victim_valid;
     line_addr_t      victim_addr;
+    logic            all_ways_failed;
     tracker_mask_t   tracker_line;
     tracker_mask_t   tracker_victim;
     tracker_mask_t   tracker_mergeable;

@@ -505,6 +505,7 @@ module sp_tag_pipe
   logic            decide_rsp_valid;
   core_fill_kind_e decide_rsp_kind;
   state_e          decide_rsp_state;
+  logic            decide_rsp_error;
   logic            decide_rsp_read;
   logic            decide_hit_fill;
   logic            decide_data_write;
@@ -549,6 +550,7 @@ module sp_tag_pipe
       .victim_valid      (look_d.victim_valid),
       .victim_addr       (look_d.victim_addr),
       .victim_dir        (look_d.dir_words[look_d.victim_way]),
+      .all_ways_failed   (look_d.all_ways_failed),
       .tracker_line      (look_d.tracker_line),
       .tracker_victim    (look_d.tracker_victim),
       .tracker_mergeable (look_d.tracker_mergeable),
@@ -568,6 +570,7 @@ module sp_tag_pipe
       .rsp_valid         (decide_rsp_valid),
       .rsp_kind          (decide_rsp_kind),
       .rsp_state         (decide_rsp_state),
+      .rsp_error         (decide_rsp_error),
       .rsp_read          (decide_rsp_read),
       .hit_fill          (decide_hit_fill),
       .data_write        (decide_data_write),
@@ -849,6 +852,7 @@ module sp_tag_pipe
         stage_d.read   = decide_rsp_read;
         stage_d.kind   = decide_rsp_kind;
         stage_d.state  = decide_rsp_state;
+        stage_d.error  = decide_rsp_error;
       end
       if (decide_rsp_read) begin
         data.request_valid = 1'b1;

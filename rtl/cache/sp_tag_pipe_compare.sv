@@ -150,6 +150,9 @@ module sp_tag_pipe_compare
       look_c.victim_valid = valid_ways[look_c.victim_way];
       look_c.victim_addr = line_of(SIZE, BANK, tag_raw[look_c.victim_way], set_index(op_c.addr));
 
+      // No way left to place a line while every enabled way has failed
+      look_c.all_ways_failed = (group_enable != '0) && ((enabled_ways & ~failed_ways) == '0);
+
       for (int t = 0; t < TRACKERS_PER_BANK; t++) begin
         look_c.tracker_line[t] = tracker_busy[t] && (tracker_addr[t] == op_c.addr);
         look_c.tracker_victim[t] = tracker_busy[t] && tracker_victim_valid[t] &&

@@ -27,6 +27,7 @@ module sp_tag_pipe_decide
     input logic          victim_valid,
     input line_addr_t    victim_addr,
     input dir_t          victim_dir,
+    input logic          all_ways_failed,
     input tracker_mask_t tracker_line,
     input tracker_mask_t tracker_victim,
     input tracker_mask_t tracker_mergeable,
@@ -52,6 +53,7 @@ module sp_tag_pipe_decide
     output logic            rsp_valid,
     output core_fill_kind_e rsp_kind,
     output state_e          rsp_state,
+    output logic            rsp_error,
     output logic            rsp_read,
     output logic            hit_fill,
 
@@ -121,6 +123,7 @@ module sp_tag_pipe_decide
     rsp_valid    = 1'b0;
     rsp_kind     = CORE_FILL_DATA;
     rsp_state    = STATE_I;
+    rsp_error    = 1'b0;
     rsp_read     = 1'b0;
     hit_fill     = 1'b0;
     data_write   = 1'b0;
@@ -347,7 +350,18 @@ module sp_tag_pipe_decide
         end
 
         default: begin
-          if (tracker_free && victim_found) begin
+          if (all_ways_failed) begin
+            // Fail a miss that no way can ever take, without a tracker or any state change
+            if (rsp_slot) begin
+              served    = 1'b1;
+              rsp_valid = 1'b1;
+              rsp_kind  = CORE_FILL_ERROR;
+              rsp_error = 1'b1;
+            end else begin
+              requeue = 1'b1;
+              woken   = 1'b1;
+            end
+          end else if (tracker_free && victim_found) begin
             // Miss: request the line and take the chosen way
             served = 1'b1;
             alloc_valid = 1'b1;
@@ -364,8 +378,7 @@ module sp_tag_pipe_decide
             alloc.victim0 = RING_EN && victim_valid && (victim_dir.cores == '0) &&
                 (victim_dir.state != STATE_M);
             alloc.victim_report = RING_EN;
-            alloc.wb_needed = victim_valid &&
-                ((victim_dir.state == STATE_M) || victim_dir.owner);
+            alloc.wb_needed = victim_valid && ((victim_dir.state == STATE_M) || victim_dir.owner);
             plru_update = 1'b1;
             plru_way = victim_way;
           end else begin
