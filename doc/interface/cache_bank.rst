@@ -652,6 +652,16 @@ ended after a way failed, the way reports nothing more, so every failed word
 is reported exactly once. A word that fails after that sweep has passed its
 set is not reported, and its entry is lost with the way.
 
+When every way of the groups set in ``cfg.way_group_enable`` has failed, the
+bank has no way left in which to place a line. A RdShared, RdUnique or
+Upgrade that misses is then completed with ``CORE_FILL_ERROR`` and ``error``
+set, as soon as the response queue has room. It takes no tracker or way,
+sends no home request, changes no tag, directory or replacement bits, and is
+not reported. Only the lookups that found the failed words report them, as
+``ERR_TAG_UE``. Hits, WbDirty and EvictClean are served as usual. While any
+way of a set group has not failed, or while no group is set, a miss that
+finds no way waits in the conflict queue (see Conflicts).
+
 Snoops from homes
 -----------------
 
