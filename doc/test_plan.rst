@@ -1166,6 +1166,22 @@ read at the ``gate_enable`` output of each bank.
        at most two cycles more than on an open one. Prints the share of
        closed bank gates and the wake cost as figures.
      - clock gating target, at bank level
+   * - ``top_data_sleep``
+     - Core 2 of node 0 misses on a line of bank 0 and on a line of node 1's
+       home in the last bank, lets both go with EvictClean, and node 0 then
+       has no transfer on any port for 1,000 cycles. The ``sleep`` input of
+       every data RAM wrapper of every bank must be high from at most
+       ``SLEEP_IDLE`` + 8 cycles after the last transfer to the end of that
+       time. The core then reads each line again, which must hit with no
+       memory read or ring message, with the value of the reference model
+       and the first fill beat at most 14 cycles after acceptance. This runs
+       with ``GATE`` at reset and ``test_enable`` low, then with
+       ``test_enable`` high, then with ``SLEEP_IDLE`` 4 and ``GATE_IDLE`` 8
+       written through APB, each after a reset.
+     - bank RAM sleep and wake
+   * - ``top_sa_data_sleep``
+     - The same in the standalone build, with the line of bank 0 alone.
+     - bank RAM sleep and wake
    * - ``top_cache_off_rams``
      - Node 0 has dirty lines while every core and I/O port runs random
        traffic, and its cache is turned off through ``POWER_CTRL``. A

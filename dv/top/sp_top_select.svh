@@ -407,6 +407,10 @@ initial begin
     test_matched = 1'b1;
     sp_top_enable_tests::test_test_enable_mixed();
   end
+  if (test_name == "top_data_sleep" || test_name == "top_sa_data_sleep") begin
+    test_matched = 1'b1;
+    sp_top_sleep_tests::test_data_sleep();
+  end
   if (!test_matched) begin
     tb_error($sformatf("unknown test %s", test_name));
   end

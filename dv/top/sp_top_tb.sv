@@ -617,6 +617,7 @@ module sp_top_tb
   `include "sp_top_home_race_tests.svh"
   `include "sp_top_way_tests.svh"
   `include "sp_top_enable_tests.svh"
+  `include "sp_top_sleep_tests.svh"
 
   `include "sp_top_select.svh"
 

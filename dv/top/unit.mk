@@ -311,3 +311,15 @@ $(foreach t,$(ENABLE_RING_TESTS) $(ENABLE_SA_TESTS),$(eval $(call top_test,$(t))
 TOP_RING_TESTS += $(ENABLE_RING_TESTS)
 TOP_SA_TESTS += $(ENABLE_SA_TESTS)
 TEST_TARGETS += $(ENABLE_RING_TESTS) $(ENABLE_SA_TESTS)
+
+# Data RAM sleep after a bank idles, and the hit that wakes it
+SLEEP_RING_TESTS := top_data_sleep
+SLEEP_SA_TESTS := top_sa_data_sleep
+$(foreach t,$(SLEEP_RING_TESTS),$(eval $(t)_BUILD := top_ring))
+$(foreach t,$(SLEEP_SA_TESTS),$(eval $(t)_BUILD := top_sa))
+$(foreach t,$(SLEEP_RING_TESTS) $(SLEEP_SA_TESTS),\
+	$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
+$(foreach t,$(SLEEP_RING_TESTS) $(SLEEP_SA_TESTS),$(eval $(call top_test,$(t))))
+TOP_RING_TESTS += $(SLEEP_RING_TESTS)
+TOP_SA_TESTS += $(SLEEP_SA_TESTS)
+TEST_TARGETS += $(SLEEP_RING_TESTS) $(SLEEP_SA_TESTS)
