@@ -619,10 +619,10 @@ carried counts differ from the elaborated ones.
      - Measured
      - Make target
    * - Flops counted at full size
-     - 234,874
+     - 234,882
      - ``make gate_flops``
    * - Of those, flops on the free-running clock
-     - 1,489
+     - 1,521
      - ``make gate_flops``
 
 Run ``make gate_flops GATE_FLOPS_UPDATE=1`` to write the carried counts again

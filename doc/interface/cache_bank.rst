@@ -504,7 +504,7 @@ count as flops), are split over the gates as follows:
    * - Clock
      - Flops
    * - Bank gate
-     - 17,606
+     - 17,607
    * - Miss tracker entry gate, behind the bank gate
      - 230 per entry, 1,840 for the eight entries
    * - Free-running clock (gate control and data RAM sleep)
