@@ -137,11 +137,13 @@ usage report, macros included.
      - ``bank_rsp[6].valid`` to ``bank_rsp[7].ready``, input to output
      - ``make synth SP_TOP=sp_snoop_handler``
    * - Cache bank 0
-     - not run on this tree
-     -
-     -
-     -
-     -
+     - 175,380
+     - 19,293
+     - 60 ``fakeram7_2048x39``, 32 ``fakeram_256x64``, 20
+       ``fakeregfile_128x64``
+     - +232.7 ps
+     - a miss tracker's ``tracker[165]`` to the tracker file's
+       ``hit_fills[34]``
      - ``make synth SP_TOP=sp_bank SP_TOP_PARAMS="BANK 0 RING_EN 1"``
    * - Home agent and snoop filter
      - 652,000
