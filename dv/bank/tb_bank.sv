@@ -1479,6 +1479,7 @@ module tb_bank;
   `include "bank_walk_tests.svh"
   `include "bank_dir_error_tests.svh"
   `include "bank_sleep_tests.svh"
+  `include "bank_probe_tests.svh"
 
   // ---------------------------------------------------------------------
   // Test selection
@@ -1525,6 +1526,12 @@ module tb_bank;
       "bank_dir_group_ue":      test_dir_group_ue();
       "bank_group_wait":        test_group_wait();
       "bank_data_sleep":        test_data_sleep();
+      "bank_probe_behind":      test_probe_behind();
+      "bank_probe_snoop":       test_probe_snoop();
+      "bank_probe_trackers":    test_probe_trackers();
+      "bank_probe_move":        test_probe_move();
+      "bank_probe_same_line":   test_probe_same_line();
+      "bank_probe_hit":         test_probe_hit();
       default:                  fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -42,6 +42,12 @@ bank_flush_ue_two_sets_RUN := full +TEST=bank_flush_ue_two_sets +SEED=1
 bank_dir_group_ue_RUN := full +TEST=bank_dir_group_ue +SEED=1
 bank_group_wait_RUN := full +TEST=bank_group_wait +SEED=1
 bank_data_sleep_RUN := full +TEST=bank_data_sleep +SEED=1
+bank_probe_behind_RUN := full +TEST=bank_probe_behind +SEED=1
+bank_probe_snoop_RUN := full +TEST=bank_probe_snoop +SEED=1
+bank_probe_trackers_RUN := full +TEST=bank_probe_trackers +SEED=1
+bank_probe_move_RUN := full +TEST=bank_probe_move +SEED=1
+bank_probe_same_line_RUN := full +TEST=bank_probe_same_line +SEED=1
+bank_probe_hit_RUN := full +TEST=bank_probe_hit +SEED=1
 
 BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout \
 	bank_snoops
@@ -54,6 +60,8 @@ BANK_TESTS += bank_flush_sweep bank_flush_noted bank_flush_ue_count bank_flush_u
 BANK_TESTS += bank_dir_group_ue
 BANK_TESTS += bank_group_wait
 BANK_TESTS += bank_data_sleep
+BANK_TESTS += bank_probe_behind bank_probe_snoop bank_probe_trackers bank_probe_move \
+	bank_probe_same_line bank_probe_hit
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build
