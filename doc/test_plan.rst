@@ -1481,6 +1481,80 @@ this case runs in the bank testbench.
        that it reads awake.
      - Clock gating, bank RAM sleep
 
+Bank test of misses after the last good ways fail
+-------------------------------------------------
+
+Once every way of the open groups has failed with a tag double-bit error, a
+miss completes at once with ``CORE_FILL_ERROR`` and the error flag, and takes
+no tracker or way. These tests plant the errors with the testbench's tag
+flips and time the failing lookup or snoop against other requests, trackers
+and group changes, so they run in the bank testbench. In every one of them
+an error completion must carry the flag, and a RdShared (or a RdUnique of a
+line the node holds in E or M) must never complete with the error while the
+model says that the node holds the line, because the bank would then have
+lost sight of a line that a core may hold. Each test also checks that every
+failed word is reported once, that the walks leave no line or core copy in
+the failed ways, that memory holds the last data of every line that left the
+node, and that the bank goes idle with its conflict queue empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - What it checks
+     - Rows and cases
+   * - ``bank_probe_behind``
+     - With group 2 alone open, a RdShared finds the last good ways of the
+       group failed in one set, and a RdUnique to another set follows it by 0
+       to 4 cycles. In every other round two of the ways fail earlier in
+       another set. A RdUnique whose lookup comes after the failing one must
+       complete with the error and change no tag or directory word of its
+       set. A line that is placed anyway is stored into and then snooped,
+       written back and read, or read by another core, which must see its
+       data, and the walk must remove it with its core copy.
+     - tag double-bit error, replacement
+   * - ``bank_probe_snoop``
+     - Three ways of group 2 fail under a lookup, and a SnpShared or SnpInv
+       from the home then finds the error in the fourth, for its own line or
+       another line of the set. A miss 0 to 3 cycles behind the snoop, and
+       later read and unique misses, must complete with the error and send no
+       home request. The line stored into the fourth way before it failed must
+       be written back by the walk.
+     - tag double-bit error, snoops from homes
+   * - ``bank_probe_trackers``
+     - Eight misses hold every tracker for 800 cycles and a ninth waits for
+       one. The four ways of group 2 then fail. A miss that finds them and a
+       later miss must complete with the error while every tracker is still
+       busy, and the waiting miss once a tracker completes. The eight misses
+       fill into the failed ways, are stored into and read by other cores,
+       and must leave with their data through the walk.
+     - tag double-bit error, conflict queue wake events
+   * - ``bank_probe_move``
+     - Every way of group 2 fails, then the bank moves to group 0 as a
+       ``WAY_ENABLE`` write from 0x4 to 0x1 does. Misses sent while no group
+       is open, during the flush and across the opening must wait and then
+       fill into group 0, and traffic in group 0 must never fail. The bank
+       then moves back to group 2, whose failed ways stay out of service, and
+       the misses waiting for it must complete with the error.
+     - tag double-bit error, way shutdown and group wake
+   * - ``bank_probe_same_line``
+     - A RdShared and a RdUnique of one line from two cores, in one cycle or
+       one cycle apart, after the failed ways were found or finding them
+       themselves, with group 2 open and then with all 16 ways open and
+       failed. Both must complete with the error, with nothing left in the
+       conflict queue. Eight reads are then held behind a stopped response
+       output for 300 cycles and must all complete with the error once it
+       restarts.
+     - tag double-bit error, response queue room
+   * - ``bank_probe_hit``
+     - Lines of group 2 in the top sets are read, written back, dropped with
+       EvictClean and read for ownership after every way of the group has
+       failed, before the walk reaches them, and must be served as usual.
+       An Upgrade of a shared line is also sent and its outcome printed,
+       because the specification does not say whether it counts as a miss.
+     - tag double-bit error, hits, WbDirty and EvictClean
+
 Coverage
 --------
 
