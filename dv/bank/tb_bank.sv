@@ -1478,6 +1478,7 @@ module tb_bank;
   `include "bank_snoop_path_tests.svh"
   `include "bank_walk_tests.svh"
   `include "bank_dir_error_tests.svh"
+  `include "bank_noway_tests.svh"
 
   // ---------------------------------------------------------------------
   // Test selection
@@ -1523,6 +1524,7 @@ module tb_bank;
       "bank_flush_ue_two_sets": test_flush_ue_two_sets();
       "bank_dir_group_ue":      test_dir_group_ue();
       "bank_group_wait":        test_group_wait();
+      "bank_tag_ue_noway":      test_tag_ue_noway();
       default:                  fail($sformatf("unknown test %s", test_name));
     endcase
 

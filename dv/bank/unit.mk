@@ -41,6 +41,7 @@ bank_flush_ue_count_RUN := full +TEST=bank_flush_ue_count +SEED=1
 bank_flush_ue_two_sets_RUN := full +TEST=bank_flush_ue_two_sets +SEED=1
 bank_dir_group_ue_RUN := full +TEST=bank_dir_group_ue +SEED=1
 bank_group_wait_RUN := full +TEST=bank_group_wait +SEED=1
+bank_tag_ue_noway_RUN := full +TEST=bank_tag_ue_noway +SEED=1
 
 BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout \
 	bank_snoops
@@ -52,6 +53,7 @@ BANK_TESTS += bank_poison
 BANK_TESTS += bank_flush_sweep bank_flush_noted bank_flush_ue_count bank_flush_ue_two_sets
 BANK_TESTS += bank_dir_group_ue
 BANK_TESTS += bank_group_wait
+BANK_TESTS += bank_tag_ue_noway
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build
