@@ -1480,6 +1480,7 @@ module tb_bank;
   `include "bank_dir_error_tests.svh"
   `include "bank_sleep_tests.svh"
   `include "bank_probe_tests.svh"
+  `include "bank_noway_tests.svh"
 
   // ---------------------------------------------------------------------
   // Test selection
@@ -1532,6 +1533,7 @@ module tb_bank;
       "bank_probe_move":        test_probe_move();
       "bank_probe_same_line":   test_probe_same_line();
       "bank_probe_hit":         test_probe_hit();
+      "bank_tag_ue_noway":      test_tag_ue_noway();
       default:                  fail($sformatf("unknown test %s", test_name));
     endcase
 

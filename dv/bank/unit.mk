@@ -48,6 +48,7 @@ bank_probe_trackers_RUN := full +TEST=bank_probe_trackers +SEED=1
 bank_probe_move_RUN := full +TEST=bank_probe_move +SEED=1
 bank_probe_same_line_RUN := full +TEST=bank_probe_same_line +SEED=1
 bank_probe_hit_RUN := full +TEST=bank_probe_hit +SEED=1
+bank_tag_ue_noway_RUN := full +TEST=bank_tag_ue_noway +SEED=1
 
 BANK_TESTS := bank_hits bank_misses bank_conflicts bank_ecc bank_lru bank_gate bank_misses_layout \
 	bank_snoops
@@ -62,6 +63,7 @@ BANK_TESTS += bank_group_wait
 BANK_TESTS += bank_data_sleep
 BANK_TESTS += bank_probe_behind bank_probe_snoop bank_probe_trackers bank_probe_move \
 	bank_probe_same_line bank_probe_hit
+BANK_TESTS += bank_tag_ue_noway
 
 # A failed build leaves no binary, and every test of that configuration then reports it
 define bank_build
