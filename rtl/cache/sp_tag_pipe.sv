@@ -546,6 +546,7 @@ module sp_tag_pipe
       .dir_ue_way        (look_d.dir_ue_way),
       .dir_ue_addr       (look_d.dir_ue_addr),
       .victim_found      (look_d.victim_found),
+      .victim_failed     (failed_ways[look_d.victim_way]),
       .victim_way        (look_d.victim_way),
       .victim_valid      (look_d.victim_valid),
       .victim_addr       (look_d.victim_addr),

@@ -23,6 +23,7 @@ module sp_tag_pipe_decide
     input way_t          dir_ue_way,
     input line_addr_t    dir_ue_addr,
     input logic          victim_found,
+    input logic          victim_failed,
     input way_t          victim_way,
     input logic          victim_valid,
     input line_addr_t    victim_addr,
@@ -361,6 +362,10 @@ module sp_tag_pipe_decide
               requeue = 1'b1;
               woken   = 1'b1;
             end
+          end else if (victim_found && victim_failed) begin
+            // Look again, because the lookup ahead failed the chosen way after this compare
+            requeue = 1'b1;
+            woken   = 1'b1;
           end else if (tracker_free && victim_found) begin
             // Miss: request the line and take the chosen way
             served = 1'b1;
