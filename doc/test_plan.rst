@@ -1520,6 +1520,17 @@ node, and that the bank goes idle with its conflict queue empty.
    * - Test
      - What it checks
      - Rows and cases
+   * - ``bank_tag_ue_noway``
+     - With group 2 alone open, its four ways fail in one set. Misses to that
+       set and to two others, before and after the walk, must complete with
+       the error within 200 cycles, with no home request and no change to the
+       sets' tag and directory words, and four failures must be counted.
+       Groups 0 and 2 are then opened, and the same misses must fill into
+       group 0 and hit. After a reset all 16 ways fail in one set, and misses
+       to it and to the next set must complete with the error and leave the
+       bank idle for 500 cycles. A control case fails three ways of group 2,
+       and its misses must fill the fourth.
+     - tag double-bit error, replacement
    * - ``bank_probe_behind``
      - With group 2 alone open, a RdShared finds the last good ways of the
        group failed in one set, and a RdUnique to another set follows it by 0
@@ -1567,8 +1578,8 @@ node, and that the bank goes idle with its conflict queue empty.
      - Lines of group 2 in the top sets are read, written back, dropped with
        EvictClean and read for ownership after every way of the group has
        failed, before the walk reaches them, and must be served as usual.
-       An Upgrade of a shared line is also sent and its outcome printed,
-       because the specification does not say whether it counts as a miss.
+       An Upgrade of a shared line, which is a hit, must also complete, and
+       a core that gets the error must keep its S copy.
      - tag double-bit error, hits, WbDirty and EvictClean
 
 Coverage

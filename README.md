@@ -193,7 +193,6 @@ Not built, run or met:
 - `make model-full` has not finished at four cache nodes and two lines, because it ran out of its 6 GiB after 20,160,000 states with no error found and no liveness check.
 - The home checker's filter eviction strobe rises twice per eviction, so the tests' figure of filter evictions per remote miss is doubled.
 - A directory write corrects a single-bit error in another way of its group word without reporting it, because only a lookup of that way reports its errors.
-- A miss to a set whose open ways all have uncorrectable tag errors waits in the conflict queue, and with no tracker busy nothing wakes it until a way group opens, which the bank checker reports.
 - The ASAP7 SRAM macros have no sleep pins, so sleep and shutdown only block access to the RAM wrappers.
 
 Failing tests, each listed in `dv/known_issues.txt` with its reason:
