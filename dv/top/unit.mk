@@ -22,10 +22,19 @@ TOP_TB_FILES := dv/top/sp_top_cover_probe.sv $(TOP_TB_FILES)
 
 TOP_BUILDS := top_ring top_sa perf_ring perf_sa
 
-# The four-node C++ is large, so the test builds trade run speed for compile time, and its
-# functions are split so the compiler runs in parallel and in less memory
-TOP_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-TOP_OPT := --output-split-cfuncs 5000 -MAKEFLAGS "$(TOP_CXX_OPT)"
+# Compile the run code of the test builds at -O1, because their tests run about seven times
+# faster than at -O0, which more than pays for the longer compile. Split the functions and join
+# the files into eight groups, so that each compiler process stays small whatever the job count.
+TOP_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TOP_OPT := --output-split-cfuncs 5000 --output-groups 8 -MAKEFLAGS "$(TOP_CXX_OPT)"
+
+# Keep the full-size and coverage builds at -O0 with a group per job, as they were measured
+PERF_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+PERF_OPT := --output-split-cfuncs 5000 -MAKEFLAGS "$(PERF_CXX_OPT)"
+ifeq ($(COVERAGE),1)
+TOP_CXX_OPT := $(PERF_CXX_OPT)
+TOP_OPT := $(PERF_OPT)
+endif
 
 # Four nodes on one ring, layout size
 top_ring_TOP := sp_top_tb
@@ -45,10 +54,6 @@ perf_ring_FLAGS := -Idv/top -GNODES=1 -GRING_EN=1 -GLAYOUT=0
 perf_sa_TOP := sp_top_tb
 perf_sa_FILES := -f rtl/sp_node_standalone.f $(TOP_TB_FILES)
 perf_sa_FLAGS := -Idv/top -GNODES=1 -GRING_EN=0 -GLAYOUT=0
-
-# The full-size builds use the test builds' levels too
-perf_ring_FLAGS += $(TOP_OPT)
-perf_sa_FLAGS += $(TOP_OPT)
 
 # Tests of the four-node ring
 TOP_RING_TESTS := top_remote_read top_local_read top_read_hit top_read_unique top_bank_multi \
@@ -146,15 +151,15 @@ TOP_PERF_TESTS += perf_io_bandwidth perf_sa_io_bandwidth
 $(foreach t,$(TOP_PERF_TESTS),$(eval $(t)_ARGS := +test=$(t) +seed=1 +verilator+seed+1))
 perf_stream_TIMEOUT := 1800
 
-# Compile the one-node full-size builds like the four-node ones. At the default optimization the
-# largest C++ file of perf_ring was still compiling after 100 minutes on a loaded machine.
-perf_ring_FLAGS += $(TOP_OPT)
-perf_sa_FLAGS += $(TOP_OPT)
+# Compile the one-node full-size builds at -O0. At the default optimization the largest C++ file
+# of perf_ring was still compiling after 100 minutes on a loaded machine.
+perf_ring_FLAGS += $(PERF_OPT)
+perf_sa_FLAGS += $(PERF_OPT)
 
 # Four nodes at full size for the ring message and miss bandwidth figures
 perf_complex_TOP := sp_top_tb
 perf_complex_FILES := -f rtl/sp_node_ring.f $(TOP_TB_FILES)
-perf_complex_FLAGS := -Idv/top -GNODES=4 -GRING_EN=1 -GLAYOUT=0 $(TOP_OPT)
+perf_complex_FLAGS := -Idv/top -GNODES=4 -GRING_EN=1 -GLAYOUT=0 $(PERF_OPT)
 TOP_BUILDS += perf_complex
 perf_complex_FLAGS += +define+SP_TOP_RING_BUILD
 PERF_COMPLEX_TESTS := perf_ring_messages perf_miss_bandwidth perf_miss_bandwidth_dirty
@@ -252,9 +257,9 @@ endef
 $(foreach b,$(TOP_BUILDS),$(eval $(call top_build,$(b))))
 
 # Verilator jobs of each top-level build. A compiler process of the four-node build takes up to
-# 2.5 GB and one of the standalone build up to 1.1 GB, so four jobs each let the two compile side
-# by side in about 14 GB. The full-size builds have not been measured since the tests moved into
-# classes and keep two jobs.
+# 2 GB beside Verilator at 3.1 GB, and no process of the standalone build takes more than 1 GB, so
+# four jobs each let the two compile side by side in about 16 GB. The full-size builds have not
+# been measured since the tests moved into classes and keep two jobs.
 TOP_JOBS ?= 4
 PERF_JOBS ?= 2
 $(addsuffix _build,$(TOP_BUILDS)): VERILATOR_JOBS = $(TOP_JOBS)
