@@ -54,6 +54,10 @@ export SP_TEST_ROOT := $(BUILD_DIR)/test
 # rest at -O0, which builds much faster than Verilator's -Os and runs nearly as fast. The
 # top-level builds choose their own levels.
 UNIT_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Testbenches whose tests take well under a second of processor time compile at -O0 throughout,
+# which saves more build time than their tests lose
+QUICK_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 TEST_TIMEOUT ?= 900
 
 # A test's time limit is its own or the default. Coverage builds take the longer of the two,
@@ -153,7 +157,8 @@ elab-lib:
 	@scripts/elab.sh lib
 
 # Verilator tests: a fragment sets <test>_TOP, <test>_FILES and optionally <test>_FLAGS,
-# <test>_ARGS and <test>_TIMEOUT, and adds the name to VERILATOR_TESTS.
+# <test>_OPT (UNIT_OPT unless set), <test>_ARGS and <test>_TIMEOUT, and adds the name to
+# VERILATOR_TESTS.
 # Tests with the same top, files and flags share one build, named after the first of them.
 verilator_key = x$(strip $($(1)_TOP) $($(1)_FILES) $($(1)_FLAGS))x
 same_text = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
@@ -185,7 +190,7 @@ $(1): $(2)_build
 	fi
 endef
 
-$(foreach t,$(VERILATOR_TESTS),$(eval $(t)_FLAGS += $(UNIT_OPT)))
+$(foreach t,$(VERILATOR_TESTS),$(eval $(t)_FLAGS += $(or $($(t)_OPT),$(UNIT_OPT))))
 VERILATOR_OWNERS := $(foreach t,$(VERILATOR_TESTS),$(call verilator_owner,$(t)))
 $(foreach t,$(VERILATOR_TESTS),$(eval $(call verilator_test,$(t),$(call verilator_owner,$(t)))))
 $(foreach b,$(sort $(VERILATOR_OWNERS)),$(eval $(call verilator_build,$(b))))

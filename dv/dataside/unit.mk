@@ -18,6 +18,7 @@ cache_agent_basic_FILES := $(DATASIDE_SOURCES) rtl/if/sp_msg_if.sv rtl/cache/sp_
 	dv/dataside/cache_agent_bench.sv dv/dataside/tb_cache_agent_basic.sv
 
 DATASIDE_TESTS := data_array_ecc wb_buffer_basic cache_agent_basic
+$(foreach t,$(DATASIDE_TESTS),$(eval $(t)_OPT := $(QUICK_OPT)))
 
 VERILATOR_TESTS += $(DATASIDE_TESTS)
 TEST_TARGETS += $(DATASIDE_TESTS)

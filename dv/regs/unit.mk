@@ -19,6 +19,7 @@ regs_unit_layout_FILES := $(REGS_SOURCES)
 regs_unit_layout_FLAGS := -Idv/regs -GRING_EN=0 -GLAYOUT=1
 
 REGS_TESTS := regs_unit regs_unit_layout
+$(foreach t,$(REGS_TESTS),$(eval $(t)_OPT := $(QUICK_OPT)))
 
 # The build, not only the run, needs the generated package
 regs_unit regs_unit_layout regs_unit_build regs_unit_layout_build: $(REGS_PKG)
