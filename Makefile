@@ -10,14 +10,15 @@ SIZES := full layout
 COMBINATIONS := $(foreach b,$(BUILDS),$(foreach s,$(SIZES),$(b)-$(s)))
 LINT_TOOLS := verilator slang
 
-# Tests run side by side, each Verilator build on two jobs
+# Tests run side by side, each Verilator build on two jobs. Two cores get two jobs too, so that
+# the unit builds keep both cores busy once the four-node tests are done.
 CORES := $(shell nproc)
-JOBS ?= $(shell n=$(CORES); echo $$(( n > 3 ? n / 2 : 1 )))
+JOBS ?= $(shell n=$(CORES); echo $$(( n > 3 ? n / 2 : 2 )))
 
 # The four-node build and its tests are the longest chain, so they run at the normal priority and
 # everything else at a lower one, which takes the cores they leave idle. A compiler process of the
-# four-node build has taken up to 4.7 GB, beside Verilator at 2.4 GB, so the build gets no more
-# jobs than cores, and one job on two cores, where the chain has time to spare.
+# four-node build takes up to 2 GB, beside Verilator at 3.1 GB. The build gets no more jobs than
+# cores, and one job on two cores, so that the other core goes on with the unit builds.
 SIDE_NICE ?= 10
 TOP_JOBS ?= $(shell n=$(CORES); echo $$(( n <= 2 ? 1 : n < 4 ? n : 4 )))
 
@@ -202,11 +203,11 @@ $(foreach b,$(sort $(VERILATOR_OWNERS)),$(eval $(call verilator_build,$(b))))
 
 # The four-node tests run in a make with a job per core, because their one build is the longest and
 # the simulations behind it are single-threaded. The slowest start first.
-SLOW_RING_TESTS := top_io_bursts top_gate_idle top_cache_off_traffic top_way_shutdown \
-	top_snp_upgrade_cross top_way_shutdown_victim top_power_handshake top_io_random_seed2 \
-	top_io_random top_snp_reset top_power_reset top_io_write_rows top_snp_random_seed2 \
-	top_snp_random top_io_reset top_random_seed2 top_snp_set_evict top_hot_lines top_random \
-	top_snp_wb_credits
+SLOW_RING_TESTS := top_random_footprint top_home_race_wb_reread top_io_bursts top_gate_idle \
+	top_io_poison_partial_owned top_entry_gate_idle top_home_race_rsp_burst top_cache_off_traffic \
+	top_io_poison_partial top_power_write_sequence top_way_shutdown top_home_race_io_merge \
+	top_cache_off_rams top_home_race_filter_set top_io_random_seed2 top_home_race_wb_snoop \
+	top_snp_random top_way_disjoint top_snp_random_seed2 top_io_random
 RING_TEST_ORDER = $(foreach t,$(SLOW_RING_TESTS),$(filter $(t),$(TOP_RING_TESTS))) \
 	$(filter-out $(SLOW_RING_TESTS),$(TOP_RING_TESTS))
 

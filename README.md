@@ -127,7 +127,7 @@ layouts and the four-node coverage build.
 
 | Variable | Default | Effect |
 |---|---|---|
-| `JOBS` | half the cores, one below four | Parallel unit builds and tests |
+| `JOBS` | half the cores, two below four | Parallel unit builds and tests |
 | `TOP_JOBS` | up to 4 | Compile jobs of each top-level testbench |
 | `TEST_TIMEOUT` | 900 | Seconds a test may run. Under `make test` the limit is on processor time, with a wall-clock limit of ten times that |
 | `PERF_COMPLEX` | 1 | 0 leaves the four-node full-size build `perf_complex` out of `make perf` |
