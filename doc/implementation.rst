@@ -547,9 +547,8 @@ passes. Its row is that of ``scripts/pnr_report.sh``, with slack in ps, area in
 
 The table below gives the flow's metrics of the last finished stage of each
 layout that has not finished, with timing as the worst over both corners. The
-output link and tag array rows were measured with a minimum output delay of
-40 ps on unit outputs, so their hold figures do not check the −20 ps of
-Constraints.
+tag array row was measured with a minimum output delay of 40 ps on unit
+outputs, so its hold figure does not check the −20 ps of Constraints.
 
 .. list-table:: Layouts at layout size, not finished
    :header-rows: 1
@@ -565,11 +564,11 @@ Constraints.
      - Make target
    * - Ring stop output link
      - global routing
-     - 34,556
-     - die of 162.5 µm square, 17%
-     - +858.3 ps
-     - +0.48 ps
-     - 124.5 ps
+     - 39,401
+     - die of 162.5 µm square, 19%
+     - +857.9 ps
+     - +10.0 ps
+     - 91.6 ps
      - ``make pnr SP_TOP=sp_ring_output``
    * - Tag, directory and replacement arrays
      - global routing
@@ -597,9 +596,11 @@ not finish. In the node these paths run from the router's flops to the snoop
 handler's, and they are timed in the ``messages`` join.
 
 The data array registers each way group's macro outputs before the way select
-and has not been laid out since. The detailed routing of the tag arrays
+and has not been laid out since. The detailed routing of the output link was
+stopped by the build machine's memory at 80% of its first pass, with 4,727
+violations and 16.8 GB in use on four threads. That of the tag arrays
 reached 70% of its first pass with 2,974 violations and used more than
-15 GB with six threads, so you should give it fewer cores
+15 GB with six threads, so you should give both fewer cores
 (``ORFS_CORES``). The flow resumes a stopped layout at the stage where it
 stopped, unless the sources have changed since.
 
