@@ -115,8 +115,8 @@ layouts and the four-node coverage build.
 | `make <test>` | One test by name (`make help` lists them) | |
 | `make perf` | The figures of the results table, closing with `N passed, N failed` | not run on this tree |
 | `make coverage` | Every test again in coverage builds under `build/coverage`, then `make coverage-report` for the figures per unit | not run on this tree |
-| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run whole on this tree; every row was run by selection, 46 killed and 5 proved equivalent (test plan, Mutants) |
-| `make equiv` | The eqy proofs alone (`make equiv-M006` for one) | each of the five proofs passed alone |
+| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run whole on this tree; the rows of the data array and tag pipeline (M004, M006, M011 to M013, M037) were not run after their files last changed, and every other row was run by selection (test plan, Mutants) |
+| `make equiv` | The eqy proofs alone (`make equiv-M006` for one) | M008, M047, M049 and M051 passed alone; M006 was not run after the data array gained its second clock |
 | `make formal` | The SymbiYosys proofs (Formal proofs) | all eleven tasks pass |
 | `make model` | The Murphi models with rumur | all 15 runs passed |
 | `make model-full`, `make model-full-no-io` | The protocol model at four cache nodes and two lines, with and without the I/O agent | not finished (see the known issues) |
