@@ -1917,13 +1917,12 @@ row's line through the changes since that revision and lists every row whose
 text is gone or ambiguous. ``scripts/mutants.sh run core_port,M042`` runs a
 selection of units and row ids.
 
-``make mutants`` has not run whole on this tree. The rows of the data array
-and the tag pipeline (M004, M006, M011, M012, M013 and M037) have not been
-run since their files last changed, and the table gives their results from
-before. Every other row was run in selections of ``scripts/mutants.sh run``
-after the last change to its line. The proofs of M008, M047, M049 and M051
-also passed alone under ``make equiv-<row>``, and that of M006 has not been
-run since the data array gained its second clock. The M006 proof maps the data array's hold registers
+``make mutants`` has not run whole on this tree. Every row except M006 was
+run in selections of ``scripts/mutants.sh run`` after the last change to its
+line. The proofs of M008, M047, M049 and M051 also passed alone under
+``make equiv-<row>``, and that of M006 has not been run since the data array
+gained its second clock, so its row gives the result from before. The M006
+proof maps the data array's hold registers
 (``group_held``) to flops. Left as a memory, their read address makes
 ``held_group`` a partition of its own, which differs after reset, and the
 proof fails.

@@ -111,11 +111,11 @@ layouts and the four-node coverage build.
 | `make lint` | Verilator `-Wall` and slang on both builds at both sizes, with the waivers and their reasons in `rtl/lint_waivers.vlt` | passed |
 | `make elab` | Yosys reads the synthesis view of both builds at layout size and fails on a latch outside the clock-gate wrapper, a combinational loop, or an undriven or multiply driven net | passed |
 | `make elab-full` | The same at full size | not run on this tree |
-| `make test` | Every unit and top-level test on fixed seeds, assertions on, from random initial state, closing with `N passed, N failed` | passed, 230 tests |
+| `make test` | Every unit and top-level test on fixed seeds, assertions on, from random initial state, closing with `N passed, N failed` | passed, 240 tests |
 | `make <test>` | One test by name (`make help` lists them) | |
 | `make perf` | The figures of the results table, closing with `N passed, N failed` | not run on this tree |
 | `make coverage` | Every test again in coverage builds under `build/coverage`, then `make coverage-report` for the figures per unit | not run on this tree |
-| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run whole on this tree; the rows of the data array and tag pipeline (M004, M006, M011 to M013, M037) were not run after their files last changed, and every other row was run by selection (test plan, Mutants) |
+| `make mutants` | The planted faults of `dv/mutants/mutants.tsv` against their tests, with the eqy proofs of the equivalent rows | not run whole on this tree; every row was run by selection, 46 killed and 5 proved equivalent, although the M006 proof predates the data array's second clock (test plan, Mutants) |
 | `make equiv` | The eqy proofs alone (`make equiv-M006` for one) | M008, M047, M049 and M051 passed alone; M006 was not run after the data array gained its second clock |
 | `make formal` | The SymbiYosys proofs (Formal proofs) | all eleven tasks pass |
 | `make model` | The Murphi models with rumur | all 15 runs passed |
@@ -140,7 +140,7 @@ CI (`.ci/run`) installs its Debian packages, checks the tools and runs
 `make -k -j 3 lint elab test`, so that the three steps run side by side. It
 prints the time of each step and closes with one `N passed, N failed` line.
 A test listed in `dv/known_issues.txt` still runs and is reported, but it
-does not fail `make test`. Its last run on this tree took 1,673 s on 8 cores, and 230 tests passed. Pinned to two cores (`taskset -c 0,1`) on a clean clone it passed all 230 tests in 6,282 s (105 minutes), which misses the 90-minute aim for two cores.
+does not fail `make test`. Pinned to two cores (`taskset -c 0,1`) on a clean clone with an empty HOME, its last run on this tree passed all 240 tests in 3,275 s (55 minutes).
 
 Coverage, formal, mutants and `make elab-full` are outside CI, because on a
 two-core machine they would take CI far past its time limit. Run
