@@ -102,7 +102,7 @@ help:
 	@echo "  equiv    eqy proofs of the mutants shown equivalent"
 	@echo "  synth    ORFS synthesis and timing, SP_TOP=<unit> and SYNTH_SIZE=layout for one unit"
 	@echo "  synth-join  timing of units synthesized alone, joined at their ports (JOIN=name)"
-	@echo "  pnr      ORFS place and route of one unit at layout size, SP_TOP=<unit>"
+	@echo "  pnr      ORFS place and route at layout size of every unit in syn/layouts.txt, or of one with SP_TOP=<unit>"
 	@echo "  clean    remove build/"
 	@echo "  <test>   one test by name: $(TEST_TARGETS) $(PERF_TARGETS)"
 
@@ -378,7 +378,6 @@ SYNTH_SIZE ?= full
 ORFS_FLAGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	SP_ROOT=$(CURDIR) NUM_CORES=$(ORFS_CORES) SP_TOP=$(SP_TOP) SP_TOP_PARAMS="$(SP_TOP_PARAMS)"
 SYNTH_DIR = $(BUILD_DIR)/syn/$(SP_TOP)_$(SYNTH_SIZE)
-PNR_DIR = $(BUILD_DIR)/syn/$(SP_TOP)_layout
 
 # The flow's own metrics report is skipped, because syn/report_units.tcl gives every figure and
 # the metrics step took as long as the synthesis of a unit.
@@ -410,15 +409,39 @@ synth-join:
 	@if grep -q -E '^joined: .*, slack -' $(SYNTH_JOIN_DIR)/time_joined.log; then \
 		echo "synth-join: FAIL, negative slack in the groups above"; exit 1; fi
 
-# Lay out one unit at a time, because the whole node does not fit in memory
+# Lay out one unit, or with no SP_TOP every layout of syn/layouts.txt one after the other, because
+# the whole node does not fit in memory. Each layout has its own folder, named by the list's first
+# column, and the table of every row comes last.
+PNR_LIST = syn/layouts.txt
+PNR_NAME ?= $(SP_TOP)
+PNR_DIR = $(BUILD_DIR)/syn/$(PNR_NAME)_layout
+
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@test "$(SP_TOP)" != sp_node || { echo "pnr: name a unit with SP_TOP=<unit>"; exit 1; }
+ifeq ($(SP_TOP),sp_node)
+	@test -s $(PNR_LIST) || { echo "pnr: $(PNR_LIST) is missing"; exit 1; }
+	@status=0; uncovered=0; folders=(); \
+	while read -r name unit params; do \
+	  if [ "$$name" = uncovered ]; then \
+	    echo "pnr: not laid out: $$unit, $$params"; uncovered=1; continue; \
+	  fi; \
+	  echo "pnr: laying out $$name ($$unit $$params) at $$(date +%H:%M)"; \
+	  $(MAKE) --no-print-directory pnr SP_TOP=$$unit PNR_NAME=$$name SP_TOP_PARAMS="$$params" || status=1; \
+	  folders+=($(BUILD_DIR)/syn/$${name}_layout); \
+	done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$$/d' $(PNR_LIST)); \
+	echo "pnr: every layout of $(PNR_LIST)"; \
+	scripts/pnr_report.sh "$${folders[@]}" || status=1; \
+	if [ $$uncovered = 1 ]; then \
+	  echo "pnr: FAIL, the logic listed as not laid out above has no layout"; status=1; \
+	fi; \
+	exit $$status
+else
 	@mkdir -p $(PNR_DIR)
-	@echo 'make pnr SP_TOP=$(SP_TOP)$(if $(SP_TOP_PARAMS), SP_TOP_PARAMS="$(SP_TOP_PARAMS)")' \
+	@echo 'make pnr SP_TOP=$(SP_TOP)$(if $(SP_TOP_PARAMS), SP_TOP_PARAMS="$(SP_TOP_PARAMS)")$(if $(filter-out $(SP_TOP),$(PNR_NAME)), PNR_NAME=$(PNR_NAME))' \
 		> $(PNR_DIR)/make_target
 	cd $(PNR_DIR) && $(MAKE) $(ORFS_FLAGS) SP_SIZE=layout
 	scripts/pnr_report.sh $(PNR_DIR)
+endif
 
 clean:
 	rm -rf $(BUILD_DIR)

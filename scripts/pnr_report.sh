@@ -18,24 +18,47 @@ table="| Unit | Make target | Standard cells | Macros | Area (µm²) | Utilizati
 |---|---|---|---|---|---|---|---|---|---|---|---|---|"
 failed=()
 
+# Record a layout that has no result, and go on to the next folder
+unfinished() {
+  echo "pnr_report: $1: $2" >&2
+  failed+=("$1")
+  table+=$'\n'"| \`$(basename "$1" _layout)\` | did not finish: $2 |||||||||||"
+}
+
 for folder in "$@"; do
   echo "pnr_report: reading $folder" >&2
 
   # Find the flow's own folders
   target_file=$folder/make_target
-  [ -f "$target_file" ] || fail "$target_file is missing"
-  [ -d "$folder/logs/asap7" ] || fail "$folder/logs/asap7 is missing, so the flow never ran there"
+  if [ ! -f "$target_file" ]; then
+    unfinished "$folder" "make_target is missing, so make pnr never started there"
+    continue
+  fi
+  if [ ! -d "$folder/logs/asap7" ]; then
+    unfinished "$folder" "logs/asap7 is missing, so the flow never ran there"
+    continue
+  fi
   logs=$(find "$folder/logs/asap7" -mindepth 2 -maxdepth 2 -type d -name base)
   [ "$(echo "$logs" | grep -c .)" -eq 1 ] || fail "$folder has no single log folder"
   reports=${logs/\/logs\//\/reports\/}
 
   # Check that routing and the final report finished
   route_log=$logs/5_2_route.log
+  missing=""
   for file in "$route_log" "$logs/5_2_route.json" "$logs/6_report.json" "$reports/6_corners.rpt"; do
-    [ -s "$file" ] || fail "$file is missing or empty, so the layout did not finish"
+    if [ ! -s "$file" ]; then
+      missing=$file
+      break
+    fi
   done
+  if [ -n "$missing" ]; then
+    last=$(ls -t "$logs" | grep -E '^[0-9]_.*\.log$' | head -n 1)
+    unfinished "$folder" "${missing#"$folder"/} is missing or empty, last log ${last:-none}"
+    continue
+  fi
   if grep -q -i 'unrouted nets' "$route_log"; then
-    fail "$route_log reports unrouted nets"
+    unfinished "$folder" "$route_log reports unrouted nets"
+    continue
   fi
 
   # Read every figure and print the row
